@@ -1,0 +1,699 @@
+.. ============================================================================
+.. interface.rst : ports, registers and behaviour of the equalizer
+.. ============================================================================
+
+==========================================
+Erubescite-MLSE Interface Specification
+==========================================
+
+1. Design
+=========
+
+Erubescite-MLSE is a maximum-likelihood sequence equalizer for a 49.7664 Gb/s
+NRZ-OOK direct-detect receiver. It takes one word of 256 ADC samples (two per
+symbol) per clock at 388.8 MHz and returns one word of 128 decided bits per
+clock to the FEC. Each word is cut into four blocks of 32 symbols. Every block
+is decoded by a forward and a backward radix-4 Viterbi trellis that meet in the
+middle of the block, as in "Design of a Viterbi Equalizer Circuit for Data
+Rates up to 43 Gb/s", section "System Design". Branch metrics are squared
+Euclidean distances from both samples of a symbol to cluster representatives,
+as in the paper on the systolic fractionally spaced clustering based sequence
+equalizer, Section II.A, "Description of the proposed Equalizer".
+
+The representatives are held in two table banks. One bank is active and the
+other is the shadow, which software, the trainer and the tracker write. A
+commit makes the shadow active at a word boundary, and every word carries the
+epoch of the bank it was decoded with. The channel memory L is set at run time
+from 2 to 5. The block has one clock, one synchronous active-low reset, an
+APB4 control port and one level interrupt. The input has no ready signal and
+the output has no ready signal.
+
+This document is the reference for the register header, the reference model
+and the testbench. Sizes are given at the shipped build. Section 13 lists the
+reduced build.
+
+2. Ports
+========
+
+All ports are synchronous to ``i_clk`` and sampled on its rising edge. A
+*cycle* is one clock period, and a value presented in cycle *c* is sampled at
+the rising edge that ends cycle *c*. The following table lists the ports.
+
+=================  =====  ====  ==============================================
+Port               Width  Dir   Description
+=================  =====  ====  ==============================================
+i_clk              1      in    core clock, 388.8 MHz
+i_rst_n            1      in    synchronous reset, active low
+i_test_en          1      in    forces every clock gate open
+i_adc_valid        1      in    a word is presented
+i_adc_los          1      in    loss of signal, sampled with each word
+i_adc_data         1792   in    256 samples of 7 bits, offset binary
+o_dec_valid        1      out   a decision word is presented
+o_dec_squelch      1      out   the word is squelched, data is zero
+o_dec_epoch        4      out   epoch of the table that decoded the word
+o_dec_data         128    out   decided bits
+i_psel             1      in    APB4 select
+i_penable          1      in    APB4 enable
+i_pwrite           1      in    APB4 write
+i_paddr            12     in    APB4 byte address
+i_pwdata           32     in    APB4 write data
+i_pstrb            4      in    APB4 write strobes
+i_pprot            3      in    APB4 protection, ignored
+o_pready           1      out   APB4 ready
+o_prdata           32     out   APB4 read data
+o_pslverr          1      out   APB4 error
+o_irq              1      out   interrupt, level, active high
+=================  =====  ====  ==============================================
+
+A word is *accepted* in a cycle in which ``i_adc_valid`` is high, CTRL.ENABLE
+is 1 and ``i_rst_n`` is high. Words presented in any other cycle are ignored.
+``o_dec_valid`` is high for exactly one cycle per output word, and the other
+outputs of the decision port are zero when it is low.
+
+3. Data formats
+===============
+
+3.1 Samples
+-----------
+
+Sample *i* of a word occupies ``i_adc_data[7i+6:7i]``. Samples 2k and 2k+1
+belong to symbol k before phase mapping, and sample 2k is the earlier one.
+The ADC code *c* is offset binary, so its signed value is c - 64, read as a
+Q1.6 number (-1.0 to +0.984).
+
+3.2 Decisions
+-------------
+
+Bit k of ``o_dec_data`` is the decision for symbol k, and symbol 0 is the
+earliest symbol of the word. A 1 is the high optical level.
+
+3.3 Patterns, states and windows
+--------------------------------
+
+At memory L a pattern is the L+1 bits b(k), b(k-1), ..., b(k-L) with the newest
+bit b(k) as the most significant bit. A trellis state is the L newest bits of a
+path, numbered the same way. A radix-4 window over symbols k and k+1 is the L+2
+bits b(k+1) down to b(k-L). Its top L+1 bits are the pattern of symbol k+1 and
+its low L+1 bits are the pattern of symbol k.
+
+3.4 Table entries
+-----------------
+
+A table holds 64 patterns, and each pattern has one entry per sample phase.
+An entry is a signed 9-bit Q1.8 number (-1.0 to +0.996). At memory L the
+equalizer uses patterns 0 to 2^(L+1) - 1 and ignores the others.
+
+The reset table is keyed by the bit b(k-2) of the pattern: both entries of a
+pattern are +128 (+0.5) where that bit is 1 and -128 where it is 0. Keying on an
+inner bit makes the first decisions, and so the PRBS lock and the trained
+table, align the trellis so that the pattern of symbol k covers two later bits
+and three earlier ones at L = 5. Precursor ISI from dispersion is then inside
+the model. Decision bit k is then the line bit whose main sample is that of
+symbol k+2.
+
+4. Decoding
+===========
+
+4.1 Ingress
+-----------
+
+Every sample of an accepted word is corrected in this order, with the settings
+in force in the cycle the word is accepted:
+
+1. signed value s = c - 64;
+2. polarity: if IN_CTRL.POLARITY is 1, s = -s, and -(-64) saturates to +63;
+3. offset: s = s + IN_OFFSET, saturated to -64..+63;
+4. clip: s is limited to -IN_CLIP..+IN_CLIP. A sample that changes here is
+   counted as clipped. The clip count of a word is the number of its clipped
+   samples, and it goes to the monitor.
+
+A word is *LOS-flagged* when ``i_adc_los`` is high in the cycle it is accepted.
+A word is *railed* when all 256 of its raw codes are 0, or all are 127. A word
+is *stuck-flagged* when STUCK_WORDS is not 0 and it ends a run of at least
+STUCK_WORDS consecutive railed accepted words. Every corrected sample of a
+LOS-flagged or stuck-flagged word is replaced by 0.
+
+Phase mapping then forms the two samples of each symbol. With IN_CTRL.PHASE = 0,
+symbol k takes corrected samples 2k (phase 0) and 2k+1 (phase 1). With
+IN_CTRL.PHASE = 1, symbol k takes samples 2k-1 (phase 0) and 2k (phase 1), and
+sample -1 is corrected sample 255 of the previous accepted word, after
+zeroing. For the first word after reset or after ENABLE rises, sample -1 is 0.
+
+The LOS holdoff counts accepted words. After a LOS-flagged word, the next
+LOS_HOLDOFF accepted words that are not LOS-flagged are *holdoff-flagged*.
+Reset leaves no holdoff in force.
+
+4.2 Window and blocks
+---------------------
+
+The window holds the accepted words in order. Word N is decoded over the span
+of symbols -12 to 139 relative to its symbol 0: symbols -12 to -1 are symbols
+116 to 127 of word N-1 (the *head*), and symbols 128 to 139 are symbols 0 to 11
+of word N+1 (the *tail*). Block b (0 to 3) decides symbols 32b to 32b+31 and
+reads span symbols 32b-12 to 32b+43. Samples of a neighbour that is absent are
+0.
+
+The predecessor of the first word accepted after reset or after ENABLE rises
+is absent. The successor of a word released at the hold limit or flushed at
+disable (Section 5) is absent. A word released at the hold limit still serves
+as the head of the next accepted word.
+
+One *tap symbol* is picked per released word. Its position is the number of
+words released since reset, modulo 128, and its two phase-mapped samples go to
+the trainer, the tracker and the monitor with the word's decisions.
+
+4.3 Branch metrics
+------------------
+
+For symbol k with phase-mapped samples x0 and x1 (Q1.6) and pattern p with
+entries r0 and r1 (Q1.8), the symbol metric is
+
+    M(k, p) = min(1023, floor((4 x0 - r0)^2 / 256) + floor((4 x1 - r1)^2 / 256))
+
+where x and r are taken as integers. The symbol metric is unsigned Q2.8 with
+BM_W = 10 bits, and 1023 is its saturation level. The branch metric of window w
+over symbols k and k+1 at memory L is
+
+    B(w) = M(k+1, w >> 1) + M(k, w mod 2^(L+1))
+
+an unsigned 11-bit number of at most 2,046. It is never saturated.
+
+4.4 Trellises
+-------------
+
+The forward trellis of block b runs 14 radix-4 steps over symbols 32b-12 to
+32b+15. Step j covers symbols k = 32b-12+2j and k+1. The backward trellis runs
+14 steps from symbols 32b+42 and 32b+43 down to symbols 32b+16 and 32b+17, and
+step j covers k = 32b+42-2j and k+1. Every path metric starts at 0 in both
+directions. With states s from 0 to 2^L - 1, the updates are
+
+    forward:   P'(s) = min over f = 0..3 of P((4s + f) mod 2^L) + B(4s + f)
+    backward:  P'(s) = min over f = 0..3 of P((f 2^L + s) >> 2) + B(f 2^L + s)
+
+and a tie goes to the lowest f.
+
+Path metrics are kept modulo 2^PM_W with PM_W = 14, and a comparison of a and
+b takes (a - b) mod 2^14 as a signed number. At L = 5 every state reaches every
+state in three steps, so the spread of the path metrics is at most 3 x 2,046
+and the spread of the candidates of one comparison is at most 4 x 2,046 =
+8,184, below 2^13. The modulo comparison therefore equals the true
+comparison. PM_W is the smallest width with this property.
+
+4.5 Merge
+---------
+
+After step 13 the forward state and the backward state of a block name the
+same L bits b(32b+15) down to b(32b+16-L). For each direction the final
+metrics are taken relative to state 0,
+
+    F'(s) = signed14(F(s) - F(0)),   R'(s) = signed14(R(s) - R(0)),
+
+and added in 15 bits, S(s) = F'(s) + R'(s). The winning state is the s from 0
+to 2^L - 1 with the smallest S(s), and a tie goes to the lowest s. Adding the
+wrapped metrics directly is not exact, because each operand's wrap is known
+only modulo 2^14.
+
+The decisions of block b are the forward survivor path of the winning state
+for symbols 32b to 32b+15, ending in the state's own bits, and the backward
+survivor path of the winning state for symbols 32b+16 to 32b+31. Each path is
+the one selected by the tie rules above, so the decisions equal those of a
+Viterbi decoder with traceback under the same rules.
+
+4.6 Output
+----------
+
+The output word carries the 128 decisions, the epoch of the bank it was
+decoded with, and the squelch flag of Section 6. A squelched word has
+``o_dec_squelch`` = 1, its epoch and zero data.
+
+5. Timing
+=========
+
+5.1 Latency
+-----------
+
+Word N accepted in cycle c(N) is *released* by the window into the decoder in
+cycle r(N) and leaves on the decision port in cycle r(N) + 37. The following
+rules give r(N), and the first rule that applies is used:
+
+1. The successor N+1 is accepted in cycle c(N+1) <= c(N) + 1 + HOLD_MAX:
+   r(N) = c(N+1) + 3. The word is released normally.
+2. ENABLE is cleared by an APB write whose access phase ends in cycle w, with
+   w + 4 < c(N) + 4 + HOLD_MAX: r(N) = w + 4, and the word is *flushed*.
+3. Otherwise r(N) = c(N) + 4 + HOLD_MAX, and the word is released at the
+   *hold limit*.
+
+HOLD_MAX is 23. Under continuous input the latency is 41 cycles at every L.
+A gap of G idle cycles before word N+1 adds G cycles to the latency of word N,
+up to G = HOLD_MAX, which gives the limit of 64 cycles. Words leave in the
+order they were accepted, with no loss and no duplication.
+
+The pipeline stages are ingress 2, window 2, branch metrics 3, trellis 28,
+merge 4 and egress 2 cycles.
+
+5.2 Enable and disable
+----------------------
+
+CTRL.ENABLE gates the input. Clearing it flushes the held word, squelched, and
+lets the pipeline empty. Words already accepted are output. Setting it again
+starts a new stream, whose first word has an absent predecessor.
+
+6. Squelch
+==========
+
+A word is squelched when any of the following causes holds at its release:
+
+=========  ===================================================================
+Cause      Condition
+=========  ===================================================================
+absent     its predecessor or successor is absent (start after reset or
+           enable, hold limit, flush at disable)
+los        word N-1, N or N+1, where present, is LOS-flagged
+stuck      word N-1, N or N+1, where present, is stuck-flagged
+holdoff    word N is holdoff-flagged
+acquire    STATUS.ACQUIRED is 0
+=========  ===================================================================
+
+The trainer uses every word free of the absent, los and stuck causes, also
+before acquisition. The tracker and the monitor use unsquelched words only.
+With LOS_HOLDOFF = H, output resumes with the word max(2, H+1) words after the
+last LOS-flagged word, which is within 96 words of the end of a loss of signal
+for every allowed H.
+
+7. Tables, epochs and commit
+============================
+
+7.1 Banks
+---------
+
+Each bank holds 64 patterns of two entries, an epoch and a memory length L.
+Reset loads both banks with the reset table, epoch 0 and L = 5, and makes bank
+0 active. The window stamps each released word with the active bank's index,
+epoch and L as they are in cycle r(N) - 1. Every step of the word reads that
+bank.
+
+7.2 Sequencer operations
+------------------------
+
+The reconfiguration sequencer runs one operation at a time. An operation is
+*served* in a cycle s. The bank swap takes effect at the end of the swap
+cycle, so the first word to carry the new bank is the first with r(N) at least
+two cycles after the swap cycle. For a host commit written in the APB access
+cycle w to an idle sequencer, s = w + 1, the swap cycle is s, and word N gets
+the new table when c(N+1) >= w (or, for a word released under rule 2 or 3 of
+Section 5.1, when r(N) >= w + 3).
+
+The shadow is *locked* from the end of cycle s to the unlock. STATUS.BUSY
+reads 1 while it is locked. After the swap the old bank is still read by words
+released earlier. The sequencer therefore waits D_DRAIN = 40 cycles from the
+swap cycle, copies the active bank (entries, epoch and L) into the shadow at
+the end of cycle swap + D_DRAIN + 1, and unlocks. The following table gives the
+operations and their bounds, counted from s to the first cycle in which BUSY
+reads 0.
+
+================  ===========================================  =============
+Operation         Steps                                        Bound, cycles
+================  ===========================================  =============
+host commit       swap in cycle s, drain, copy                 42
+tracker commit    swap in cycle s, drain, copy                 42
+L change          write all 64 shadow patterns from the        106
+                  active bank in cycles s+1 .. s+64, swap
+                  with the new L in cycle s+64, drain, copy
+training load     merge and divide (at most 768 cycles),       874
+                  write all 64 patterns, swap, drain, copy
+================  ===========================================  =============
+
+A swap gives the new active bank the epoch of the old active bank plus 1
+(modulo 16). A host commit and a tracker commit keep L. An L change takes
+L_NEXT as it reads in cycle s. A host commit and a training load set
+STATUS.ACQUIRED. The done event of an operation sets its IRQ_STATUS bit at the
+end of the last cycle in which BUSY reads 1.
+
+7.3 L change
+------------
+
+An L change from L to L' writes shadow pattern q, for q < 2^(L'+1), from the
+active bank, and every other pattern with the active bank's own entry q. With
+d = |L - L'|:
+
+- collapse (L' < L): entry q is the mean of active entries q 2^d to
+  q 2^d + 2^d - 1, rounded as floor((sum + 2^(d-1)) / 2^d);
+- expand (L' > L): entry q is active entry q >> d;
+- equal (L' = L): entry q is active entry q, and the operation is a commit
+  with a new epoch.
+
+7.4 Pending requests and priority
+---------------------------------
+
+Each operation kind has a pending bit (STATUS.PEND_*). A request of a kind that
+is already pending merges with it. A request that arrives in the serve cycle
+of the same kind stays pending for a second operation. An idle sequencer
+serves, in this order, an L change, a host commit, a training load and a
+tracker commit. It serves nothing in a cycle in which a host shadow write is in
+its access phase.
+
+7.5 Shadow writes and host staging
+----------------------------------
+
+The shadow has one write port, one pattern (both entries) per cycle. Its
+sources in priority order are the sequencer, the trainer's load, the host and
+the tracker. The sequencer and the trainer write only while the shadow is
+locked.
+
+A host write to the shadow in an access cycle in which the shadow is unlocked
+completes in that cycle and is visible from the next cycle. A host write to a
+locked shadow holds ``o_pready`` low until the first cycle in which the shadow
+is unlocked, and completes then. No write waits more than 874 cycles.
+
+The first host shadow write after a commit starts *host staging*
+(STATUS.STAGING). Staging cancels a pending tracker commit, suspends the
+tracker, and lasts until a host commit, an L change or a training load is
+served. An L change or a training load served while staging is set discards
+the staged entries (it writes every pattern from the active bank), cancels a
+pending host commit, and sets STATUS.STAGING_LOST and its interrupt. While
+STAGING_LOST is 1, host shadow writes and CTRL writes with COMMIT = 1 are
+refused with PSLVERR and have no effect. CTRL.STAGING_CLEAR clears it.
+
+8. Training, tracking and monitoring
+====================================
+
+8.1 PRBS31
+----------
+
+The line carries PRBS31, t(n) = t(n-31) XOR t(n-28). A checker is *seeded*
+with 31 consecutive decided bits, which must not all be 0, and then predicts
+every following bit. Lock is declared after TRAIN_LOCK.CHECK_WORDS whole words
+that follow the seed word, when their errors sum to at most TRAIN_LOCK.ERR_MAX
+and their ones to at least TRAIN_LOCK.MIN_ONES. Otherwise the checker reseeds
+from the next usable word. The monitor's checker uses the same rule.
+
+8.2 Trainer
+-----------
+
+CTRL.RETRAIN starts the trainer, which discards any sums it holds. It uses the
+words free of the absent, los and stuck causes and seeds from bits 0 to 30 of
+such a word. A word with any of those causes, or a group of CHECK_WORDS words
+with more than ERR_MAX errors after lock, discards the sums and counts and
+starts a new lock. If no lock is reached within TRAIN_TIMEOUT words of the
+start, training fails (TRAIN_STATUS.FAILED and its interrupt).
+
+Once locked, every usable word adds its tap samples to the sums of the tap
+pattern at L_MAX = 5, with the pattern's bits taken from the checker's
+prediction, and counts one. After TRAIN_COUNT tap symbols the trainer requests
+a training load. When the load is granted, the trainer merges its bins for the
+active L (the sums and counts of the 2^(5-L) L_MAX patterns that share the top
+L+1 bits) and divides:
+
+    entry = floor((8 S + C) / (2 C)),   saturated to -256..+255
+
+where S is the merged sum of Q1.6 sample values and C the merged count. A
+pattern with C = 0 keeps the active bank's entry. The tracker is suspended from
+RETRAIN to the end of the load.
+
+8.3 Tracker
+-----------
+
+With CTRL.TRACK_ENABLE = 1, each unsquelched output word whose epoch is the
+active epoch moves the entries of its tap pattern at the active L (taken from
+the word's own decisions) toward its tap samples. The tracker keeps each entry
+e with 8 more fractional bits and updates
+
+    e = e + ((1024 x - e) >>> TRACK_CTRL.SHIFT)
+
+per phase, where x is the tap sample and >>> is an arithmetic shift. It writes
+floor(e / 256) into the shadow. The update is applied only when the shadow is
+unlocked, no host write completes in that cycle and staging is off. Otherwise
+it is discarded whole. A host write, an L change and a training load set e to
+the written entry times 256. Every TRACK_CTRL.INTERVAL output words, if an
+update was applied since its last commit, the tracker requests a commit.
+
+8.4 Monitor
+-----------
+
+The monitor checks unsquelched output words against its own PRBS31 checker
+and counts checked bits, bit errors and lock losses. A squelched word ends its
+lock without counting a loss. Its quality indicator adds the symbol metric of
+the tap symbol at its decided pattern, read from the word's own bank at the
+word's L, over MON_CTRL.WINDOW unsquelched words. It also counts clipped
+samples of accepted words, unsquelched words whose tap metric reached 1023,
+and squelched words. Counters saturate. CTRL.SNAPSHOT copies every counter into
+its register and clears it in the same cycle, and an event in that cycle
+counts toward the next interval.
+
+9. Where requests meet
+======================
+
+The following table gives the outcome wherever two requests meet on one
+address or resource.
+
+==================================================  ==========================
+Case                                                Outcome
+==================================================  ==========================
+host shadow write, shadow locked                    waits with PREADY low
+                                                    until unlock
+host shadow write and tracker update, same cycle    host write, tracker update
+                                                    discarded whole
+host shadow write and an operation due, same cycle  write completes, operation
+                                                    served next cycle at the
+                                                    earliest
+first host shadow write and tracker commit pending  tracker commit cancelled
+host commit while busy                              pending, served after
+                                                    unlock
+commit requested while the same commit is pending   merged, one operation
+L change and host commit pending, idle              L change first
+L change or training load during host staging       staging discarded,
+                                                    STAGING_LOST set
+host shadow write or COMMIT while STAGING_LOST      PSLVERR, no effect
+commit and RETRAIN in one CTRL write                commit served as usual,
+                                                    trainer starts that cycle
+L change during training                            served, the load uses the
+                                                    L active at its grant
+L change requested during a training load           pending until the load
+                                                    ends
+L_NEXT written while an L change is pending         value in the serve cycle
+                                                    is used
+tracker update for a word of an older epoch         discarded
+IRQ_STATUS write-one-to-clear and event, same       bit stays set
+cycle
+SNAPSHOT and counter event, same cycle              event counts in the new
+                                                    interval
+ENABLE cleared in the cycle a word is presented     word accepted, then
+                                                    flushed
+ingress setting written in the cycle a word is      word uses the old setting
+presented
+successor arrives in the hold-limit cycle           normal release
+host read of the shadow while locked                no wait, current contents
+==================================================  ==========================
+
+10. Reset
+=========
+
+The block has one clock domain and one reset, ``i_rst_n``, which also resets
+the APB slave. Reset is synchronous. In every cycle that follows a rising
+edge at which ``i_rst_n`` was low:
+
+- ``o_pready``, ``o_dec_valid`` and ``o_irq`` are low, and ``o_prdata`` and
+  ``o_pslverr`` are 0;
+- no word is accepted;
+- every register returns to its reset value, both banks hold the reset table
+  with epoch 0 and L = 5, and words in flight are discarded and never output.
+
+The first rising edge with ``i_rst_n`` high ends reset. An APB setup phase may
+start in the next cycle, and its access phase completes with no wait and sees
+reset values. ENABLE resets to 0, so no word is accepted until software sets
+it, and the first word then has an absent predecessor.
+
+11. Registers
+=============
+
+11.1 Access rules
+-----------------
+
+Registers are 32 bits wide at word-aligned byte addresses. Every access
+completes in its first access cycle, except a shadow write that waits for the
+lock (Section 7.5). A read returns the value the register holds in the access
+cycle and has no side effect. Reserved bits read 0 and ignore writes. PPROT is
+ignored. An access completes with PSLVERR = 1 and has no effect when:
+
+- the address is not in the map or is not word-aligned;
+- a write goes to a read-only register;
+- a write has PSTRB other than 1111;
+- a written field value is outside its range (given in the tables);
+- a host shadow write or a COMMIT write is refused (Section 7.5).
+
+A read with PSLVERR returns 0. Write data of a refused write is dropped whole,
+with no field taken from it.
+
+11.2 Map
+--------
+
+The following table gives the register map. Access types are RO (read-only),
+RW (read and write), W1C (write one to clear) and WP (write one for a pulse,
+reads 0).
+
+=======  ==================  ======  =======================================
+Offset   Name                Access  Description
+=======  ==================  ======  =======================================
+0x000    ID                  RO      0x4552554D
+0x004    VERSION             RO      0x00010000
+0x008    CONFIG              RO      build sizes
+0x010    CTRL                RW, WP  enable and requests
+0x014    STATUS              RO      epoch, L, sequencer and link status
+0x018    L_NEXT              RW      memory length for the next L change
+0x020    IN_CTRL             RW      polarity and sample phase
+0x024    IN_OFFSET           RW      signed sample offset
+0x028    IN_CLIP             RW      clip level
+0x02C    STUCK_WORDS         RW      stuck-ADC run length
+0x030    LOS_HOLDOFF         RW      words squelched after LOS
+0x040    TRAIN_COUNT         RW      tap symbols per training
+0x044    TRAIN_LOCK          RW      PRBS lock rule
+0x048    TRAIN_TIMEOUT       RW      words allowed for lock
+0x04C    TRAIN_STATUS        RO      trainer state
+0x050    TRACK_CTRL          RW      tracker shift and commit interval
+0x060    MON_CTRL            RW      quality window
+0x064    MON_BITS_LO         RO      checked bits, low 32
+0x068    MON_BITS_HI         RO      checked bits, high 16
+0x06C    MON_ERRORS          RO      bit errors
+0x070    MON_LOCK_LOSS       RO      lock losses
+0x074    MON_QUALITY         RO      last complete quality sum
+0x078    MON_CLIPPED         RO      clipped samples
+0x07C    MON_SATURATED       RO      words with a saturated tap metric
+0x080    MON_SQUELCHED       RO      squelched words
+0x090    IRQ_STATUS          W1C     interrupt events
+0x094    IRQ_ENABLE          RW      interrupt enables
+0x0A0    ACTIVE_INFO         RO      active bank index, epoch and L
+0x0A4    SHADOW_INFO         RO      shadow bank index, epoch, L and lock
+0x400    ACTIVE_TABLE[64]    RO      active entries, pattern p at 0x400+4p
+0x500    SHADOW_TABLE[64]    RW      shadow entries, pattern p at 0x500+4p
+=======  ==================  ======  =======================================
+
+11.3 Fields
+-----------
+
+The following table gives every field. A range is given where a write can be
+refused.
+
+==============  =======  ==============  ======  =========  ===================
+Register        Bits     Field           Access  Reset      Range, notes
+==============  =======  ==============  ======  =========  ===================
+CONFIG          7:0      SYMBOLS         RO      128
+CONFIG          11:8     L_MAX           RO      5
+CONFIG          15:12    BLOCKS          RO      4
+CONFIG          23:16    LATENCY         RO      41
+CTRL            0        ENABLE          RW      0
+CTRL            1        TRACK_ENABLE    RW      0
+CTRL            8        COMMIT          WP      0          refused while
+                                                            STAGING_LOST
+CTRL            9        L_CHANGE        WP      0
+CTRL            10       RETRAIN         WP      0
+CTRL            11       SNAPSHOT        WP      0
+CTRL            12       STAGING_CLEAR   WP      0
+STATUS          3:0      EPOCH           RO      0          active epoch
+STATUS          6:4      L               RO      5          active L
+STATUS          8        BUSY            RO      0          shadow locked
+STATUS          9        PEND_COMMIT     RO      0
+STATUS          10       PEND_L_CHANGE   RO      0
+STATUS          11       PEND_LOAD       RO      0
+STATUS          12       PEND_TRACK      RO      0
+STATUS          13       STAGING         RO      0
+STATUS          14       STAGING_LOST    RO      0
+STATUS          15       ACQUIRED        RO      0
+STATUS          16       LOS             RO      0          last accepted word
+STATUS          17       STUCK           RO      0          last accepted word
+STATUS          18       TRAIN_LOCKED    RO      0
+STATUS          19       MON_LOCKED      RO      0
+L_NEXT          2:0      L               RW      5          2..5
+IN_CTRL         0        POLARITY        RW      0          1 inverts
+IN_CTRL         1        PHASE           RW      0
+IN_OFFSET       6:0      OFFSET          RW      0          signed
+IN_CLIP         5:0      CLIP            RW      63
+STUCK_WORDS     7:0      WORDS           RW      8          0 disables
+LOS_HOLDOFF     6:0      WORDS           RW      16         0..64
+TRAIN_COUNT     18:0     SYMBOLS         RW      262144     1..262144
+TRAIN_LOCK      7:0      CHECK_WORDS     RW      4          1..255
+TRAIN_LOCK      15:8     ERR_MAX         RW      16
+TRAIN_LOCK      31:16    MIN_ONES        RW      128
+TRAIN_TIMEOUT   15:0     WORDS           RW      4096       1..65535
+TRAIN_STATUS    1:0      STATE           RO      0          0 idle, 1 lock,
+                                                            2 accumulate,
+                                                            3 load
+TRAIN_STATUS    4        FAILED          RO      0          until RETRAIN
+TRAIN_STATUS    5        DONE            RO      0          until RETRAIN
+TRAIN_STATUS    30:12    COUNT           RO      0          tap symbols taken
+TRACK_CTRL      3:0      SHIFT           RW      6          1..12
+TRACK_CTRL      31:16    INTERVAL        RW      256        1..65535
+MON_CTRL        15:0     WINDOW          RW      1024       1..65535
+MON_BITS_LO     31:0     BITS            RO      0
+MON_BITS_HI     15:0     BITS            RO      0
+MON_ERRORS      31:0     ERRORS          RO      0
+MON_LOCK_LOSS   15:0     LOSSES          RO      0
+MON_QUALITY     31:0     SUM             RO      0
+MON_CLIPPED     31:0     SAMPLES         RO      0
+MON_SATURATED   31:0     WORDS           RO      0
+MON_SQUELCHED   31:0     WORDS           RO      0
+IRQ_STATUS      8:0      EVENTS          W1C     0          Section 12
+IRQ_ENABLE      8:0      ENABLES         RW      0
+ACTIVE_INFO     3:0      EPOCH           RO      0
+ACTIVE_INFO     6:4      L               RO      5
+ACTIVE_INFO     8        BANK            RO      0
+SHADOW_INFO     3:0      EPOCH           RO      0
+SHADOW_INFO     6:4      L               RO      5
+SHADOW_INFO     8        BANK            RO      1
+SHADOW_INFO     9        LOCKED          RO      0
+*_TABLE[p]      8:0      PHASE0          see     reset      reads sign-extended
+                                         map     table      to bits 15:0
+*_TABLE[p]      24:16    PHASE1          see     reset      reads sign-extended
+                                         map     table      to bits 31:16
+==============  =======  ==============  ======  =========  ===================
+
+A write to a table word takes bits 8:0 and 24:16 and ignores the other bits.
+
+12. Interrupts
+==============
+
+An event sets its IRQ_STATUS bit. ``o_irq`` is high while any bit of
+IRQ_STATUS AND IRQ_ENABLE is 1, and it follows a write to either register in
+the next cycle. The following table lists the events.
+
+===  ================  =====================================================
+Bit  Name              Event
+===  ================  =====================================================
+0    COMMIT_DONE       a host commit unlocked the shadow
+1    L_CHANGE_DONE     an L change unlocked the shadow
+2    TRAIN_DONE        a training load unlocked the shadow
+3    TRAIN_FAIL        the trainer reached TRAIN_TIMEOUT without lock
+4    LOS               a LOS-flagged word followed a word that was not
+5    STUCK             a stuck-flagged word followed a word that was not
+6    MON_LOCK_LOSS     the monitor lost its PRBS lock
+7    STAGING_LOST      host staging was discarded
+8    TRACK_COMMIT      a tracker commit unlocked the shadow
+===  ================  =====================================================
+
+13. Sizes
+=========
+
+The shipped build has the sizes below. The reduced build, selected by the
+define ERU_REDUCED, is used for proofs and layout and changes only the shared
+package. It has one block and L_MAX = 3, so HEAD = 8, 12 steps, 8 states, 16
+patterns, LATENCY = 37 and HOLD_MAX = 27. The following table gives the
+shipped sizes.
+
+============  =====  =======================================================
+Name          Value  Meaning
+============  =====  =======================================================
+SYMBOLS       128    symbols per word
+SAMPLES       256    samples per word
+L_MAX         5      largest memory length
+STATES        32     trellis states at L_MAX
+PATTERNS      64     table rows
+WINDOWS       128    radix-4 branches at L_MAX
+BLOCKS        4      32-symbol blocks per word
+HEAD          12     head and tail symbols, 2(L_MAX+1)
+STEPS         14     radix-4 steps per direction
+BM_W          10     symbol metric bits
+PM_W          14     path metric bits
+EPOCH_W       4      epoch bits
+LATENCY       41     cycles under continuous input
+HOLD_MAX      23     cycles a word waits for its successor
+D_DRAIN       40     cycles from a swap to the copy
+============  =====  =======================================================

@@ -1,0 +1,14 @@
+rtl/eru_pkg.sv
+rtl/eru_clock_gate.sv
+rtl/eru_regs.sv
+rtl/eru_ingress.sv
+rtl/eru_window.sv
+rtl/eru_table.sv
+rtl/eru_bmu_step.sv
+rtl/eru_bmu.sv
+rtl/eru_acs4.sv
+rtl/eru_trellis.sv
+rtl/eru_merge.sv
+rtl/eru_egress.sv
+rtl/eru_reconf.sv
+rtl/eru_top.sv

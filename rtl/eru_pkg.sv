@@ -1,0 +1,311 @@
+// =============================================================================
+// eru_pkg.sv : shared sizes, types and register map
+// =============================================================================
+
+package eru_pkg;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // ERU_REDUCED selects the proof and layout size and changes nothing else.
+`ifdef ERU_REDUCED
+  localparam int SYMBOLS = 32;
+  localparam int L_MAX = 3;
+`else
+  localparam int SYMBOLS = 128;
+  localparam int L_MAX = 5;
+`endif
+
+  localparam int L_MIN = 2;
+  localparam int L_W = 3;
+  localparam int SAMPLES = 2 * SYMBOLS;
+  localparam int SAMPLE_W = 7;
+  localparam int PHASES = 2;
+  localparam int BLOCK_SYMBOLS = 32;
+  localparam int BLOCKS = SYMBOLS / BLOCK_SYMBOLS;
+  localparam int HALF = BLOCK_SYMBOLS / 2;
+  localparam int HEAD = 2 * (L_MAX + 1);
+  localparam int BLOCK_SPAN = BLOCK_SYMBOLS + 2 * HEAD;
+  localparam int WORD_SPAN = SYMBOLS + 2 * HEAD;
+  localparam int STEPS = (HALF + HEAD) / 2;
+  localparam int STATES = 2 ** L_MAX;
+  localparam int PATTERNS = 2 ** (L_MAX + 1);
+  localparam int WINDOWS = 2 ** (L_MAX + 2);
+  localparam int GROUPS = L_MAX - L_MIN + 1;
+  localparam int DIRECTIONS = 2;
+
+  localparam int SYMBOL_W = $clog2(SYMBOLS);
+  localparam int STATE_W = L_MAX;
+  localparam int PATTERN_W = L_MAX + 1;
+  localparam int WINDOW_W = L_MAX + 2;
+  localparam int SEQ_W = 8;
+
+  // ===========================================================================
+  // Fixed-point formats
+  // ===========================================================================
+
+  localparam int REP_W = 9;  // Q1.8 table entry
+  localparam int DIFF_W = 10;  // 4x - r, in 1/256
+  localparam int SQUARE_W = 10;  // floor((4x - r)^2 / 256), at most 1020
+  localparam int BM_W = 10;  // symbol metric, Q2.8, saturating
+  localparam int BM4_W = BM_W + 1;  // radix-4 pair sum
+  localparam int PM_W = 14;  // modulo path metric
+  localparam int SURV_W = HALF;
+  localparam int EPOCH_W = 4;
+  localparam int CLIP_COUNT_W = $clog2(SAMPLES + 1);
+
+  localparam int BM_MAX = 2 ** BM_W - 1;
+  localparam int REP_DEFAULT = 128;  // +-0.5 in Q1.8
+  localparam int DEFAULT_BIT = 2;  // reset table is keyed by b(k-2)
+
+  // ===========================================================================
+  // Pipeline
+  // ===========================================================================
+
+  localparam int INGRESS_LAT = 2;
+  localparam int WINDOW_LAT = 2;
+  localparam int BMU_LAT = 3;
+  localparam int TRELLIS_LAT = 2 * STEPS;
+  localparam int MERGE_LAT = 4;
+  localparam int EGRESS_LAT = 2;
+  localparam int LATENCY = INGRESS_LAT + WINDOW_LAT + BMU_LAT + TRELLIS_LAT + MERGE_LAT + EGRESS_LAT;
+  localparam int LATENCY_MAX = 64;
+  localparam int HOLD_MAX = LATENCY_MAX - LATENCY;
+  localparam int RELEASE_TO_OUT = BMU_LAT + TRELLIS_LAT + MERGE_LAT + EGRESS_LAT;
+  localparam int MON_READ_LAT = 2;
+  localparam int D_DRAIN = RELEASE_TO_OUT + MON_READ_LAT + 1;
+  localparam int COMMIT_BOUND = D_DRAIN + 2;
+  localparam int L_CHANGE_BOUND = PATTERNS + D_DRAIN + 2;
+  localparam int DIVIDE_CYCLES = 768;
+  localparam int LOAD_BOUND = DIVIDE_CYCLES + PATTERNS + D_DRAIN + 2;
+
+  // ===========================================================================
+  // Samples, tables and metrics
+  // ===========================================================================
+
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef sample_t [PHASES-1:0] symbol_samples_t;
+  typedef logic signed [REP_W-1:0] rep_t;
+  typedef rep_t [PHASES-1:0] entry_t;
+  typedef entry_t [PATTERNS-1:0] table_t;
+  typedef logic [BM_W-1:0] bm_t;
+  typedef logic [BM4_W-1:0] bm4_t;
+  typedef logic [PM_W-1:0] pm_t;
+  typedef logic [SURV_W-1:0] surv_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [L_W-1:0] l_t;
+  typedef logic [PATTERN_W-1:0] pattern_t;
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  // ===========================================================================
+  // Word tag
+  // ===========================================================================
+
+  typedef struct packed {
+    logic absent;  // a neighbour word is missing
+    logic los;
+    logic stuck;
+    logic holdoff;
+    logic acquire;  // no acquired table yet
+  } squelch_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic            bank;
+    epoch_t          epoch;
+    l_t              l;
+    squelch_t        squelch;
+    logic [SYMBOL_W-1:0] tap_pos;
+    symbol_samples_t tap_samples;
+    seq_t            seq;
+  } word_tag_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   bank;
+    epoch_t epoch;
+    l_t     l;
+  } step_tag_t;
+
+  // ===========================================================================
+  // Ingress word
+  // ===========================================================================
+
+  typedef struct packed {
+    logic los;
+    logic stuck;
+    logic start;  // first word after reset or enable
+    logic holdoff;
+  } word_flags_t;
+
+  // ===========================================================================
+  // Egress tap
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                valid;
+    word_tag_t           tag;
+    logic [SYMBOLS-1:0]  decisions;  // raw, never squelched
+    logic [L_MAX-1:0]    previous;  // last L_MAX raw bits of the word before
+    pattern_t            pattern;  // tap pattern at L_MAX, newest bit high
+  } tap_t;
+
+  // ===========================================================================
+  // Configuration and requests
+  // ===========================================================================
+
+  typedef struct packed {
+    logic            enable;
+    logic            track_enable;
+    logic            polarity;
+    logic            phase;
+    sample_t         offset;
+    logic [5:0]      clip;
+    logic [7:0]      stuck_words;
+    logic [6:0]      los_holdoff;
+    l_t              next_l;
+    logic [18:0]     train_count;
+    logic [7:0]      train_check_words;
+    logic [7:0]      train_err_max;
+    logic [15:0]     train_min_ones;
+    logic [15:0]     train_timeout;
+    logic [3:0]      track_shift;
+    logic [15:0]     track_interval;
+    logic [15:0]     mon_window;
+  } cfg_t;
+
+  typedef struct packed {
+    logic commit;
+    logic l_change;
+    logic retrain;
+    logic snapshot;
+    logic staging_clear;
+  } host_req_t;
+
+  typedef enum logic [1:0] {
+    SRC_SEQUENCER = 2'd0,
+    SRC_TRAIN     = 2'd1,
+    SRC_HOST      = 2'd2,
+    SRC_TRACK     = 2'd3
+  } write_src_t;
+
+  typedef struct packed {
+    logic       valid;
+    write_src_t src;
+    pattern_t   pattern;
+    entry_t     entry;
+  } table_write_t;
+
+  typedef struct packed {
+    logic   swap;  // shadow becomes active
+    epoch_t epoch;  // epoch of the new active bank
+    l_t     l;  // memory length of the new active bank
+    logic   copy;  // active bank copied into the shadow
+  } table_ctrl_t;
+
+  typedef struct packed {
+    logic   bank;  // active bank index
+    epoch_t active_epoch;
+    l_t     active_l;
+    epoch_t shadow_epoch;
+    l_t     shadow_l;
+  } table_info_t;
+
+  typedef struct packed {
+    logic busy;
+    logic locked;
+    logic pend_commit;
+    logic pend_l_change;
+    logic pend_load;
+    logic pend_track;
+    logic staging;
+    logic staging_lost;
+    logic acquired;
+  } reconf_status_t;
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+
+  localparam int IRQ_W = 9;
+  localparam int IRQ_COMMIT_DONE = 0;
+  localparam int IRQ_L_CHANGE_DONE = 1;
+  localparam int IRQ_TRAIN_DONE = 2;
+  localparam int IRQ_TRAIN_FAIL = 3;
+  localparam int IRQ_LOS = 4;
+  localparam int IRQ_STUCK = 5;
+  localparam int IRQ_MON_LOCK_LOSS = 6;
+  localparam int IRQ_STAGING_LOST = 7;
+  localparam int IRQ_TRACK_COMMIT = 8;
+
+  typedef logic [IRQ_W-1:0] irq_t;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_L_NEXT = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IN_CTRL = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IN_OFFSET = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IN_CLIP = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STUCK_WORDS = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOS_HOLDOFF = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TRAIN_COUNT = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TRAIN_LOCK = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TRAIN_TIMEOUT = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TRAIN_STATUS = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TRACK_CTRL = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_CTRL = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_BITS_LO = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_BITS_HI = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_ERRORS = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_LOCK_LOSS = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_QUALITY = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_CLIPPED = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_SATURATED = 12'h07C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_SQUELCHED = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE_INFO = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_INFO = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE_TABLE = 12'h400;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_TABLE = 12'h500;
+
+  localparam logic [31:0] ID_VALUE = 32'h4552_554D;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // CTRL fields
+  localparam int CTRL_ENABLE = 0;
+  localparam int CTRL_TRACK_ENABLE = 1;
+  localparam int CTRL_COMMIT = 8;
+  localparam int CTRL_L_CHANGE = 9;
+  localparam int CTRL_RETRAIN = 10;
+  localparam int CTRL_SNAPSHOT = 11;
+  localparam int CTRL_STAGING_CLEAR = 12;
+
+  // STATUS fields
+  localparam int STATUS_EPOCH_LSB = 0;
+  localparam int STATUS_L_LSB = 4;
+  localparam int STATUS_BUSY = 8;
+  localparam int STATUS_PEND_COMMIT = 9;
+  localparam int STATUS_PEND_L_CHANGE = 10;
+  localparam int STATUS_PEND_LOAD = 11;
+  localparam int STATUS_PEND_TRACK = 12;
+  localparam int STATUS_STAGING = 13;
+  localparam int STATUS_STAGING_LOST = 14;
+  localparam int STATUS_ACQUIRED = 15;
+  localparam int STATUS_LOS = 16;
+  localparam int STATUS_STUCK = 17;
+  localparam int STATUS_LOCKED = 18;
+  localparam int STATUS_MON_LOCKED = 19;
+
+endpackage
