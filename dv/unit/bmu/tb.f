@@ -1,0 +1,6 @@
+rtl/eru_pkg.sv
+rtl/eru_clock_gate.sv
+rtl/eru_table.sv
+rtl/eru_bmu_step.sv
+rtl/eru_bmu.sv
+dv/unit/bmu/tb_bmu.sv

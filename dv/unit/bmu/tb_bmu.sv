@@ -1,0 +1,596 @@
+// =============================================================================
+// tb_bmu.sv : unit testbench of the branch metric unit
+// =============================================================================
+
+module tb_bmu;
+  import eru_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int RING_W = 6;
+  localparam int RING = 2 ** RING_W;
+  localparam int LAST_LOAD = 2 * (STEPS - 1);  // release to the last bank read
+  localparam int CYCLE_LIMIT = 200_000;
+  localparam int METRIC_LIMIT = 1023;
+  localparam int SAMPLE_MIN = -64;
+  localparam int SAMPLE_MAX = 63;
+  localparam int ENTRY_MIN = -256;
+  localparam int ENTRY_MAX = 255;
+  localparam int EPOCHS = 16;
+  localparam int RESET_ENTRY = 128;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                                                                 clk;
+  logic                                                                 rst_n;
+  logic                                                                 test_en;
+  symbol_samples_t [BLOCKS-1:0][BLOCK_SPAN-1:0]                         blocks;
+  word_tag_t                                                            tag;
+  table_write_t                                                         table_write;
+  table_ctrl_t                                                          table_ctrl;
+  table_t          [       1:0]                                         banks;
+  table_info_t                                                          table_info;
+  bm4_t            [BLOCKS-1:0][DIRECTIONS-1:0][STEPS-1:0][WINDOWS-1:0] bm;
+  step_tag_t       [ STEPS-1:0]                                         step_tags;
+  word_tag_t                                                            out_tag;
+
+  eru_bmu u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_test_en    (test_en),
+      .i_blocks     (blocks),
+      .i_tag        (tag),
+      .i_table_write(table_write),
+      .i_table_ctrl (table_ctrl),
+      .o_banks      (banks),
+      .o_table_info (table_info),
+      .o_bm         (bm),
+      .o_step_tags  (step_tags),
+      .o_tag        (out_tag)
+  );
+
+  initial begin
+    clk     = 1'b0;
+    rst_n   = 1'b0;
+    test_en = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+
+  longint unsigned rng_state;
+
+  function automatic int unsigned next_random();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[47:16];
+  endfunction
+
+  // Two calls in one expression would be evaluated in an order that depends
+  // on the simulator, so wide values are built here.
+  function automatic logic [63:0] next_random_wide();
+    logic [63:0] result;
+    result[63:32] = next_random();
+    result[31:0]  = next_random();
+    return result;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'(next_random() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'(next_random() % 100) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Reference table
+  // ===========================================================================
+
+  int model_entry[2][PATTERNS][PHASES];
+  int model_epoch[2];
+  int model_l[2];
+  int model_active;
+  int last_load[2];  // last cycle in which a word in flight loads the bank
+
+  function automatic void model_reset();
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        // b(k-2) is the third bit from the top of an L_MAX pattern
+        for (int bank = 0; bank < 2; bank++) begin
+          model_entry[bank][pattern][phase] =
+              ((pattern >> (L_MAX - 2)) % 2 == 1) ? RESET_ENTRY : -RESET_ENTRY;
+        end
+      end
+    end
+    model_epoch  = '{0, 0};
+    model_l      = '{L_MAX, L_MAX};
+    model_active = 0;
+    last_load    = '{-1, -1};
+  endfunction
+
+  // ===========================================================================
+  // Reference metrics
+  // ===========================================================================
+
+  function automatic int reference_metric(int x0, int x1, int r0, int r1);
+    int d0;
+    int d1;
+    int metric;
+    d0     = 4 * x0 - r0;
+    d1     = 4 * x1 - r1;
+    metric = (d0 * d0) / 256 + (d1 * d1) / 256;
+    return (metric > METRIC_LIMIT) ? METRIC_LIMIT : metric;
+  endfunction
+
+  // ===========================================================================
+  // Words in flight
+  // ===========================================================================
+
+  word_tag_t history_tag   [  RING];
+  int        history_epoch [  RING];
+  int        history_metric[  RING] [    BLOCKS][BLOCK_SPAN] [PATTERNS];
+  int        sample_value  [BLOCKS] [BLOCK_SPAN][    PHASES];
+
+  function automatic void clear_history();
+    for (int slot = 0; slot < RING; slot++) history_tag[slot] = '0;
+  endfunction
+
+  // ===========================================================================
+  // Scenario
+  // ===========================================================================
+
+  typedef struct {
+    int cycles;
+    int valid_percent;
+    int l_mode;  // 0 bank L, 1 random per word, 2 rotating per word
+    int sample_mode;  // 0 uniform, 1 rails, 2 mixed
+    int entry_mode;  // 0 uniform, 1 rails, 2 mixed
+    int write_percent;
+    int swap_percent;
+    int copy_percent;
+    int bad_epoch_percent;
+    bit test_enable;
+    bit reset_inside;
+    int reset_cycles;  // reset at the start of the segment
+  } segment_t;
+
+  segment_t segment;
+  int       cycle;
+  int       rotate_l;
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  longint   words;
+  longint   window_checks;
+  longint   step_checks;
+  longint   saturated_checks;
+  longint   words_at_l       [L_MAX+1];
+  longint   swaps;
+  longint   swaps_in_flight;
+  longint   swap_writes;
+  longint   copies;
+  longint   writes;
+  longint   bad_epochs;
+  longint   resets;
+  longint   other_bank_steps;
+  longint   last_load_writes;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  task automatic check_outputs();
+    logic [RING_W-1:0] slot;
+    int window_count;
+    int pattern_count;
+    int k_symbol;
+    int expected;
+    int older;
+    int newer;
+    int bank;
+    int pattern;
+    int phase;
+    int step;
+    int block;
+    int direction;
+    step_tag_t expected_step;
+
+    // table banks and information
+    for (int item = 0; item < 2 * PATTERNS * PHASES; item++) begin
+      bank    = item / (PATTERNS * PHASES);
+      pattern = (item / PHASES) % PATTERNS;
+      phase   = item % PHASES;
+      if (int'(banks[bank][pattern][phase]) != model_entry[bank][pattern][phase])
+        $fatal(
+            1,
+            "cycle %0d bank %0d pattern %0d phase %0d: %0d, expected %0d",
+            cycle,
+            bank,
+            pattern,
+            phase,
+            banks[bank][pattern][phase],
+            model_entry[bank][pattern][phase]
+        );
+    end
+    if (int'(table_info.bank) != model_active
+        || int'(table_info.active_epoch) != model_epoch[model_active]
+        || int'(table_info.active_l) != model_l[model_active]
+        || int'(table_info.shadow_epoch) != model_epoch[1-model_active]
+        || int'(table_info.shadow_l) != model_l[1-model_active])
+      $fatal(
+          1,
+          "cycle %0d: table information %p, expected bank %0d epochs %p lengths %p",
+          cycle,
+          table_info,
+          model_active,
+          model_epoch,
+          model_l
+      );
+
+    // word tag
+    slot = RING_W'(cycle - BMU_LAT);
+    if (history_tag[slot].valid) begin
+      if (out_tag != history_tag[slot])
+        $fatal(1, "cycle %0d: word tag %p, expected %p", cycle, out_tag, history_tag[slot]);
+    end else if (out_tag.valid) begin
+      $fatal(1, "cycle %0d: word tag valid without a word", cycle);
+    end
+
+    // step tags
+    for (step = 0; step < STEPS; step++) begin
+      slot = RING_W'(cycle - BMU_LAT - 2 * step);
+      if (!history_tag[slot].valid) begin
+        if (step_tags[step].valid)
+          $fatal(1, "cycle %0d step %0d: tag valid without a word", cycle, step);
+        continue;
+      end
+      expected_step.valid = 1'b1;
+      expected_step.bank  = history_tag[slot].bank;
+      expected_step.epoch = epoch_t'(history_epoch[slot]);
+      expected_step.l     = history_tag[slot].l;
+      if (step_tags[step] != expected_step)
+        $fatal(
+            1,
+            "cycle %0d step %0d: step tag %p, expected %p",
+            cycle,
+            step,
+            step_tags[step],
+            expected_step
+        );
+      if (int'(history_tag[slot].bank) != model_active) other_bank_steps++;
+      step_checks++;
+    end
+
+    // branch metrics of every step, block and direction
+    for (int item = 0; item < STEPS * BLOCKS * DIRECTIONS; item++) begin
+      step      = item / (BLOCKS * DIRECTIONS);
+      block     = (item / DIRECTIONS) % BLOCKS;
+      direction = item % DIRECTIONS;
+      slot      = RING_W'(cycle - BMU_LAT - 2 * step);
+      if (!history_tag[slot].valid) continue;
+      window_count  = 2 ** (int'(history_tag[slot].l) + 2);
+      pattern_count = 2 ** (int'(history_tag[slot].l) + 1);
+      k_symbol      = (direction == 0) ? 2 * step : BLOCK_SPAN - 2 - 2 * step;
+      for (int window = 0; window < window_count; window++) begin
+        newer    = history_metric[slot][block][k_symbol+1][window/2];
+        older    = history_metric[slot][block][k_symbol][window%pattern_count];
+        expected = newer + older;
+        if (int'(bm[block][direction][step][window]) != expected)
+          $fatal(
+              1,
+              "cycle %0d block %0d direction %0d step %0d window %0d L %0d: %0d, expected %0d",
+              cycle,
+              block,
+              direction,
+              step,
+              window,
+              history_tag[slot].l,
+              bm[block][direction][step][window],
+              expected
+          );
+        window_checks++;
+        if (newer == METRIC_LIMIT || older == METRIC_LIMIT) saturated_checks++;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  function automatic int random_sample();
+    case (segment.sample_mode)
+      1: return chance(50) ? SAMPLE_MIN : SAMPLE_MAX;
+      2: return chance(50) ? (chance(50) ? SAMPLE_MIN : SAMPLE_MAX) : pick(SAMPLE_MIN, SAMPLE_MAX);
+      default: return pick(SAMPLE_MIN, SAMPLE_MAX);
+    endcase
+  endfunction
+
+  function automatic int random_entry();
+    case (segment.entry_mode)
+      1: return chance(50) ? ENTRY_MIN : ENTRY_MAX;
+      2: return chance(50) ? (chance(50) ? ENTRY_MIN : ENTRY_MAX) : pick(ENTRY_MIN, ENTRY_MAX);
+      default: return pick(ENTRY_MIN, ENTRY_MAX);
+    endcase
+  endfunction
+
+  // Drives the inputs of one cycle and advances the reference table to the
+  // state that follows it. In a reset cycle every input is random and the
+  // reference returns to its reset state.
+  task automatic drive_cycle(input bit stamp_bank, input int stamp_epoch, input int stamp_l,
+                             input bit in_reset);
+    logic [RING_W-1:0] slot;
+    int length;
+    int shadow;
+    bit do_write;
+    bit do_swap;
+    bit do_copy;
+    pattern_t write_pattern;
+    int write_entry[PHASES];
+    int swap_epoch;
+    int swap_l;
+    int block;
+    int symbol;
+    int phase;
+
+    slot = RING_W'(cycle);
+    history_tag[slot] = '0;
+    tag = '0;
+    test_en = segment.test_enable;
+    rst_n = !in_reset;
+
+    if (in_reset) begin
+      tag = word_tag_t'(next_random_wide());
+      for (int item = 0; item < BLOCKS * BLOCK_SPAN; item++) begin
+        blocks[item/BLOCK_SPAN][item%BLOCK_SPAN] = symbol_samples_t'(next_random());
+      end
+      table_write = table_write_t'(next_random_wide());
+      table_ctrl  = table_ctrl_t'(next_random());
+      model_reset();
+      clear_history();
+      return;
+    end
+
+    // word
+    if (chance(segment.valid_percent)) begin
+      case (segment.l_mode)
+        1: length = pick(L_MIN, L_MAX);
+        2: begin
+          length   = rotate_l;
+          rotate_l = (rotate_l == L_MAX) ? L_MIN : rotate_l + 1;
+        end
+        default: length = stamp_l;
+      endcase
+      tag.valid = 1'b1;
+      tag.bank  = stamp_bank;
+      tag.epoch = epoch_t'(stamp_epoch);
+      if (chance(segment.bad_epoch_percent)) begin
+        tag.epoch = epoch_t'(stamp_epoch + pick(1, EPOCHS - 1));
+        bad_epochs++;
+      end
+      tag.l = l_t'(length);
+      tag.squelch = squelch_t'(next_random());
+      tag.tap_pos = SYMBOL_W'(next_random());
+      tag.tap_samples = symbol_samples_t'(next_random());
+      tag.seq = seq_t'(next_random());
+      for (int item = 0; item < BLOCKS * BLOCK_SPAN * PHASES; item++) begin
+        block = item / (BLOCK_SPAN * PHASES);
+        symbol = (item / PHASES) % BLOCK_SPAN;
+        phase = item % PHASES;
+        sample_value[block][symbol][phase] = random_sample();
+        blocks[block][symbol][phase] = sample_t'(sample_value[block][symbol][phase]);
+      end
+      for (int item = 0; item < BLOCKS * BLOCK_SPAN; item++) begin
+        block  = item / BLOCK_SPAN;
+        symbol = item % BLOCK_SPAN;
+        for (int pattern = 0; pattern < 2 ** (length + 1); pattern++) begin
+          history_metric[slot][block][symbol][pattern] = reference_metric(
+              sample_value[block][symbol][0],
+              sample_value[block][symbol][1],
+              model_entry[stamp_bank][pattern][0],
+              model_entry[stamp_bank][pattern][1]
+          );
+        end
+      end
+      history_tag[slot] = tag;
+      history_epoch[slot] = model_epoch[stamp_bank];
+      last_load[stamp_bank] = cycle + LAST_LOAD;
+      words++;
+      words_at_l[length]++;
+    end else begin
+      for (int item = 0; item < BLOCKS * BLOCK_SPAN; item++) begin
+        blocks[item/BLOCK_SPAN][item%BLOCK_SPAN] = symbol_samples_t'(next_random());
+      end
+    end
+
+    // table port, kept off a bank that words in flight still read
+    shadow = 1 - model_active;
+    do_write = chance(segment.write_percent) && cycle >= last_load[shadow];
+    do_swap = chance(segment.swap_percent) && cycle >= last_load[shadow];
+    do_copy = !do_write && !do_swap && chance(segment.copy_percent) && cycle >= last_load[shadow];
+    write_pattern = pattern_t'(pick(0, PATTERNS - 1));
+    for (phase = 0; phase < PHASES; phase++) write_entry[phase] = random_entry();
+    swap_epoch = chance(80) ? (model_epoch[model_active] + 1) % EPOCHS : pick(0, EPOCHS - 1);
+    swap_l = pick(L_MIN, L_MAX);
+
+    table_write = table_write_t'(next_random());
+    table_write.valid = do_write;
+    table_write.src = write_src_t'(pick(0, 3));
+    table_write.pattern = write_pattern;
+    for (phase = 0; phase < PHASES; phase++) table_write.entry[phase] = rep_t'(write_entry[phase]);
+    table_ctrl = table_ctrl_t'(next_random());
+    table_ctrl.swap = do_swap;
+    table_ctrl.copy = do_copy;
+    table_ctrl.epoch = epoch_t'(swap_epoch);
+    table_ctrl.l = l_t'(swap_l);
+
+    // reference table update at the end of the cycle
+    if (do_write) begin
+      // the last step of a word loads this bank in the same cycle
+      if (cycle == last_load[shadow]) last_load_writes++;
+      for (phase = 0; phase < PHASES; phase++) begin
+        model_entry[shadow][write_pattern][phase] = write_entry[phase];
+      end
+      writes++;
+    end
+    if (do_swap) begin
+      if (cycle < last_load[model_active]) swaps_in_flight++;
+      if (do_write) swap_writes++;
+      model_epoch[shadow] = swap_epoch;
+      model_l[shadow] = swap_l;
+      model_active = shadow;
+      swaps++;
+    end
+    if (do_copy) begin
+      model_entry[shadow] = model_entry[model_active];
+      model_epoch[shadow] = model_epoch[model_active];
+      model_l[shadow] = model_l[model_active];
+      copies++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  segment_t plan[$];
+
+  function automatic segment_t make_segment(
+      int cycles, int valid_percent, int l_mode, int sample_mode, int entry_mode, int write_percent,
+      int swap_percent, int copy_percent, int bad_epoch_percent, bit test_enable, bit reset_inside);
+    segment_t result;
+    result.cycles            = cycles;
+    result.valid_percent     = valid_percent;
+    result.l_mode            = l_mode;
+    result.sample_mode       = sample_mode;
+    result.entry_mode        = entry_mode;
+    result.write_percent     = write_percent;
+    result.swap_percent      = swap_percent;
+    result.copy_percent      = copy_percent;
+    result.bad_epoch_percent = bad_epoch_percent;
+    result.test_enable       = test_enable;
+    result.reset_inside      = reset_inside;
+    result.reset_cycles      = 0;
+    return result;
+  endfunction
+
+  initial begin
+    int seed;
+    bit stamp_bank;
+    int stamp_epoch;
+    int stamp_l;
+    int reset_at;
+    bit armed;
+    bit in_reset;
+    bit next_bank;
+    int next_epoch;
+    int next_l;
+
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    repeat (4) void'(next_random());
+
+    // reset table with back-to-back words, then a mix of traffic and swaps
+    plan.push_back(make_segment(120, 100, 0, 0, 0, 0, 0, 0, 0, 0, 0));
+    plan.push_back(make_segment(400, 100, 0, 0, 0, 60, 0, 0, 0, 0, 0));
+    plan.push_back(make_segment(600, 100, 1, 0, 0, 50, 8, 2, 10, 0, 0));
+    plan.push_back(make_segment(400, 100, 2, 0, 2, 50, 10, 0, 0, 0, 0));
+    plan.push_back(make_segment(400, 40, 1, 2, 2, 70, 20, 5, 10, 0, 0));
+    plan.push_back(make_segment(300, 100, 1, 1, 1, 80, 10, 0, 0, 0, 0));
+    plan.push_back(make_segment(300, 15, 2, 0, 0, 30, 30, 10, 0, 0, 0));
+    plan.push_back(make_segment(300, 100, 1, 2, 0, 50, 10, 5, 0, 1, 0));
+    plan.push_back(make_segment(300, 70, 1, 0, 2, 50, 10, 5, 0, 0, 1));
+    plan.push_back(make_segment(300, 100, 0, 2, 2, 90, 50, 0, 0, 0, 0));
+    for (int index = 0; index < 8; index++) begin
+      segment.cycles            = pick(100, 400);
+      segment.valid_percent     = pick(10, 100);
+      segment.l_mode            = pick(0, 2);
+      segment.sample_mode       = pick(0, 2);
+      segment.entry_mode        = pick(0, 2);
+      segment.write_percent     = pick(0, 90);
+      segment.swap_percent      = pick(0, 30);
+      segment.copy_percent      = pick(0, 10);
+      segment.bad_epoch_percent = pick(0, 20);
+      segment.test_enable       = chance(20);
+      segment.reset_inside      = chance(30);
+      segment.reset_cycles      = 0;
+      plan.push_back(segment);
+    end
+    plan.push_back(make_segment(RING, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0));
+    plan[0].reset_cycles = 4;
+
+    // One iteration per cycle. Outputs are checked and inputs driven at the
+    // falling edge.
+    cycle = 0;
+    armed = 1'b0;
+    rotate_l = L_MIN;
+    stamp_bank = 1'b0;
+    stamp_epoch = 0;
+    stamp_l = L_MAX;
+    foreach (plan[index]) begin
+      segment  = plan[index];
+      reset_at = segment.reset_inside ? pick(10, segment.cycles - 10) : -1;
+      for (int count = 0; count < segment.cycles; count++) begin
+        @(negedge clk);
+        if (armed) check_outputs();
+        in_reset = count < segment.reset_cycles || (reset_at >= 0 && count - reset_at inside {0, 1});
+        if (in_reset && armed && count == reset_at) resets++;
+        // the next word is stamped with the state of this cycle, before its update
+        next_bank  = model_active[0];
+        next_epoch = model_epoch[model_active];
+        next_l     = model_l[model_active];
+        drive_cycle(stamp_bank, stamp_epoch, stamp_l, in_reset);
+        if (in_reset) begin
+          armed      = 1'b1;
+          next_bank  = model_active[0];
+          next_epoch = model_epoch[model_active];
+          next_l     = model_l[model_active];
+        end
+        stamp_bank  = next_bank;
+        stamp_epoch = next_epoch;
+        stamp_l     = next_l;
+        cycle++;
+      end
+    end
+
+    // coverage of the stated cases
+    for (int length = L_MIN; length <= L_MAX; length++) begin
+      if (words_at_l[length] == 0) $fatal(1, "no word at L = %0d", length);
+    end
+    if (saturated_checks == 0) $fatal(1, "no saturated symbol metric checked");
+    if (swaps_in_flight == 0) $fatal(1, "no swap with words in flight");
+    if (swap_writes == 0) $fatal(1, "no write in a swap cycle");
+    if (copies == 0) $fatal(1, "no copy");
+    if (bad_epochs == 0) $fatal(1, "no word with a foreign epoch");
+    if (resets == 0) $fatal(1, "no reset under traffic");
+    if (other_bank_steps == 0) $fatal(1, "no step read the shadow bank");
+    if (last_load_writes == 0) $fatal(1, "no write in the cycle of a last bank load");
+
+    $display(
+        "PASS tb_bmu seed=%0d cycles=%0d words=%0d steps=%0d windows=%0d saturated=%0d swaps=%0d in_flight=%0d swap_writes=%0d copies=%0d writes=%0d last_load_writes=%0d resets=%0d",
+        seed, cycle, words, step_checks, window_checks, saturated_checks, swaps, swaps_in_flight,
+        swap_writes, copies, writes, last_load_writes, resets);
+    $finish;
+  end
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  initial begin
+    repeat (CYCLE_LIMIT) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles without an end", CYCLE_LIMIT);
+  end
+
+endmodule

@@ -1,0 +1,250 @@
+// =============================================================================
+// eru_bmu_step.sv : branch metrics of one radix-4 step position
+// =============================================================================
+
+module eru_bmu_step
+  import eru_pkg::*;
+(
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
+    input  logic                                                      i_test_en,
+    input  table_t          [       1:0]                              i_banks,
+    input  epoch_t          [       1:0]                              i_epochs,
+    input  logic                                                      i_valid,
+    input  logic                                                      i_bank,
+    input  l_t                                                        i_l,
+    input  symbol_samples_t [BLOCKS-1:0][DIRECTIONS-1:0][        1:0] i_samples,
+    output bm4_t            [BLOCKS-1:0][DIRECTIONS-1:0][WINDOWS-1:0] o_bm,
+    output step_tag_t                                                 o_tag
+);
+
+  // ===========================================================================
+  // Group bounds
+  // ===========================================================================
+
+  // Group 0 holds every pattern used at L_MIN, and group g adds the patterns
+  // that L_MIN + g needs on top of those of L_MIN + g - 1.
+  function automatic int group_first(int group);
+    return (group == 0) ? 0 : 2 ** (L_MIN + group);
+  endfunction
+
+  function automatic int group_last(int group);
+    return 2 ** (L_MIN + group + 1) - 1;
+  endfunction
+
+  function automatic logic group_on(logic valid, l_t l, int group);
+    return valid && (l >= l_t'(L_MIN + group));
+  endfunction
+
+  // ===========================================================================
+  // Symbol metric
+  // ===========================================================================
+
+  function automatic bm_t symbol_metric(symbol_samples_t samples, entry_t entry);
+    logic signed [  DIFF_W-1:0] scaled;
+    logic signed [  DIFF_W-1:0] diff;
+    logic signed [2*DIFF_W-1:0] product;
+    logic        [  SQUARE_W:0] sum;
+    sum = '0;
+    for (int phase = 0; phase < PHASES; phase++) begin
+      scaled  = DIFF_W'($signed({samples[phase], 2'b00}));
+      diff    = scaled - DIFF_W'(entry[phase]);
+      product = diff * diff;
+      sum     = sum + (SQUARE_W + 1)'(product >> 8);
+    end
+    return sum[SQUARE_W] ? bm_t'(BM_MAX) : sum[BM_W-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Step tags
+  // ===========================================================================
+
+  step_tag_t load_tag;
+  step_tag_t metric_tag_r;
+  step_tag_t pair_tag_r;
+  step_tag_t out_tag_r;
+
+  always_comb begin
+    load_tag.valid = i_valid;
+    load_tag.bank  = i_bank;
+    load_tag.epoch = i_epochs[i_bank];
+    load_tag.l     = i_l;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      metric_tag_r <= '0;
+      pair_tag_r   <= '0;
+      out_tag_r    <= '0;
+    end else begin
+      metric_tag_r <= load_tag;
+      pair_tag_r   <= metric_tag_r;
+      out_tag_r    <= pair_tag_r;
+    end
+  end
+
+  assign o_tag = out_tag_r;
+
+  // ===========================================================================
+  // Bank mux register
+  // ===========================================================================
+
+  table_t              selected;
+  table_t              entries;
+  logic   [GROUPS-1:0] load_on;
+
+  assign selected = i_banks[i_bank];
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_bank_group
+    localparam int FIRST = group_first(group);
+    localparam int LAST = group_last(group);
+    logic load_clk;
+    entry_t [LAST-FIRST:0] entry_r;
+
+    assign load_on[group] = group_on(i_valid, i_l, group);
+
+    eru_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_enable (load_on[group]),
+        .i_test_en(i_test_en),
+        .o_gclk   (load_clk)
+    );
+
+    always_ff @(posedge load_clk) entry_r <= selected[LAST:FIRST];
+
+    assign entries[LAST:FIRST] = entry_r;
+  end
+
+  // ===========================================================================
+  // Subtract, square and phase sum
+  // ===========================================================================
+
+  bm_t [BLOCKS-1:0][DIRECTIONS-1:0][1:0][PATTERNS-1:0] metric_nxt;
+  bm_t [BLOCKS-1:0][DIRECTIONS-1:0][1:0][PATTERNS-1:0] metrics;
+
+  // One loop runs over both symbols, so that the simulator does not unroll
+  // 2 x PATTERNS copies of the metric.
+  always_comb begin
+    for (int block = 0; block < BLOCKS; block++) begin
+      for (int direction = 0; direction < DIRECTIONS; direction++) begin
+        for (int row = 0; row < 2 * PATTERNS; row++) begin
+          metric_nxt[block][direction][row>>PATTERN_W][row[PATTERN_W-1:0]] = symbol_metric(
+              i_samples[block][direction][row>>PATTERN_W], entries[row[PATTERN_W-1:0]]);
+        end
+      end
+    end
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_metric_group
+    localparam int FIRST = group_first(group);
+    localparam int LAST = group_last(group);
+    logic metric_clk;
+
+    eru_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_enable (group_on(metric_tag_r.valid, metric_tag_r.l, group)),
+        .i_test_en(i_test_en),
+        .o_gclk   (metric_clk)
+    );
+
+    for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+      bm_t [DIRECTIONS-1:0][1:0][LAST-FIRST:0] metric_r;
+
+      always_ff @(posedge metric_clk) begin
+        for (int direction = 0; direction < DIRECTIONS; direction++) begin
+          for (int symbol = 0; symbol < 2; symbol++) begin
+            metric_r[direction][symbol] <= metric_nxt[block][direction][symbol][LAST:FIRST];
+          end
+        end
+      end
+
+      for (genvar direction = 0; direction < DIRECTIONS; direction++) begin : g_direction
+        for (genvar symbol = 0; symbol < 2; symbol++) begin : g_symbol
+          assign metrics[block][direction][symbol][LAST:FIRST] = metric_r[direction][symbol];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Radix-4 pair sum
+  // ===========================================================================
+
+  // The pattern of symbol k is the window modulo 2^(L+1), so its index is the
+  // only one that depends on L.
+  function automatic int older_pattern(int window, l_t l);
+    int result;
+    result = window % PATTERNS;
+    for (int length = L_MIN; length < L_MAX; length++) begin
+      if (l == l_t'(length)) result = window % (2 ** (length + 1));
+    end
+    return result;
+  endfunction
+
+  bm4_t [BLOCKS-1:0][DIRECTIONS-1:0][WINDOWS-1:0] bm_nxt;
+
+  always_comb begin
+    for (int block = 0; block < BLOCKS; block++) begin
+      for (int direction = 0; direction < DIRECTIONS; direction++) begin
+        for (int window = 0; window < WINDOWS; window++) begin
+          bm_nxt[block][direction][window] =
+              BM4_W'(metrics[block][direction][1][window>>1])
+              + BM4_W'(metrics[block][direction][0][older_pattern(window, pair_tag_r.l)]);
+        end
+      end
+    end
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_window_group
+    localparam int FIRST = 2 * group_first(group);
+    localparam int LAST = 2 * group_last(group) + 1;
+    logic pair_clk;
+
+    eru_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_enable (group_on(pair_tag_r.valid, pair_tag_r.l, group)),
+        .i_test_en(i_test_en),
+        .o_gclk   (pair_clk)
+    );
+
+    for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+      bm4_t [DIRECTIONS-1:0][LAST-FIRST:0] bm_r;
+
+      always_ff @(posedge pair_clk) begin
+        for (int direction = 0; direction < DIRECTIONS; direction++) begin
+          bm_r[direction] <= bm_nxt[block][direction][LAST:FIRST];
+        end
+      end
+
+      for (genvar direction = 0; direction < DIRECTIONS; direction++) begin : g_direction
+        assign o_bm[block][direction][LAST:FIRST] = bm_r[direction];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  localparam l_t SHORTEST = l_t'(L_MIN);
+  localparam l_t LONGEST = l_t'(L_MAX);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_valid_known :
+  assert property (disable iff (!i_rst_n) !$isunknown(i_valid));
+
+  a_load_known :
+  assert property (disable iff (!i_rst_n) i_valid |-> !$isunknown({i_bank, i_l}));
+
+  a_load_l_range :
+  assert property (disable iff (!i_rst_n) i_valid |-> i_l inside {[SHORTEST : LONGEST]});
+
+  a_metric_l_range :
+  assert property (disable iff (!i_rst_n) metric_tag_r.valid |-> metric_tag_r.l inside {[SHORTEST : LONGEST]});
+
+  a_pair_l_range :
+  assert property (disable iff (!i_rst_n) pair_tag_r.valid |-> pair_tag_r.l inside {[SHORTEST : LONGEST]});
+
+endmodule

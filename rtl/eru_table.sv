@@ -1,0 +1,145 @@
+// =============================================================================
+// eru_table.sv : active and shadow representative table banks
+// =============================================================================
+
+module eru_table
+  import eru_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_test_en,
+    input  table_write_t       i_write,
+    input  table_ctrl_t        i_ctrl,
+    output table_t       [1:0] o_banks,
+    output epoch_t       [1:0] o_epochs,
+    output table_info_t        o_info
+);
+
+  // ===========================================================================
+  // Reset table
+  // ===========================================================================
+
+  function automatic table_t reset_table();
+    table_t result;
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        if (pattern[L_MAX-DEFAULT_BIT]) result[pattern][phase] = REP_W'(REP_DEFAULT);
+        else result[pattern][phase] = REP_W'(-REP_DEFAULT);
+      end
+    end
+    return result;
+  endfunction
+
+  localparam table_t RESET_TABLE = reset_table();
+
+  // ===========================================================================
+  // Bank pointer, epochs and memory lengths
+  // ===========================================================================
+
+  logic         active_r;
+  logic         shadow;
+  epoch_t [1:0] epoch_r;
+  l_t     [1:0] l_r;
+
+  assign shadow = !active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      epoch_r  <= '0;
+      l_r      <= {2{l_t'(L_MAX)}};
+    end else if (i_ctrl.swap) begin
+      active_r        <= shadow;
+      epoch_r[shadow] <= i_ctrl.epoch;
+      l_r[shadow]     <= i_ctrl.l;
+    end else if (i_ctrl.copy) begin
+      epoch_r[shadow] <= epoch_r[active_r];
+      l_r[shadow]     <= l_r[active_r];
+    end
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  // A write in the swap cycle still lands in the bank that was the shadow
+  // before the swap, because both use the pointer of the current cycle.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic   bank_clk;
+    logic   bank_enable;
+    logic   copy_in;
+    logic   write_in;
+    table_t entries_r;
+
+    assign copy_in     = i_ctrl.copy && (shadow == 1'(bank));
+    assign write_in    = i_write.valid && (shadow == 1'(bank));
+    assign bank_enable = !i_rst_n || copy_in || write_in;
+
+    eru_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_enable (bank_enable),
+        .i_test_en(i_test_en),
+        .o_gclk   (bank_clk)
+    );
+
+    always_ff @(posedge bank_clk) begin
+      if (!i_rst_n) entries_r <= RESET_TABLE;
+      else if (copy_in) entries_r <= o_banks[1-bank];
+      else if (write_in) entries_r[i_write.pattern] <= i_write.entry;
+    end
+
+    assign o_banks[bank] = entries_r;
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign o_epochs = epoch_r;
+
+  always_comb begin
+    o_info.bank         = active_r;
+    o_info.active_epoch = epoch_r[active_r];
+    o_info.active_l     = l_r[active_r];
+    o_info.shadow_epoch = epoch_r[shadow];
+    o_info.shadow_l     = l_r[shadow];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  localparam l_t SHORTEST = l_t'(L_MIN);
+  localparam l_t LONGEST = l_t'(L_MAX);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_swap_copy_exclusive :
+  assert property (disable iff (!i_rst_n) !(i_ctrl.swap && i_ctrl.copy));
+
+  a_write_copy_exclusive :
+  assert property (disable iff (!i_rst_n) !(i_write.valid && i_ctrl.copy));
+
+  a_control_known :
+  assert property (disable iff (!i_rst_n) !$isunknown({i_write.valid, i_ctrl.swap, i_ctrl.copy}));
+
+  a_write_known :
+  assert property (disable iff (!i_rst_n) i_write.valid |-> !$isunknown(i_write));
+
+  a_swap_l_range :
+  assert property (disable iff (!i_rst_n) i_ctrl.swap |-> i_ctrl.l inside {[SHORTEST : LONGEST]});
+
+  a_swap_toggles :
+  assert property (disable iff (!i_rst_n) i_ctrl.swap |=> active_r != $past(active_r));
+
+  a_swap_epoch :
+  assert property (disable iff (!i_rst_n) i_ctrl.swap |=> epoch_r[active_r] == $past(i_ctrl.epoch));
+
+  a_copy_entries :
+  assert property (disable iff (!i_rst_n) i_ctrl.copy |=> o_banks[0] == o_banks[1]);
+
+  a_copy_info :
+  assert property (disable iff (!i_rst_n) i_ctrl.copy |=> {epoch_r[0], l_r[0]} == {epoch_r[1], l_r[1]});
+
+endmodule
