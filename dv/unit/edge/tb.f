@@ -1,0 +1,5 @@
+rtl/eru_pkg.sv
+rtl/eru_ingress.sv
+rtl/eru_window.sv
+rtl/eru_egress.sv
+dv/unit/edge/tb_edge.sv

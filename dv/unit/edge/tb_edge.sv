@@ -1,0 +1,836 @@
+// =============================================================================
+// tb_edge.sv : ingress, window and egress smoke test
+// =============================================================================
+
+module tb_edge;
+  import eru_pkg::*;
+
+  localparam int WATCHDOG = 60000;
+  localparam int MAX_WORDS = 40000;
+  localparam int CODE_MAX = 2 ** SAMPLE_W - 1;
+  localparam int CODE_MID = 2 ** (SAMPLE_W - 1);
+  localparam int RAMP_WORDS = (CODE_MAX + SAMPLES) / SAMPLES;
+  localparam int RUN_MAX = 255;
+  localparam int SINCE_MAX = 127;
+  localparam int HOLDOFF_WORDS = 3;
+
+  typedef enum int {
+    DATA_RANDOM,
+    DATA_LOW,
+    DATA_HIGH,
+    DATA_RAMP
+  } data_kind_t;
+
+  // ===========================================================================
+  // Clock and watchdog
+  // ===========================================================================
+
+  logic clk;
+  int   cycle;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+  end
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "tb_edge: watchdog expired at cycle %0d", cycle);
+  end
+
+  // ===========================================================================
+  // Units under test
+  // ===========================================================================
+
+  logic                                                      rst_n;
+  logic                                                      adc_valid;
+  logic                                                      adc_los;
+  logic            [SAMPLES*SAMPLE_W-1:0]                    adc_data;
+  cfg_t                                                      cfg;
+  table_info_t                                               table_info;
+  logic                                                      acquired;
+
+  logic                                                      word_valid;
+  sample_t         [         SAMPLES-1:0]                    word_samples;
+  word_flags_t                                               word_flags;
+  logic            [    CLIP_COUNT_W-1:0]                    word_clip_count;
+  logic                                                      word_flush;
+  logic                                                      ingress_los;
+  logic                                                      ingress_stuck;
+  irq_t                                                      ingress_events;
+
+  symbol_samples_t [          BLOCKS-1:0][   BLOCK_SPAN-1:0] blocks;
+  word_tag_t                                                 tag;
+
+  logic            [          BLOCKS-1:0][BLOCK_SYMBOLS-1:0] egress_bits;
+  word_tag_t                                                 egress_tag;
+  logic                                                      dec_valid;
+  logic                                                      dec_squelch;
+  epoch_t                                                    dec_epoch;
+  logic            [         SYMBOLS-1:0]                    dec_data;
+  tap_t                                                      tap;
+
+  eru_ingress u_ingress (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_adc_valid (adc_valid),
+      .i_adc_los   (adc_los),
+      .i_adc_data  (adc_data),
+      .i_cfg       (cfg),
+      .o_valid     (word_valid),
+      .o_samples   (word_samples),
+      .o_flags     (word_flags),
+      .o_clip_count(word_clip_count),
+      .o_flush     (word_flush),
+      .o_los       (ingress_los),
+      .o_stuck     (ingress_stuck),
+      .o_events    (ingress_events)
+  );
+
+  eru_window u_window (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_valid     (word_valid),
+      .i_samples   (word_samples),
+      .i_flags     (word_flags),
+      .i_flush     (word_flush),
+      .i_table_info(table_info),
+      .i_acquired  (acquired),
+      .o_blocks    (blocks),
+      .o_tag       (tag)
+  );
+
+  eru_egress u_egress (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_bits       (egress_bits),
+      .i_tag        (egress_tag),
+      .o_dec_valid  (dec_valid),
+      .o_dec_squelch(dec_squelch),
+      .o_dec_epoch  (dec_epoch),
+      .o_dec_data   (dec_data),
+      .o_tap        (tap)
+  );
+
+  // ===========================================================================
+  // Checking
+  // ===========================================================================
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+      if (errors >= 20) $fatal(1, "tb_edge: too many errors");
+    end
+  endtask
+
+  // ===========================================================================
+  // Reference model of the ingress
+  // ===========================================================================
+
+  int  word_cycle      [MAX_WORDS];
+  bit  word_start      [MAX_WORDS];
+  bit  word_los        [MAX_WORDS];
+  bit  word_stuck      [MAX_WORDS];
+  bit  word_holdoff    [MAX_WORDS];
+  bit  word_event_los  [MAX_WORDS];
+  bit  word_event_stuck[MAX_WORDS];
+  int  word_clips      [MAX_WORDS];
+  byte word_mapped     [MAX_WORDS] [SAMPLES];
+  int  word_count = 0;
+
+  int  reset_log       [        $];
+  int  disable_log     [        $];
+
+  bit  model_enable;
+  bit  model_started;
+  int  model_run;
+  int  model_since;
+  int  model_last;
+  bit  model_los;
+  bit  model_stuck;
+
+  function automatic bit reset_in(int first, int last);
+    foreach (reset_log[i]) begin
+      if (reset_log[i] >= first && reset_log[i] <= last) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int correct_sample(int code, bit polarity, int offset, int level,
+                                        output bit clipped);
+    int value;
+    value = code - CODE_MID;
+    if (polarity) value = (value == -64) ? 63 : -value;
+    value = value + offset;
+    if (value > 63) value = 63;
+    if (value < -64) value = -64;
+    clipped = 1'b0;
+    if (value > level) begin
+      value   = level;
+      clipped = 1'b1;
+    end else if (value < -level) begin
+      value   = -level;
+      clipped = 1'b1;
+    end
+    return value;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The model reads only the ingress fields of the configuration.
+  function automatic void model_accept(int t, bit los, logic [SAMPLES*SAMPLE_W-1:0] data,
+                                       cfg_t settings);
+    // verilator lint_on UNUSEDSIGNAL
+    int n;
+    int zeroed[SAMPLES];
+    bit all_low;
+    bit all_high;
+    bit clipped;
+    n = word_count++;
+    if (n >= MAX_WORDS) $fatal(1, "tb_edge: word record full");
+    word_cycle[n] = t;
+    word_start[n] = !model_started;
+    word_los[n] = los;
+    model_started = 1'b1;
+
+    // railed run and stuck flag
+    all_low = 1'b1;
+    all_high = 1'b1;
+    for (int i = 0; i < SAMPLES; i++) begin
+      if (int'(data[i*SAMPLE_W+:SAMPLE_W]) != 0) all_low = 1'b0;
+      if (int'(data[i*SAMPLE_W+:SAMPLE_W]) != CODE_MAX) all_high = 1'b0;
+    end
+    if (all_low || all_high) model_run = (model_run < RUN_MAX) ? model_run + 1 : RUN_MAX;
+    else model_run = 0;
+    word_stuck[n] = (settings.stuck_words != 0) && (model_run >= int'(settings.stuck_words));
+
+    // holdoff
+    if (los) begin
+      word_holdoff[n] = 1'b0;
+      model_since     = 0;
+    end else begin
+      word_holdoff[n] = model_since < int'(settings.los_holdoff);
+      model_since     = (model_since < SINCE_MAX) ? model_since + 1 : SINCE_MAX;
+    end
+
+    // events
+    word_event_los[n]   = los && !model_los;
+    word_event_stuck[n] = word_stuck[n] && !model_stuck;
+    model_los           = los;
+    model_stuck         = word_stuck[n];
+
+    // correction, zeroing and phase mapping
+    word_clips[n]       = 0;
+    for (int i = 0; i < SAMPLES; i++) begin
+      zeroed[i] = correct_sample(
+          int'(data[i*SAMPLE_W+:SAMPLE_W]),
+          settings.polarity,
+          int'(settings.offset),
+          int'(settings.clip),
+          clipped
+      );
+      if (clipped) word_clips[n]++;
+      if (los || word_stuck[n]) zeroed[i] = 0;
+    end
+    for (int i = 0; i < SAMPLES; i++) begin
+      if (!settings.phase) word_mapped[n][i] = byte'(zeroed[i]);
+      else if (i > 0) word_mapped[n][i] = byte'(zeroed[i-1]);
+      else word_mapped[n][i] = byte'(word_start[n] ? 0 : model_last);
+    end
+    model_last = zeroed[SAMPLES-1];
+  endfunction
+
+  // ===========================================================================
+  // Table info and acquisition, a known function of the cycle
+  // ===========================================================================
+
+  function automatic logic bank_at(int t);
+    return (t / 2) % 2 == 1;
+  endfunction
+
+  function automatic epoch_t epoch_at(int t);
+    return epoch_t'(5 * t);
+  endfunction
+
+  function automatic l_t l_at(int t);
+    return l_t'(L_MIN + t % 4);
+  endfunction
+
+  function automatic table_info_t info_at(int t);
+    table_info_t info;
+    info.bank         = bank_at(t);
+    info.active_epoch = epoch_at(t);
+    info.active_l     = l_at(t);
+    info.shadow_epoch = epoch_t'(3 * t);
+    info.shadow_l     = l_t'(L_MAX - t % 4);
+    return info;
+  endfunction
+
+  function automatic bit acquired_at(int t);
+    return (t % 23) >= 4;
+  endfunction
+
+  // ===========================================================================
+  // Ingress output check
+  // ===========================================================================
+
+  int ingress_next = 0;
+
+  function automatic bit flush_expected(int t);
+    foreach (disable_log[i]) begin
+      if (disable_log[i] + 3 == t && !reset_in(disable_log[i] + 1, disable_log[i] + 2)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_ingress();
+    bit matched = 1'b0;
+    while (ingress_next < word_count && word_cycle[ingress_next] + INGRESS_LAT <= cycle) begin
+      int n = ingress_next;
+      ingress_next++;
+      if (reset_in(word_cycle[n], word_cycle[n] + INGRESS_LAT - 1)) continue;
+      if (word_cycle[n] + INGRESS_LAT < cycle) begin
+        check(1'b0, $sformatf("word %0d missing at the ingress output", n));
+        continue;
+      end
+      matched = 1'b1;
+      check(word_valid, $sformatf("word %0d not valid at the ingress output", n));
+      check(word_flags.start == word_start[n], $sformatf("word %0d start flag", n));
+      check(word_flags.los == word_los[n], $sformatf("word %0d LOS flag", n));
+      check(word_flags.stuck == word_stuck[n], $sformatf("word %0d stuck flag", n));
+      check(word_flags.holdoff == word_holdoff[n], $sformatf("word %0d holdoff flag", n));
+      check(int'(word_clip_count) == word_clips[n], $sformatf(
+            "word %0d clip count %0d, expected %0d", n, word_clip_count, word_clips[n]));
+      check(ingress_los == word_los[n] && ingress_stuck == word_stuck[n], $sformatf(
+            "word %0d LOS and stuck status", n));
+      check(
+          ingress_events[IRQ_LOS] == word_event_los[n] &&
+            ingress_events[IRQ_STUCK] == word_event_stuck[n] &&
+            (ingress_events & ~(irq_t'(1) << IRQ_LOS | irq_t'(1) << IRQ_STUCK)) == '0,
+          $sformatf("word %0d events %b", n, ingress_events));
+      for (int i = 0; i < SAMPLES; i++) begin
+        if (int'(word_samples[i]) != int'(word_mapped[n][i])) begin
+          check(1'b0, $sformatf(
+                "word %0d sample %0d is %0d, expected %0d",
+                n,
+                i,
+                int'(word_samples[i]),
+                word_mapped[n][i]
+                ));
+          break;
+        end
+      end
+    end
+    if (!matched) begin
+      check(!word_valid, "ingress output valid without an accepted word");
+      check(ingress_events == '0, "ingress event without a word");
+    end
+    check(word_flush == flush_expected(cycle), $sformatf("flush marker is %b", word_flush));
+  endtask
+
+  // ===========================================================================
+  // Window release record and check
+  // ===========================================================================
+
+  int                                           seen_cycle [$];
+  word_tag_t                                    seen_tag   [$];
+  symbol_samples_t [BLOCKS-1:0][BLOCK_SPAN-1:0] seen_blocks[$];
+
+  task automatic collect_release();
+    if (tag.valid) begin
+      seen_cycle.push_back(cycle);
+      seen_tag.push_back(tag);
+      seen_blocks.push_back(blocks);
+    end
+  endtask
+
+  // Release cycle by the three rules of the latency section
+  function automatic void expected_release(int n, output int release_cycle, output bit tail);
+    int accept_cycle = word_cycle[n];
+    tail = 1'b0;
+    if (n + 1 < word_count && !word_start[n+1] && word_cycle[n+1] <= accept_cycle + 1 + HOLD_MAX) begin
+      release_cycle = word_cycle[n+1] + 3;
+      tail          = 1'b1;
+      return;
+    end
+    release_cycle = accept_cycle + 4 + HOLD_MAX;
+    foreach (disable_log[i]) begin
+      if (disable_log[i] >= accept_cycle) begin
+        if (disable_log[i] + 4 < release_cycle) release_cycle = disable_log[i] + 4;
+        break;
+      end
+    end
+  endfunction
+
+  function automatic int span_sample(int n, bit tail, int symbol, int phase);
+    if (symbol < 0) return word_start[n] ? 0 : int'(word_mapped[n-1][2*(SYMBOLS+symbol)+phase]);
+    if (symbol < SYMBOLS) return int'(word_mapped[n][2*symbol+phase]);
+    return tail ? int'(word_mapped[n+1][2*(symbol-SYMBOLS)+phase]) : 0;
+  endfunction
+
+  int release_words = 0;
+  int release_absent = 0;
+  int release_los = 0;
+  int release_stuck = 0;
+  int release_holdoff = 0;
+
+  task automatic check_releases();
+    int       k = 0;
+    int       seq = -1;
+    int       previous_release = 0;
+    int       release_cycle;
+    bit       tail;
+    bit       head;
+    squelch_t squelch;
+    for (int n = 0; n < word_count; n++) begin
+      expected_release(n, release_cycle, tail);
+      if (reset_in(word_cycle[n], release_cycle - 1)) continue;
+      check(release_cycle < cycle, $sformatf("word %0d not yet released at the end", n));
+      seq = (seq < 0 || reset_in(previous_release, release_cycle - 1)) ? 0 : seq + 1;
+      previous_release = release_cycle;
+      head = !word_start[n];
+      squelch.absent = !head || !tail;
+      squelch.los = word_los[n] || (head && word_los[n-1]) || (tail && word_los[n+1]);
+      squelch.stuck = word_stuck[n] || (head && word_stuck[n-1]) || (tail && word_stuck[n+1]);
+      squelch.holdoff = word_holdoff[n];
+      squelch.acquire = !acquired_at(release_cycle - 1);
+      if (k >= seen_cycle.size()) begin
+        check(1'b0, $sformatf("word %0d never released", n));
+        continue;
+      end
+      release_words++;
+      if (squelch.absent) release_absent++;
+      if (squelch.los) release_los++;
+      if (squelch.stuck) release_stuck++;
+      if (squelch.holdoff) release_holdoff++;
+      check(seen_cycle[k] == release_cycle, $sformatf(
+            "word %0d released in cycle %0d, expected %0d", n, seen_cycle[k], release_cycle));
+      check(seen_tag[k].squelch == squelch, $sformatf(
+            "word %0d squelch %b, expected %b", n, seen_tag[k].squelch, squelch));
+      check(seen_tag[k].bank == bank_at(release_cycle - 1) && seen_tag[k].epoch == epoch_at(
+            release_cycle - 1) && seen_tag[k].l == l_at(release_cycle - 1), $sformatf(
+            "word %0d table stamp", n));
+      check(int'(seen_tag[k].seq) == seq % 256, $sformatf(
+            "word %0d seq %0d, expected %0d", n, seen_tag[k].seq, seq % 256));
+      check(int'(seen_tag[k].tap_pos) == seq % SYMBOLS, $sformatf("word %0d tap position", n));
+      for (int phase = 0; phase < PHASES; phase++) begin
+        check(int'(seen_tag[k].tap_samples[phase]) == int'(word_mapped[n][2*(seq%SYMBOLS)+phase]),
+              $sformatf("word %0d tap sample %0d", n, phase));
+      end
+      for (int block = 0; block < BLOCKS; block++) begin
+        for (int i = 0; i < BLOCK_SPAN; i++) begin
+          for (int phase = 0; phase < PHASES; phase++) begin
+            int expected = span_sample(n, tail, block * BLOCK_SYMBOLS - HEAD + i, phase);
+            if (int'(seen_blocks[k][block][i][phase]) != expected) begin
+              check(1'b0, $sformatf(
+                    "word %0d block %0d symbol %0d phase %0d is %0d, expected %0d",
+                    n,
+                    block,
+                    i,
+                    phase,
+                    int'(seen_blocks[k][block][i][phase]),
+                    expected
+                    ));
+            end
+          end
+        end
+      end
+      k++;
+    end
+    check(k == seen_cycle.size(), $sformatf("%0d releases seen, %0d expected", seen_cycle.size(), k
+          ));
+  endtask
+
+  // ===========================================================================
+  // Egress model and check
+  // ===========================================================================
+
+  int                      egress_cycle         [$];
+  logic      [SYMBOLS-1:0] egress_word          [$];
+  word_tag_t               egress_words_tag     [$];
+  logic      [  L_MAX-1:0] egress_previous;
+  int                      egress_checked = 0;
+  int                      egress_squelched = 0;
+
+  task automatic check_idle_egress();
+    check(!dec_valid && !dec_squelch && dec_epoch == '0 && dec_data == '0 && !tap.valid,
+          "decision port not idle");
+  endtask
+
+  task automatic check_egress();
+    bit matched = 1'b0;
+    while (egress_cycle.size() > 0 && egress_cycle[0] + EGRESS_LAT <= cycle) begin
+      int                      u = egress_cycle.pop_front();
+      logic      [SYMBOLS-1:0] bits = egress_word.pop_front();
+      word_tag_t               word_tag = egress_words_tag.pop_front();
+      bit                      squelched;
+      pattern_t                pattern;
+      if (reset_in(u, u + EGRESS_LAT - 1)) continue;
+      if (u + EGRESS_LAT < cycle) begin
+        check(1'b0, "egress word lost");
+        continue;
+      end
+      matched   = 1'b1;
+      squelched = word_tag.squelch != '0;
+      for (int j = 0; j <= L_MAX; j++) begin
+        int symbol = int'(word_tag.tap_pos) - j;
+        pattern[L_MAX-j] = (symbol >= 0) ? bits[symbol] : egress_previous[L_MAX+symbol];
+      end
+      check(dec_valid, "decision word missing");
+      check(dec_squelch == squelched, "decision squelch");
+      check(dec_epoch == word_tag.epoch, "decision epoch");
+      check(dec_data == (squelched ? '0 : bits), "decision data");
+      check(tap.valid && tap.tag == word_tag, "tap tag");
+      check(tap.decisions == bits, "tap decisions");
+      check(tap.previous == egress_previous, "tap previous bits");
+      check(tap.pattern == pattern, $sformatf(
+            "tap pattern %b, expected %b at %0d", tap.pattern, pattern, word_tag.tap_pos));
+      egress_previous = bits[SYMBOLS-1-:L_MAX];
+      egress_checked++;
+      if (squelched) egress_squelched++;
+    end
+    if (!matched) check_idle_egress();
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  bit         stim_reset;
+  bit         stim_valid;
+  bit         stim_los;
+  data_kind_t stim_kind;
+  cfg_t       stim_cfg;
+  bit         stim_egress_valid;
+  int         egress_seq;
+
+  int         ramp_start;
+
+  function automatic logic [SAMPLES*SAMPLE_W-1:0] make_data(data_kind_t kind);
+    logic [SAMPLES*SAMPLE_W-1:0] data;
+    for (int i = 0; i < SAMPLES; i++) begin
+      case (kind)
+        DATA_LOW:  data[i*SAMPLE_W+:SAMPLE_W] = '0;
+        DATA_HIGH: data[i*SAMPLE_W+:SAMPLE_W] = '1;
+        DATA_RAMP: data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(ramp_start + i);
+        default:   data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($urandom_range(0, CODE_MAX));
+      endcase
+    end
+    return data;
+  endfunction
+
+  function automatic word_tag_t make_egress_tag();
+    word_tag_t word_tag;
+    word_tag.valid           = 1'b1;
+    word_tag.bank            = 1'($urandom_range(0, 1));
+    word_tag.epoch           = epoch_t'($urandom_range(0, 15));
+    word_tag.l               = l_t'($urandom_range(L_MIN, L_MAX));
+    word_tag.squelch         = '0;
+    word_tag.squelch.absent  = $urandom_range(0, 9) == 0;
+    word_tag.squelch.los     = $urandom_range(0, 9) == 0;
+    word_tag.squelch.stuck   = $urandom_range(0, 19) == 0;
+    word_tag.squelch.holdoff = $urandom_range(0, 19) == 0;
+    word_tag.squelch.acquire = $urandom_range(0, 9) == 0;
+    word_tag.tap_pos         = SYMBOL_W'($urandom_range(0, SYMBOLS - 1));
+    word_tag.tap_samples     = symbol_samples_t'($urandom);
+    word_tag.seq             = seq_t'(egress_seq);
+    egress_seq++;
+    return word_tag;
+  endfunction
+
+  // Every falling edge checks the outputs of the cycle, then drives its inputs
+  // from the stimulus the sequence has set.
+  initial begin : drive
+    logic [SAMPLES*SAMPLE_W-1:0] data;
+    // reset is driven from time 0, so that the first edge already resets
+    rst_n     = 1'b0;
+    adc_valid = 1'b0;
+    forever begin
+      @(negedge clk);
+      check_ingress();
+      collect_release();
+      check_egress();
+
+      data = make_data(stim_kind);
+      if (stim_kind == DATA_RAMP) ramp_start = ramp_start + SAMPLES;
+      rst_n       = !stim_reset;
+      adc_valid   = stim_valid;
+      adc_los     = stim_los;
+      adc_data    = data;
+      cfg         = stim_cfg;
+      table_info  = info_at(cycle);
+      acquired    = acquired_at(cycle);
+
+      egress_tag  = '0;
+      egress_bits = '0;
+      if (stim_egress_valid) begin
+        egress_tag = make_egress_tag();
+        for (int block = 0; block < BLOCKS; block++) egress_bits[block] = $urandom;
+        if (!stim_reset) begin
+          egress_cycle.push_back(cycle);
+          egress_word.push_back(egress_bits);
+          egress_words_tag.push_back(egress_tag);
+        end
+      end
+      if (stim_reset) egress_seq = 0;
+
+      if (stim_reset) begin
+        reset_log.push_back(cycle);
+        model_enable    = 1'b0;
+        model_started   = 1'b0;
+        model_run       = 0;
+        model_since     = SINCE_MAX;
+        model_los       = 1'b0;
+        model_stuck     = 1'b0;
+        egress_previous = '0;
+      end else begin
+        if (model_enable && !stim_cfg.enable) disable_log.push_back(cycle - 1);
+        if (!stim_cfg.enable) model_started = 1'b0;
+        if (stim_valid && stim_cfg.enable) model_accept(cycle, stim_los, data, stim_cfg);
+        model_enable = stim_cfg.enable;
+      end
+    end
+  end
+
+  task automatic tick();
+    @(posedge clk);
+  endtask
+
+  task automatic send_word(bit los = 1'b0, data_kind_t kind = DATA_RANDOM);
+    stim_valid = 1'b1;
+    stim_los   = los;
+    stim_kind  = kind;
+    tick();
+  endtask
+
+  task automatic send_idle(int count);
+    repeat (count) begin
+      stim_valid = 1'b0;
+      stim_los   = 1'($urandom_range(0, 1));
+      stim_kind  = DATA_RANDOM;
+      tick();
+    end
+  endtask
+
+  task automatic randomize_settings();
+    stim_cfg.polarity = 1'($urandom_range(0, 1));
+    stim_cfg.phase    = 1'($urandom_range(0, 1));
+    case ($urandom_range(
+        0, 3
+    ))
+      0:       stim_cfg.offset = '0;
+      1:       stim_cfg.offset = sample_t'(63);
+      2:       stim_cfg.offset = sample_t'(-64);
+      default: stim_cfg.offset = sample_t'($urandom_range(0, CODE_MAX));
+    endcase
+    stim_cfg.clip = ($urandom_range(0, 2) == 0) ? 6'd63 : 6'($urandom_range(0, 63));
+  endtask
+
+  task automatic default_settings();
+    stim_cfg.polarity    = 1'b0;
+    stim_cfg.phase       = 1'b0;
+    stim_cfg.offset      = '0;
+    stim_cfg.clip        = 6'd63;
+    stim_cfg.stuck_words = 8'd8;
+    stim_cfg.los_holdoff = 7'(HOLDOFF_WORDS);
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    model_enable      = 1'b0;
+    model_started     = 1'b0;
+    model_run         = 0;
+    model_since       = SINCE_MAX;
+    model_last        = 0;
+    model_los         = 1'b0;
+    model_stuck       = 1'b0;
+    egress_previous   = '0;
+    egress_seq        = 0;
+    ramp_start        = 0;
+    stim_valid        = 1'b0;
+    stim_los          = 1'b0;
+    stim_kind         = DATA_RANDOM;
+    stim_egress_valid = 1'b0;
+    stim_cfg          = '0;
+    default_settings();
+
+    // reset, with a word presented and enabled in its first cycle
+    stim_cfg.enable = 1'b1;
+    stim_reset      = 1'b1;
+    send_word();
+    stim_cfg.enable = 1'b0;
+    repeat (3) send_word();
+    stim_reset = 1'b0;
+
+    // words presented while disabled are ignored
+    repeat (2) send_word();
+    stim_cfg.enable = 1'b1;
+
+    // continuous input
+    repeat (12) send_word();
+
+    // gaps of 1, HOLD_MAX, HOLD_MAX + 1 and HOLD_MAX - 1 cycles
+    send_idle(1);
+    send_word();
+    send_idle(HOLD_MAX);
+    send_word();
+    send_idle(HOLD_MAX + 1);
+    send_word();
+    send_idle(HOLD_MAX - 1);
+    repeat (4) send_word();
+
+    // settings changed in every cycle
+    repeat (30) begin
+      randomize_settings();
+      send_word();
+    end
+    default_settings();
+
+    // every code under every polarity, offset and clip level
+    for (int polarity = 0; polarity < 2; polarity++) begin
+      for (int offset = -64; offset < 64; offset++) begin
+        for (int clip = 0; clip < 64; clip++) begin
+          stim_cfg.polarity = 1'(polarity);
+          stim_cfg.offset   = sample_t'(offset);
+          stim_cfg.clip     = 6'(clip);
+          repeat (RAMP_WORDS) send_word(1'b0, DATA_RAMP);
+        end
+      end
+    end
+    default_settings();
+
+    // LOS span and holdoff
+    repeat (3) send_word();
+    send_word(1'b1);
+    repeat (6) send_word();
+    repeat (2) send_word(1'b1);
+    repeat (2) send_word();
+    send_word(1'b1);
+    send_idle(HOLD_MAX + 1);
+    repeat (5) send_word();
+
+    // stuck ADC at each rail, then with detection off
+    stim_cfg.stuck_words = 8'd3;
+    repeat (5) send_word(1'b0, DATA_LOW);
+    send_word();
+    repeat (2) send_word(1'b0, DATA_HIGH);
+    send_word();
+    repeat (4) send_word(1'b0, DATA_HIGH);
+    repeat (2) send_word();
+    stim_cfg.stuck_words = 8'd0;
+    repeat (4) send_word(1'b0, DATA_LOW);
+    send_word();
+    default_settings();
+
+    // disable in the cycle a LOS word is presented
+    repeat (2) send_word();
+    send_word(1'b1);
+    stim_cfg.enable = 1'b0;
+    send_word();
+    send_idle(8);
+
+    // restart with PHASE = 1, flush after a gap
+    stim_cfg.phase  = 1'b1;
+    stim_cfg.enable = 1'b1;
+    repeat (4) send_word();
+    send_idle(10);
+    stim_cfg.enable = 1'b0;
+    send_idle(10);
+    stim_cfg.phase  = 1'b0;
+
+    // hold limit before disable
+    stim_cfg.enable = 1'b1;
+    send_word();
+    send_idle(HOLD_MAX + 5);
+    stim_cfg.enable = 1'b0;
+    send_idle(6);
+
+    // disable on the hold-limit cycle and one cycle before it
+    stim_cfg.enable = 1'b1;
+    send_word();
+    send_idle(HOLD_MAX);
+    stim_cfg.enable = 1'b0;
+    send_idle(6);
+    stim_cfg.enable = 1'b1;
+    send_word();
+    send_idle(HOLD_MAX - 1);
+    stim_cfg.enable = 1'b0;
+    send_idle(6);
+
+    // disable and enable again as fast as APB allows
+    stim_cfg.enable = 1'b1;
+    repeat (5) send_word();
+    stim_cfg.enable = 1'b0;
+    repeat (2) send_word();
+    stim_cfg.enable = 1'b1;
+    repeat (5) send_word();
+
+    // reset in mid-traffic
+    stim_reset = 1'b1;
+    repeat (2) send_word();
+    stim_reset      = 1'b0;
+    stim_cfg.enable = 1'b0;
+    send_word();
+    stim_cfg.enable = 1'b1;
+    repeat (6) send_word();
+
+    // random traffic
+    for (int i = 0; i < 800; i++) begin
+      if (i == 400) begin
+        stim_reset = 1'b1;
+        send_word();
+        stim_reset = 1'b0;
+      end
+      if ($urandom_range(0, 149) == 0) begin
+        stim_cfg.enable = 1'b0;
+        repeat ($urandom_range(2, 6)) send_word();
+        stim_cfg.enable = 1'b1;
+      end
+      if ($urandom_range(0, 99) < 2) send_idle($urandom_range(HOLD_MAX - 2, HOLD_MAX + 6));
+      if ($urandom_range(0, 99) < 15) randomize_settings();
+      if ($urandom_range(0, 99) < 70) begin
+        send_word($urandom_range(0, 99) < 4, ($urandom_range(0, 99) < 3) ? DATA_LOW : DATA_RANDOM);
+      end else begin
+        send_idle(1);
+      end
+    end
+    default_settings();
+    send_idle(HOLD_MAX + 8);
+    check_releases();
+
+    // egress, with a reset in mid-traffic
+    stim_reset = 1'b1;
+    send_idle(1);
+    stim_reset = 1'b0;
+    for (int i = 0; i < 400; i++) begin
+      if (i == 200) begin
+        stim_reset = 1'b1;
+        send_idle(1);
+        stim_reset = 1'b0;
+      end
+      stim_egress_valid = $urandom_range(0, 99) < 70;
+      send_idle(1);
+    end
+    stim_egress_valid = 1'b0;
+    send_idle(4);
+
+    $display(
+        "tb_edge: %0d words accepted, %0d released (%0d absent, %0d los, %0d stuck, %0d holdoff)",
+        word_count, release_words, release_absent, release_los, release_stuck, release_holdoff);
+    $display("tb_edge: %0d egress words (%0d squelched), %0d checks, %0d errors", egress_checked,
+             egress_squelched, checks, errors);
+    if (errors != 0 || release_words == 0 || egress_checked == 0) $fatal(1, "tb_edge: FAIL");
+    $display("PASS tb_edge");
+    $finish;
+  end
+
+endmodule

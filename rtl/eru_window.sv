@@ -1,0 +1,193 @@
+// =============================================================================
+// eru_window.sv : word overlap buffer, block forming and word tag
+// =============================================================================
+
+module eru_window
+  import eru_pkg::*;
+(
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_valid,
+    input  sample_t         [SAMPLES-1:0]                 i_samples,
+    input  word_flags_t                                   i_flags,
+    input  logic                                          i_flush,
+    // verilator lint_off UNUSEDSIGNAL
+    // The shadow bank fields are not stamped on words.
+    input  table_info_t                                   i_table_info,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                          i_acquired,
+    output symbol_samples_t [ BLOCKS-1:0][BLOCK_SPAN-1:0] o_blocks,
+    output word_tag_t                                     o_tag
+);
+
+  localparam int AGE_W = $clog2(HOLD_MAX + 1);
+
+  // ===========================================================================
+  // Held word
+  // ===========================================================================
+
+  symbol_samples_t [SYMBOLS-1:0] in_symbols;
+  symbol_samples_t [SYMBOLS-1:0] word_r;
+  word_flags_t                   word_flags_r;
+  logic                          held_r;
+  logic            [  AGE_W-1:0] age_r;
+  symbol_samples_t [   HEAD-1:0] head_r;
+  logic                          head_los_r;
+  logic                          head_stuck_r;
+  seq_t                          seq_r;
+
+  logic                          release_normal;
+  logic                          release_limit;
+  logic                          release_flush;
+  logic                          release_word;
+
+  assign in_symbols     = i_samples;
+
+  // release rules
+  assign release_normal = held_r & i_valid;
+  assign release_limit  = held_r & ~i_valid & (age_r == AGE_W'(HOLD_MAX));
+  assign release_flush  = held_r & i_flush;
+  assign release_word   = release_normal | release_limit | release_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r       <= 1'b0;
+      age_r        <= '0;
+      word_flags_r <= '0;
+      head_los_r   <= 1'b0;
+      head_stuck_r <= 1'b0;
+      seq_r        <= '0;
+    end else begin
+      if (i_valid) begin
+        held_r       <= 1'b1;
+        age_r        <= '0;
+        word_flags_r <= i_flags;
+        head_los_r   <= ~i_flags.start & word_flags_r.los;
+        head_stuck_r <= ~i_flags.start & word_flags_r.stuck;
+      end else if (release_word) begin
+        held_r <= 1'b0;
+      end else if (held_r) begin
+        age_r <= age_r + 1'b1;
+      end
+      if (release_word) begin
+        seq_r <= seq_r + 1'b1;
+      end
+    end
+  end
+
+  // A word released at the hold limit stays in word_r, so it still becomes
+  // the head of the next word. A start word has no head.
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      word_r <= in_symbols;
+      head_r <= i_flags.start ? '0 : word_r[SYMBOLS-1-:HEAD];
+    end
+  end
+
+  // ===========================================================================
+  // Span and word tag
+  // ===========================================================================
+
+  logic                            tail_present;
+  symbol_samples_t [     HEAD-1:0] tail;
+  symbol_samples_t [WORD_SPAN-1:0] span;
+  squelch_t                        squelch;
+  word_tag_t                       tag_nxt;
+
+  // A start word arriving as successor opens a new stream, so it is no tail.
+  assign tail_present = release_normal & ~i_flags.start;
+  assign tail         = tail_present ? in_symbols[HEAD-1:0] : '0;
+  assign span         = {tail, word_r, head_r};
+
+  always_comb begin
+    squelch.absent  = word_flags_r.start | ~tail_present;
+    squelch.los     = word_flags_r.los | head_los_r | (tail_present & i_flags.los);
+    squelch.stuck   = word_flags_r.stuck | head_stuck_r | (tail_present & i_flags.stuck);
+    squelch.holdoff = word_flags_r.holdoff;
+    squelch.acquire = ~i_acquired;
+  end
+
+  always_comb begin
+    tag_nxt             = '0;
+    tag_nxt.valid       = 1'b1;
+    tag_nxt.bank        = i_table_info.bank;
+    tag_nxt.epoch       = i_table_info.active_epoch;
+    tag_nxt.l           = i_table_info.active_l;
+    tag_nxt.squelch     = squelch;
+    tag_nxt.tap_pos     = seq_r[SYMBOL_W-1:0];
+    tag_nxt.tap_samples = word_r[seq_r[SYMBOL_W-1:0]];
+    tag_nxt.seq         = seq_r;
+  end
+
+  // ===========================================================================
+  // Release register
+  // ===========================================================================
+
+  logic                                         release_valid_r;
+  word_tag_t                                    tag_r;
+  symbol_samples_t [BLOCKS-1:0][BLOCK_SPAN-1:0] blocks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r <= 1'b0;
+    end else begin
+      release_valid_r <= release_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (release_word) begin
+      tag_r <= tag_nxt;
+      for (int block = 0; block < BLOCKS; block++) begin
+        blocks_r[block] <= span[block*BLOCK_SYMBOLS+:BLOCK_SPAN];
+      end
+    end
+  end
+
+  always_comb begin
+    o_tag       = tag_r;
+    o_tag.valid = release_valid_r;
+  end
+
+  assign o_blocks = blocks_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_hold_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> age_r <= AGE_W'(HOLD_MAX));
+
+  a_flush_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_flush));
+
+  // a new stream starts only after the held word has left
+  a_start_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_flags.start |-> !held_r);
+
+  a_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> held_r && age_r == '0);
+
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_word |-> held_r);
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_word && !i_valid |=> !held_r && o_tag.valid);
+
+  a_release_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_word |=> o_tag.valid && o_tag.seq == $past(
+      seq_r
+  ) && seq_r == $past(
+      seq_r
+  ) + 1'b1);
+
+  a_idle_no_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_word |=> !o_tag.valid);
+
+  a_limit_absent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_limit || release_flush |=> o_tag.squelch.absent);
+
+endmodule
