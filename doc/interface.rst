@@ -139,9 +139,14 @@ IN_CTRL.PHASE = 1, symbol k takes samples 2k-1 (phase 0) and 2k (phase 1), and
 sample -1 is corrected sample 255 of the previous accepted word, after
 zeroing. For the first word after reset or after ENABLE rises, sample -1 is 0.
 
-The LOS holdoff counts accepted words. After a LOS-flagged word, the next
-LOS_HOLDOFF accepted words that are not LOS-flagged are *holdoff-flagged*.
-Reset leaves no holdoff in force.
+The LOS holdoff counts accepted words. A word that is not LOS-flagged is
+*holdoff-flagged* when it is the n-th accepted word after the last LOS-flagged
+word and n <= LOS_HOLDOFF, with LOS_HOLDOFF as it is in the word's accept
+cycle. Reset leaves no holdoff in force. For a word accepted in cycle c,
+STATUS.LOS and STATUS.STUCK show its flags from cycle c+2, and the LOS and
+STUCK bits of IRQ_STATUS that it sets read 1 from cycle c+3. The railed-word run, the holdoff count
+and the LOS and stuck state of the last word are kept across a change of
+ENABLE and cleared only by reset. A run of railed words may mix both rails.
 
 4.2 Window and blocks
 ---------------------
@@ -239,7 +244,8 @@ rules give r(N), and the first rule that applies is used:
 1. The successor N+1 is accepted in cycle c(N+1) <= c(N) + 1 + HOLD_MAX:
    r(N) = c(N+1) + 3. The word is released normally.
 2. ENABLE is cleared by an APB write whose access phase ends in cycle w, with
-   w + 4 < c(N) + 4 + HOLD_MAX: r(N) = w + 4, and the word is *flushed*.
+   w + 4 < c(N) + 4 + HOLD_MAX: r(N) = w + 4, and the word is *flushed*. Setting
+   ENABLE again before then does not cancel the flush.
 3. Otherwise r(N) = c(N) + 4 + HOLD_MAX, and the word is released at the
    *hold limit*.
 
@@ -349,8 +355,10 @@ Each operation kind has a pending bit (STATUS.PEND_*). A request of a kind that
 is already pending merges with it. A request that arrives in the serve cycle
 of the same kind stays pending for a second operation. An idle sequencer
 serves, in this order, an L change, a host commit, a training load and a
-tracker commit. It serves nothing in a cycle in which a host shadow write is in
-its access phase.
+tracker commit. It serves nothing in a cycle in which an accepted host shadow write is in
+its access phase. A refused shadow write completes at once with PSLVERR and
+does not hold off a serve. The L change writes its 64 patterns in ascending
+order.
 
 7.5 Shadow writes and host staging
 ----------------------------------
@@ -662,8 +670,9 @@ Bit  Name              Event
 1    L_CHANGE_DONE     an L change unlocked the shadow
 2    TRAIN_DONE        a training load unlocked the shadow
 3    TRAIN_FAIL        the trainer reached TRAIN_TIMEOUT without lock
-4    LOS               a LOS-flagged word followed a word that was not
-5    STUCK             a stuck-flagged word followed a word that was not
+4    LOS               a LOS-flagged word was accepted after a word that was
+                       not, or as the first word after reset
+5    STUCK             the same for a stuck-flagged word
 6    MON_LOCK_LOSS     the monitor lost its PRBS lock
 7    STAGING_LOST      host staging was discarded
 8    TRACK_COMMIT      a tracker commit unlocked the shadow
