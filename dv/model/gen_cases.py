@@ -314,7 +314,8 @@ def learned_table(length_km, level, seed, memory=m.L_MAX, delay=2):
 # =============================================================================
 
 LEVELS = ("clean", "mid", "dirty")
-LENGTHS = (8.0, 12.0)
+LENGTHS = tuple(channel.FIBER_LENGTHS_KM)
+SHORT, LONG = LENGTHS
 
 
 def take(feed, count):
@@ -354,10 +355,10 @@ def equalization_case(folder, length_km, level, seed, memory_next=None):
 
 def commit_in_traffic_case(folder):
     case = Case("commit_in_traffic")
-    table_a = learned_table(8.0, "mid", 11)
-    table_b = learned_table(8.0, "mid", 12)
+    table_a = learned_table(SHORT, "mid", 11)
+    table_b = learned_table(SHORT, "mid", 12)
     table_b[9] = -table_b[9]
-    words, _ = channel_words(460, 8.0, "mid", 13)
+    words, _ = channel_words(460, SHORT, "mid", 13)
     feed = iter(words)
     bring_up(case, table_a)
     case.stream(take(feed, 10))
@@ -390,8 +391,8 @@ def commit_idle_case(folder, name, enable, edge):
     cycle after the serve and, by edge, in the last busy cycle (0) or the
     first idle one (1)."""
     case = Case(name)
-    table = learned_table(12.0, "mid", 21 + edge)
-    words, _ = channel_words(80, 12.0, "mid", 23 + edge)
+    table = learned_table(LONG, "mid", 21 + edge)
+    words, _ = channel_words(80, LONG, "mid", 23 + edge)
     case.reset()
     case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
     case.load_table(table)
@@ -444,8 +445,8 @@ def commit_idle_case(folder, name, enable, edge):
 
 def gaps_case(folder):
     case = Case("gaps_and_hold")
-    table = learned_table(8.0, "clean", 31)
-    words, _ = channel_words(60, 8.0, "clean", 32)
+    table = learned_table(SHORT, "clean", 31)
+    words, _ = channel_words(60, SHORT, "clean", 32)
     bring_up(case, table)
     gaps = [0] * 60
     gaps[10] = 1
@@ -463,8 +464,8 @@ def gaps_case(folder):
 
 def enable_case(folder):
     case = Case("enable_flush")
-    table = learned_table(8.0, "mid", 41)
-    words, _ = channel_words(130, 8.0, "mid", 42)
+    table = learned_table(SHORT, "mid", 41)
+    words, _ = channel_words(130, SHORT, "mid", 42)
     feed = iter(words)
     bring_up(case, table)
     case.stream(take(feed, 20))
@@ -492,8 +493,8 @@ def enable_case(folder):
 
 def reenable_case(folder):
     case = Case("enable_again_in_hold")
-    table = learned_table(8.0, "mid", 45)
-    words, _ = channel_words(50, 8.0, "mid", 46)
+    table = learned_table(SHORT, "mid", 45)
+    words, _ = channel_words(50, SHORT, "mid", 46)
     feed = iter(words)
     bring_up(case, table)
     case.stream(take(feed, 20))
@@ -508,8 +509,8 @@ def reenable_case(folder):
 
 def los_case(folder):
     case = Case("los_holdoff")
-    table = learned_table(12.0, "clean", 51)
-    words, _ = channel_words(320, 12.0, "clean", 52)
+    table = learned_table(LONG, "clean", 51)
+    words, _ = channel_words(320, LONG, "clean", 52)
     los = np.zeros(320, dtype=int)
     los[30:33] = 1
     los[90] = 1
@@ -546,11 +547,11 @@ def los_case(folder):
 
 def stuck_case(folder):
     case = Case("stuck_and_runs")
-    table = learned_table(8.0, "clean", 61)
+    table = learned_table(SHORT, "clean", 61)
     run_bits = np.random.default_rng(62).integers(0, 2, size=140 * m.SYMBOLS).astype(np.uint8)
     run_bits[20 * m.SYMBOLS + 40:24 * m.SYMBOLS + 7] = 1
     run_bits[50 * m.SYMBOLS + 3:55 * m.SYMBOLS + 90] = 0
-    words, _ = channel_words(140, 8.0, "clean", 63, bits=run_bits)
+    words, _ = channel_words(140, SHORT, "clean", 63, bits=run_bits)
     zeros = np.zeros(m.SAMPLES, dtype=np.uint8)
     full = np.full(m.SAMPLES, 127, dtype=np.uint8)
     feed = iter(words)
@@ -582,8 +583,8 @@ def stuck_case(folder):
 
 def reset_case(folder):
     case = Case("reset_mid_traffic")
-    table = learned_table(8.0, "mid", 71)
-    words, _ = channel_words(400, 8.0, "mid", 72)
+    table = learned_table(SHORT, "mid", 71)
+    words, _ = channel_words(400, SHORT, "mid", 72)
     feed = iter(words)
     bring_up(case, table)
     case.stream(take(feed, 50))
@@ -617,8 +618,8 @@ def reset_case(folder):
 
 def l_change_case(folder):
     case = Case("l_change_5_3_5")
-    table = learned_table(12.0, "mid", 81)
-    words, _ = channel_words(900, 12.0, "mid", 82)
+    table = learned_table(LONG, "mid", 81)
+    words, _ = channel_words(900, LONG, "mid", 82)
     feed = iter(words)
     bring_up(case, table)
     case.stream(take(feed, 10))
@@ -639,8 +640,8 @@ def l_change_case(folder):
 
 def staging_case(folder):
     case = Case("staging_lost")
-    table = learned_table(8.0, "dirty", 91)
-    words, _ = channel_words(400, 8.0, "dirty", 92)
+    table = learned_table(SHORT, "dirty", 91)
+    words, _ = channel_words(400, SHORT, "dirty", 92)
     feed = iter(words)
     bring_up(case, table)
     case.write(m.ADDR_IRQ_ENABLE, 1 << m.IRQ_STAGING_LOST)
@@ -686,8 +687,8 @@ def staging_case(folder):
 
 def ingress_case(folder):
     case = Case("ingress_settings")
-    table = learned_table(12.0, "clean", 101)
-    words, _ = channel_words(220, 12.0, "clean", 102)
+    table = learned_table(LONG, "clean", 101)
+    words, _ = channel_words(220, LONG, "clean", 102)
     feed = iter(words)
     bring_up(case, table)
     case.stream(take(feed, 10))
@@ -736,8 +737,8 @@ def generate(folder):
         for level in LEVELS:
             seed += 10
             builders.append(lambda f, l=length_km, v=level, s=seed: equalization_case(f, l, v, s))
-    builders.append(lambda f: equalization_case(f, 8.0, "mid", 1200, memory_next=3))
-    builders.append(lambda f: equalization_case(f, 12.0, "clean", 1300, memory_next=2))
+    builders.append(lambda f: equalization_case(f, SHORT, "mid", 1200, memory_next=3))
+    builders.append(lambda f: equalization_case(f, LONG, "clean", 1300, memory_next=2))
     builders += [commit_in_traffic_case,
                  lambda f: commit_idle_case(f, "commit_enable_low", 0, 0),
                  lambda f: commit_idle_case(f, "commit_valid_low", 1, 1),

@@ -1,0 +1,450 @@
+#!/usr/bin/env python3
+# =============================================================================
+# channel.py : optical channel and ADC sample generator
+# =============================================================================
+#
+# The chain follows the optical path model of the paper on the systolic
+# fractionally spaced clustering based sequence equalizer (Section II.A,
+# Description of the proposed Equalizer), moved to 49.7664 Gb/s with a
+# bandwidth-limited 25G-class receiver.
+#
+# Sample 2k is taken at the leading boundary of symbol k, half a symbol before
+# its centre, and sample 2k+1 at the centre. The centre is found after the
+# group delay of the electrical filter is removed. The PMD delay is not
+# removed, so it moves the eye as clock recovery would see it.
+
+import argparse
+import dataclasses
+import functools
+import json
+import math
+import pathlib
+import sys
+
+import numpy as np
+import scipy.fft
+import scipy.signal
+
+# =============================================================================
+# Line and components
+# =============================================================================
+
+LINE_RATE_BPS          = 49.7664e9
+SYMBOL_PERIOD_S        = 1.0 / LINE_RATE_BPS
+WAVELENGTH_M           = 1550e-9
+LIGHT_SPEED_M_S        = 299792458.0
+DISPERSION_PS_NM_KM    = 17.0
+EXTINCTION_RATIO_DB    = 25.0
+TX_BANDWIDTH_HZ        = 37.5e9   # Gaussian drive response of the modulator
+OPTICAL_FILTER_ORDER   = 3
+OPTICAL_BANDWIDTH_HZ   = 80e9     # full 3 dB width
+ELECTRICAL_FILTER_ORDER = 4
+ELECTRICAL_BANDWIDTH_HZ = 18.75e9  # 0.75 of a 25G-class receiver's rate
+
+FINE_SAMPLES           = 16       # simulation grid points per symbol
+GUARD_SYMBOLS          = 128      # keeps the circular convolutions apart
+CENTRE_PHASE           = 1        # sample 2k+1 is the symbol centre
+
+# =============================================================================
+# ADC
+# =============================================================================
+
+ADC_BITS               = 7
+ADC_MAX                = 2 ** ADC_BITS - 1
+ADC_MID                = 2 ** (ADC_BITS - 1)
+AGC_MEAN_ABS_DEVIATION = 32.0
+
+# =============================================================================
+# Test cases
+# =============================================================================
+
+# Noise is given as the electrical SNR in dB, 20 log10 of the back-to-back
+# eye amplitude (mark minus space power) over the noise standard deviation at
+# the output of the electrical filter. The three levels per length put the
+# float MLSE at L = 5 and its best delay near BER 1e-5, 1e-3 and 1e-2.
+FIBER_LENGTHS_KM       = (12.0, 15.0)
+NOISE_LEVELS           = ("clean", "mid", "dirty")
+NOISE_SNR_DB = {
+    12.0: {"clean": 30.0, "mid": 25.7, "dirty": 21.5},
+    15.0: {"clean": 33.5, "mid": 27.5, "dirty": 22.0},
+}
+
+# Delay d of the lowest float MLSE error rate per length and memory, from
+# the alignment study at the mid level
+ALIGNMENT_DELAY = {
+    12.0: {3: 1, 5: 2},
+    15.0: {3: 1, 5: 2},
+}
+
+# First-order PMD drift used by the tracking cases. At 12 km and the mid
+# level it takes a table frozen at 10 ps up to ten times its error rate at
+# the 18 ps peak.
+PMD_GAMMA              = 0.5
+PMD_DGD_MEAN_PS        = 10.0
+PMD_DGD_DEPTH_PS       = 8.0
+PMD_PERIOD_SYMBOLS     = 2 ** 20
+
+# =============================================================================
+# Configuration
+# =============================================================================
+
+
+@dataclasses.dataclass
+class ChannelConfig:
+    """Settings of one channel run."""
+
+    length_km: float = 0.0
+    snr_db: float | None = None          # None gives a noiseless run
+    gamma: float = 1.0                   # power in the undelayed PSP
+    dgd_mean_ps: float = 0.0
+    dgd_depth_ps: float = 0.0
+    dgd_period_symbols: float = PMD_PERIOD_SYMBOLS
+    source: str = "prbs31"               # or "random"
+
+
+def case_config(length_km, level, pmd=False):
+    """Configuration of a named test case (fiber length and noise level)."""
+    config = ChannelConfig(length_km=length_km,
+                           snr_db=NOISE_SNR_DB[length_km][level])
+    if pmd:
+        config.gamma = PMD_GAMMA
+        config.dgd_mean_ps = PMD_DGD_MEAN_PS
+        config.dgd_depth_ps = PMD_DGD_DEPTH_PS
+    return config
+
+
+# =============================================================================
+# Bit sources
+# =============================================================================
+
+PRBS31_TAPS = (28, 31)
+
+
+def prbs31(n, state):
+    """PRBS31 bits, s(i) = s(i-28) xor s(i-31), x^31 + x^28 + 1.
+
+    The first 31 bits are the given state (31 bits, not all zero, oldest
+    first), so the sequence self-synchronizes from any 31 received bits."""
+    state = np.asarray(state, dtype=np.uint8)
+    if state.shape != (31,) or not state.any():
+        raise ValueError("PRBS31 state must be 31 bits, not all zero")
+    bits = np.empty(max(n, 31), dtype=np.uint8)
+    bits[:31] = state
+    start = 31
+    while start < n:
+        # 28 new bits depend only on bits that already exist
+        stop = min(start + 28, n)
+        count = stop - start
+        bits[start:stop] = bits[start - 28:start - 28 + count] ^ bits[start - 31:start - 31 + count]
+        start = stop
+    return bits[:n]
+
+
+def prbs31_state(rng):
+    """A random nonzero 31-bit PRBS31 state from a numpy Generator."""
+    while True:
+        state = rng.integers(0, 2, size=31, dtype=np.uint8)
+        if state.any():
+            return state
+
+
+def source_bits(n, source, rng):
+    """Transmitted bits, PRBS31 from a seeded state or seeded random bits."""
+    if source == "prbs31":
+        return prbs31(n, prbs31_state(rng))
+    if source == "random":
+        return rng.integers(0, 2, size=n, dtype=np.uint8)
+    raise ValueError(f"unknown bit source {source!r}")
+
+
+# =============================================================================
+# Optical path
+# =============================================================================
+
+
+def _frequencies(n_fine):
+    return scipy.fft.fftfreq(n_fine, d=SYMBOL_PERIOD_S / FINE_SAMPLES)
+
+
+def drive_waveform(bits):
+    """Rectangular NRZ drive on the fine grid, symbol k centred on point
+    FINE_SAMPLES*k + FINE_SAMPLES/2 (half weight on the boundary points)."""
+    level = bits.astype(np.float64)
+    drive = np.repeat(level, FINE_SAMPLES)
+    drive[::FINE_SAMPLES] = 0.5 * (level + np.roll(level, 1))
+    return drive
+
+
+def _drive_response(frequency):
+    return np.exp(-0.5 * math.log(2.0) * (frequency / TX_BANDWIDTH_HZ) ** 2)
+
+
+def _fiber_response(frequency, length_km):
+    omega = 2.0 * math.pi * frequency
+    dispersion = DISPERSION_PS_NM_KM * 1e-6           # s/m^2
+    beta2 = -dispersion * WAVELENGTH_M ** 2 / (2.0 * math.pi * LIGHT_SPEED_M_S)
+    phase = 0.5 * beta2 * length_km * 1e3 * omega ** 2
+    half_width = 0.5 * OPTICAL_BANDWIDTH_HZ
+    amplitude = np.exp(-0.5 * math.log(2.0) * (frequency / half_width) ** (2 * OPTICAL_FILTER_ORDER))
+    return amplitude * np.exp(1j * phase)
+
+
+def modulate(bits):
+    """Chirp-free external modulator field for the extended bit record."""
+    frequency = _frequencies(len(bits) * FINE_SAMPLES)
+    drive = scipy.fft.ifft(scipy.fft.fft(drive_waveform(bits), workers=-1) * _drive_response(frequency),
+                           workers=-1).real
+    space = 10.0 ** (-EXTINCTION_RATIO_DB / 20.0)
+    return space + (1.0 - space) * drive
+
+
+def fiber_and_filter(field, length_km):
+    """Chromatic dispersion and the Gaussian optical filter on the field."""
+    frequency = _frequencies(len(field))
+    return scipy.fft.ifft(scipy.fft.fft(field, workers=-1) * _fiber_response(frequency, length_km),
+                          workers=-1)
+
+
+def received_field(bits, length_km):
+    """modulate() then fiber_and_filter(), with one real and one complex FFT."""
+    n_fine = len(bits) * FINE_SAMPLES
+    frequency = _frequencies(n_fine)
+    half = scipy.fft.rfft(drive_waveform(bits), workers=-1)
+    spectrum = np.empty(n_fine, dtype=np.complex128)
+    spectrum[:len(half)] = half
+    # negative frequencies of a real drive are the conjugate mirror
+    mirror = n_fine - len(half)
+    spectrum[len(half):] = np.conj(half[1:mirror + 1][::-1])
+    space = 10.0 ** (-EXTINCTION_RATIO_DB / 20.0)
+    spectrum *= (1.0 - space) * _drive_response(frequency)
+    spectrum[0] += space * n_fine
+    spectrum *= _fiber_response(frequency, length_km)
+    return scipy.fft.ifft(spectrum, overwrite_x=True, workers=-1)
+
+
+def dgd_profile(n_fine, first_fine, config):
+    """Differential group delay in seconds at each fine grid point."""
+    if config.dgd_depth_ps == 0.0:
+        return np.full(n_fine, config.dgd_mean_ps * 1e-12)
+    symbol = (np.arange(n_fine) - first_fine) / FINE_SAMPLES
+    swing = np.sin(2.0 * math.pi * symbol / config.dgd_period_symbols)
+    return (config.dgd_mean_ps + config.dgd_depth_ps * swing) * 1e-12
+
+
+def delayed(power, delay_s):
+    """power(t - delay) by cubic Lagrange interpolation on the fine grid."""
+    position = np.arange(len(power)) - delay_s * FINE_SAMPLES / SYMBOL_PERIOD_S
+    base = np.floor(position).astype(np.int64)
+    mu = position - base
+    n = len(power)
+    p0 = power[(base - 1) % n]
+    p1 = power[base % n]
+    p2 = power[(base + 1) % n]
+    p3 = power[(base + 2) % n]
+    return (p0 * (-mu * (mu - 1.0) * (mu - 2.0) / 6.0)
+            + p1 * ((mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0)
+            + p2 * (-(mu + 1.0) * mu * (mu - 2.0) / 2.0)
+            + p3 * ((mu + 1.0) * mu * (mu - 1.0) / 6.0))
+
+
+def detect(field, first_fine, config):
+    """Square-law detection of both principal states of polarization."""
+    power = np.abs(field) ** 2
+    if config.gamma >= 1.0:
+        return power
+    delay = dgd_profile(len(power), first_fine, config)
+    return config.gamma * power + (1.0 - config.gamma) * delayed(power, delay)
+
+
+# =============================================================================
+# Receiver
+# =============================================================================
+
+
+@functools.lru_cache(maxsize=4)
+def electrical_response(n_fine):
+    """Fourth-order Bessel response on the rfft grid, group delay removed."""
+    frequency = scipy.fft.rfftfreq(n_fine, d=SYMBOL_PERIOD_S / FINE_SAMPLES)
+    omega_cut = 2.0 * math.pi * ELECTRICAL_BANDWIDTH_HZ
+    numerator, denominator = scipy.signal.bessel(ELECTRICAL_FILTER_ORDER, omega_cut,
+                                                 btype="low", analog=True, norm="mag")
+    omega = 2.0 * math.pi * frequency
+    _, response = scipy.signal.freqs(numerator, denominator, worN=omega)
+    group_delay = denominator[-2] / denominator[-1]
+    response = response * np.exp(1j * omega * group_delay)
+    response.flags.writeable = False
+    return response
+
+
+def electrical_filter(signal):
+    """Bessel filter of a real fine-grid signal."""
+    response = electrical_response(len(signal))
+    return scipy.fft.irfft(scipy.fft.rfft(signal, workers=-1) * response,
+                           n=len(signal), workers=-1)
+
+
+def sample_points(n_symbols, first_symbol):
+    """Fine grid indices of samples 2k (leading boundary) and 2k+1 (centre)."""
+    boundary = (np.arange(n_symbols) + first_symbol) * FINE_SAMPLES
+    return np.stack([boundary, boundary + FINE_SAMPLES // 2], axis=1).reshape(-1)
+
+
+def eye_amplitude():
+    """Back-to-back mark minus space power, the reference of the SNR."""
+    return 1.0 - 10.0 ** (-EXTINCTION_RATIO_DB / 10.0)
+
+
+def record_layout(n_symbols):
+    """Extended record length and the index of its first kept symbol."""
+    total = scipy.fft.next_fast_len(n_symbols + 2 * GUARD_SYMBOLS)
+    return total, GUARD_SYMBOLS
+
+
+def noiseless_samples(bits_extended, n_symbols, config):
+    """Detected and filtered signal at the 2n sample points, without noise."""
+    first = GUARD_SYMBOLS
+    field = received_field(bits_extended, config.length_km)
+    power = detect(field, first * FINE_SAMPLES, config)
+    del field
+    filtered = electrical_filter(power)
+    return filtered[sample_points(n_symbols, first)]
+
+
+def unit_noise_samples(total_symbols, n_symbols, rng):
+    """Electrical noise at the 2n sample points, unit standard deviation
+    after the Bessel filter."""
+    n_fine = total_symbols * FINE_SAMPLES
+    response = electrical_response(n_fine)
+    power_gain = np.abs(response) ** 2
+    # mean |H|^2 over the full two-sided grid
+    mean_gain = (2.0 * power_gain.sum() - power_gain[0]
+                 - (power_gain[-1] if n_fine % 2 == 0 else 0.0)) / n_fine
+    white = rng.standard_normal(n_fine) / math.sqrt(mean_gain)
+    filtered = scipy.fft.irfft(scipy.fft.rfft(white, workers=-1) * response,
+                               n=n_fine, workers=-1)
+    return filtered[sample_points(n_symbols, GUARD_SYMBOLS)]
+
+
+def noise_sigma(snr_db):
+    """Noise standard deviation for an electrical SNR in dB."""
+    return eye_amplitude() * 10.0 ** (-snr_db / 20.0)
+
+
+def agc_adc(analog):
+    """AGC to mid-scale with mean absolute deviation of 32 codes, then a
+    7-bit offset-binary ADC (round half up, clip to 0..127)."""
+    centred = analog - analog.mean()
+    gain = AGC_MEAN_ABS_DEVIATION / np.abs(centred).mean()
+    codes = np.floor(ADC_MID + gain * centred + 0.5)
+    return np.clip(codes, 0, ADC_MAX).astype(np.uint8)
+
+
+# =============================================================================
+# Top level
+# =============================================================================
+
+
+def _generators(seed):
+    bit_seed, noise_seed = np.random.SeedSequence(seed).spawn(2)
+    return np.random.default_rng(bit_seed), np.random.default_rng(noise_seed)
+
+
+def simulate_analog(n_symbols, config, seed, snr_list=None):
+    """Bits and unquantized samples of one run.
+
+    Returns (bits[n], analog[2n]) for config.snr_db, or, with snr_list,
+    (bits, [analog for each SNR]) sharing one noise realization."""
+    bit_rng, noise_rng = _generators(seed)
+    total, first = record_layout(n_symbols)
+    bits_extended = source_bits(total, config.source, bit_rng)
+    bits = bits_extended[first:first + n_symbols].copy()
+    clean = noiseless_samples(bits_extended, n_symbols, config)
+
+    levels = [config.snr_db] if snr_list is None else list(snr_list)
+    noise = None
+    if any(level is not None for level in levels):
+        noise = unit_noise_samples(total, n_symbols, noise_rng)
+    analog = [clean if level is None else clean + noise_sigma(level) * noise
+              for level in levels]
+    return bits, (analog[0] if snr_list is None else analog)
+
+
+def simulate(n_symbols, config, seed):
+    """Bits and ADC codes of one run: (bits[n], adc_codes[2n]).
+
+    Samples 2k and 2k+1 belong to symbol k, codes are offset binary."""
+    bits, analog = simulate_analog(n_symbols, config, seed)
+    return bits, agc_adc(analog)
+
+
+# =============================================================================
+# Sample files
+# =============================================================================
+
+
+def write_case(folder, name, bits, codes, meta):
+    """Write NAME_adc.hex (one code a line), NAME_bits.txt (one bit a line)
+    and NAME.json (settings) into folder."""
+    folder = pathlib.Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    with open(folder / f"{name}_adc.hex", "w") as handle:
+        handle.write("\n".join(f"{code:02x}" for code in codes.tolist()))
+        handle.write("\n")
+    with open(folder / f"{name}_bits.txt", "w") as handle:
+        handle.write("\n".join(str(bit) for bit in bits.tolist()))
+        handle.write("\n")
+    with open(folder / f"{name}.json", "w") as handle:
+        json.dump(meta, handle, indent=2, sort_keys=True)
+        handle.write("\n")
+
+
+def _case_name(length_km, level, pmd):
+    return f"len{length_km:g}km_{level}" + ("_pmd" if pmd else "")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write channel sample files.")
+    parser.add_argument("folder", help="output folder")
+    parser.add_argument("--symbols", type=int, default=2 ** 17)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--source", choices=("prbs31", "random"), default="prbs31")
+    parser.add_argument("--cases", action="store_true",
+                        help="write every named length and noise level")
+    parser.add_argument("--pmd", action="store_true",
+                        help="add the named PMD drift to the named cases")
+    parser.add_argument("--name", default="channel")
+    parser.add_argument("--length-km", type=float, default=FIBER_LENGTHS_KM[0])
+    parser.add_argument("--snr-db", type=float, default=None)
+    parser.add_argument("--gamma", type=float, default=1.0)
+    parser.add_argument("--dgd-mean-ps", type=float, default=0.0)
+    parser.add_argument("--dgd-depth-ps", type=float, default=0.0)
+    parser.add_argument("--dgd-period-symbols", type=float, default=PMD_PERIOD_SYMBOLS)
+    args = parser.parse_args(argv)
+
+    runs = []
+    if args.cases:
+        for length_km in FIBER_LENGTHS_KM:
+            for level in NOISE_LEVELS:
+                config = case_config(length_km, level, pmd=args.pmd)
+                config.source = args.source
+                runs.append((_case_name(length_km, level, args.pmd), config))
+    else:
+        config = ChannelConfig(length_km=args.length_km, snr_db=args.snr_db,
+                               gamma=args.gamma, dgd_mean_ps=args.dgd_mean_ps,
+                               dgd_depth_ps=args.dgd_depth_ps,
+                               dgd_period_symbols=args.dgd_period_symbols,
+                               source=args.source)
+        runs.append((args.name, config))
+
+    for name, config in runs:
+        bits, codes = simulate(args.symbols, config, args.seed)
+        meta = dict(dataclasses.asdict(config), symbols=args.symbols, seed=args.seed,
+                    line_rate_bps=LINE_RATE_BPS, sample_order="2k leading boundary, 2k+1 centre",
+                    adc="offset binary, 64 = zero")
+        write_case(args.folder, name, bits, codes, meta)
+        print(f"{name}: {args.symbols} symbols written to {args.folder}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

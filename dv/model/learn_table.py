@@ -1,0 +1,82 @@
+# =============================================================================
+# learn_table.py : representative tables learned from known bits
+# =============================================================================
+
+import numpy as np
+
+REP_W   = 9
+REP_MIN = -(2 ** (REP_W - 1))
+REP_MAX = 2 ** (REP_W - 1) - 1
+PHASES  = 2
+ADC_MID = 64
+
+
+def pattern_indices(bits, memory, delay, n_symbols):
+    """Pattern of every symbol k < n_symbols at memory L and delay d.
+
+    The pattern is t(k+d), t(k+d-1), ..., t(k+d-L) with t(k+d) as the most
+    significant bit. Symbols whose pattern runs outside the known bits get -1."""
+    if not 0 <= delay <= memory:
+        raise ValueError("delay must lie in 0..L")
+    bits = np.asarray(bits, dtype=np.int64)
+    pattern = np.full(n_symbols, -1, dtype=np.int64)
+    first = memory - delay
+    last = min(n_symbols, len(bits) - delay)
+    if last <= first:
+        return pattern
+    value = np.zeros(last - first, dtype=np.int64)
+    for position in range(memory + 1):
+        offset = delay - position
+        value = (value << 1) | bits[first + offset:last + offset]
+    pattern[first:last] = value
+    return pattern
+
+
+def default_table(memory, level, key_bit=0):
+    """Reset table: +level or -level by bit key_bit of the pattern, counted
+    from the newest bit (0) towards the oldest (L)."""
+    patterns = np.arange(2 ** (memory + 1))
+    bit = (patterns >> (memory - key_bit)) & 1
+    entry = np.where(bit == 1, level, -level)
+    return np.repeat(entry[:, None], PHASES, axis=1).astype(np.int64)
+
+
+def pattern_sums(bits, codes, memory, delay, symbols=None):
+    """Per pattern and phase, the sum of signed samples (code - 64) and the
+    count, over the symbols selected by a slice or index array."""
+    codes = np.asarray(codes)
+    n_symbols = len(codes) // PHASES
+    pattern = pattern_indices(bits, memory, delay, n_symbols)
+    signed = codes[:n_symbols * PHASES].astype(np.int64).reshape(n_symbols, PHASES) - ADC_MID
+    if symbols is not None:
+        pattern = pattern[symbols]
+        signed = signed[symbols]
+    keep = pattern >= 0
+    pattern = pattern[keep]
+    signed = signed[keep]
+    size = 2 ** (memory + 1)
+    counts = np.bincount(pattern, minlength=size)
+    sums = np.stack([np.bincount(pattern, weights=signed[:, phase], minlength=size)
+                     for phase in range(PHASES)], axis=1)
+    return sums.round().astype(np.int64), counts.astype(np.int64)
+
+
+def table_entries(sums, counts, default):
+    """Q1.8 entries round(4 * sum / count), ties toward +inf, saturated to
+    -256..255. Patterns with no count keep the default."""
+    counts = np.asarray(counts, dtype=np.int64)
+    sums = np.asarray(sums, dtype=np.int64)
+    table = np.array(default, dtype=np.int64, copy=True)
+    seen = counts > 0
+    count = counts[seen][:, None]
+    entry = (8 * sums[seen] + count) // (2 * count)
+    table[seen] = np.clip(entry, REP_MIN, REP_MAX)
+    return table
+
+
+def learn_table(bits, codes, memory, delay, default, symbols=None):
+    """Hardware-format table (2^(L+1) patterns x 2 phases, signed Q1.8) from
+    known transmitted bits and ADC codes at memory L and delay d."""
+    sums, counts = pattern_sums(bits, codes, memory, delay, symbols)
+    default = np.broadcast_to(np.asarray(default, dtype=np.int64), sums.shape)
+    return table_entries(sums, counts, default)
