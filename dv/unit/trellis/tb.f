@@ -1,0 +1,7 @@
+rtl/eru_pkg.sv
+rtl/eru_clock_gate.sv
+rtl/eru_acs4.sv
+rtl/eru_trellis.sv
+rtl/eru_merge.sv
+dv/unit/trellis/trellis_model_pkg.sv
+dv/unit/trellis/tb_trellis.sv
