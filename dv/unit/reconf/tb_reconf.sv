@@ -1,0 +1,1238 @@
+// =============================================================================
+// tb_reconf.sv : registers and reconfiguration sequencer testbench
+// =============================================================================
+
+module tb_reconf;
+  import eru_pkg::*;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int CYCLE_LIMIT = 400_000;
+  localparam int WAIT_LIMIT = 900;
+  localparam int IDLE_LIMIT = 400;
+
+  // Operation timing as the interface specification gives it. The reduced
+  // build has two radix-4 steps fewer, so its drain is four cycles shorter.
+  localparam int DRAIN = (SYMBOLS == 128) ? 40 : 36;
+  localparam int COMMIT_CYCLES = DRAIN + 2;
+  localparam int L_CHANGE_CYCLES = PATTERNS + DRAIN + 2;
+  localparam int HOST_WAIT_MAX = 874;
+
+  localparam logic [31:0] BIT_COMMIT = 32'h0000_0100;
+  localparam logic [31:0] BIT_L_CHANGE = 32'h0000_0200;
+  localparam logic [31:0] BIT_STAGING_CLEAR = 32'h0000_1000;
+
+  localparam int KIND_COMMIT = 0;
+  localparam int KIND_L_CHANGE = 1;
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int errors;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "tb_reconf: watchdog expired at cycle %0d", cycle);
+  end
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic           [11:0] paddr;
+  logic           [31:0] pwdata;
+  logic           [ 3:0] pstrb;
+  logic           [ 2:0] pprot;
+  logic                  pready;
+  logic           [31:0] prdata;
+  logic                  pslverr;
+  logic                  irq;
+
+  cfg_t                  cfg;
+  host_req_t             host_req;
+  table_write_t          host_write;
+  logic                  host_write_ready;
+  table_t         [ 1:0] banks;
+  table_info_t           table_info;
+  epoch_t         [ 1:0] bank_epochs;
+  table_write_t          table_write;
+  table_ctrl_t           table_ctrl;
+  reconf_status_t        status;
+  irq_t                  reconf_events;
+  irq_t                  tb_events;
+  logic                  ingress_los;
+  logic                  ingress_stuck;
+
+  eru_regs u_regs (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_psel            (psel),
+      .i_penable         (penable),
+      .i_pwrite          (pwrite),
+      .i_paddr           (paddr),
+      .i_pwdata          (pwdata),
+      .i_pstrb           (pstrb),
+      .i_pprot           (pprot),
+      .o_pready          (pready),
+      .o_prdata          (prdata),
+      .o_pslverr         (pslverr),
+      .o_irq             (irq),
+      .o_cfg             (cfg),
+      .o_host_req        (host_req),
+      .o_host_write      (host_write),
+      .i_host_write_ready(host_write_ready),
+      .i_banks           (banks),
+      .i_table_info      (table_info),
+      .i_reconf_status   (status),
+      .i_ingress_los     (ingress_los),
+      .i_ingress_stuck   (ingress_stuck),
+      .i_events          (tb_events | reconf_events)
+  );
+
+  eru_reconf u_reconf (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_host_req        (host_req),
+      .i_host_write      (host_write),
+      .o_host_write_ready(host_write_ready),
+      .i_banks           (banks),
+      .i_table_info      (table_info),
+      .o_table_write     (table_write),
+      .o_table_ctrl      (table_ctrl),
+      .o_status          (status),
+      .o_events          (reconf_events)
+  );
+
+  eru_table u_table (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_test_en(1'b0),
+      .i_write  (table_write),
+      .i_ctrl   (table_ctrl),
+      .o_banks  (banks),
+      .o_epochs (bank_epochs),
+      .o_info   (table_info)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // ===========================================================================
+  // Event logs
+  // ===========================================================================
+
+  // Every entry is the cycle in which the event was seen at the unit ports.
+  int unsigned swap_cycles [            $];
+  int          swap_epochs [            $];
+  int          swap_ls     [            $];
+  int unsigned copy_cycles [            $];
+  int unsigned busy_rises  [            $];
+  int unsigned busy_falls  [            $];
+  int unsigned done_cycles [            $];
+  irq_t        done_bits   [            $];
+  int unsigned lost_cycles [            $];
+  int unsigned seq_cycles  [            $];
+  int          seq_patterns[            $];
+  entry_t      seq_entries [            $];
+  int unsigned host_cycles [            $];
+  logic        busy_prev;
+  bit          irq_seen    [CYCLE_LIMIT+2];
+
+  localparam irq_t DONE_MASK = irq_t'((1 << IRQ_COMMIT_DONE) | (1 << IRQ_L_CHANGE_DONE)
+      | (1 << IRQ_TRAIN_DONE) | (1 << IRQ_TRACK_COMMIT));
+
+  always @(posedge clk) begin
+    busy_prev <= rst_n && status.busy;
+    irq_seen[cycle] <= irq;
+    if (rst_n) begin
+      if (table_ctrl.swap) begin
+        swap_cycles.push_back(cycle);
+        swap_epochs.push_back(int'(table_ctrl.epoch));
+        swap_ls.push_back(int'(table_ctrl.l));
+      end
+      if (table_ctrl.copy) copy_cycles.push_back(cycle);
+      if (status.busy && !busy_prev) busy_rises.push_back(cycle);
+      if (!status.busy && busy_prev) busy_falls.push_back(cycle);
+      if ((reconf_events & DONE_MASK) != '0) begin
+        done_cycles.push_back(cycle);
+        done_bits.push_back(reconf_events & DONE_MASK);
+      end
+      if (reconf_events[IRQ_STAGING_LOST]) lost_cycles.push_back(cycle);
+      if (table_write.valid && table_write.src == SRC_SEQUENCER) begin
+        seq_cycles.push_back(cycle);
+        seq_patterns.push_back(int'(table_write.pattern));
+        seq_entries.push_back(table_write.entry);
+      end
+      if (table_write.valid && table_write.src == SRC_HOST) host_cycles.push_back(cycle);
+    end
+  end
+
+  task automatic clear_logs();
+    swap_cycles.delete();
+    swap_epochs.delete();
+    swap_ls.delete();
+    copy_cycles.delete();
+    busy_rises.delete();
+    busy_falls.delete();
+    done_cycles.delete();
+    done_bits.delete();
+    lost_cycles.delete();
+    seq_cycles.delete();
+    seq_patterns.delete();
+    seq_entries.delete();
+    host_cycles.delete();
+  endtask
+
+  // ===========================================================================
+  // APB master
+  // ===========================================================================
+
+  // Inputs change at falling edges and outputs are sampled at rising edges.
+  // Every task returns at a falling edge, so a transfer started then has its
+  // setup phase in the current cycle and its access phase in the next.
+  int unsigned        last_access;
+  int unsigned        last_waits;
+  logic        [31:0] last_rdata;
+  bit                 last_error;
+
+  // One agent drives every transfer, so the transfer body is built once.
+  bit                 request_write;
+  logic        [11:0] request_addr;
+  logic        [31:0] request_data;
+  logic        [ 3:0] request_strobes;
+  event               request_start;
+  event               request_done;
+
+  initial begin : apb_agent
+    forever begin
+      @(request_start);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = request_write;
+      paddr   = request_addr;
+      pwdata  = request_data;
+      pstrb   = request_write ? request_strobes : 4'h0;
+      pprot   = 3'($urandom);
+      @(negedge clk);
+      penable    = 1'b1;
+      last_waits = 0;
+      forever begin
+        @(posedge clk);
+        if (pready) break;
+        check(!pslverr && prdata == '0, "response before ready");
+        last_waits++;
+        if (last_waits > WAIT_LIMIT) begin
+          $fatal(1, "tb_reconf: transfer to 0x%03h never completes", request_addr);
+        end
+      end
+      last_access = cycle;
+      last_rdata  = prdata;
+      last_error  = pslverr;
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      ->request_done;
+    end
+  end
+
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] strobes);
+    request_write   = write;
+    request_addr    = addr;
+    request_data    = data;
+    request_strobes = strobes;
+    ->request_start;
+    @(request_done);
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
+    transfer(1'b1, addr, data, 4'hF);
+    check(!last_error, $sformatf("write 0x%08h to 0x%03h refused", data, addr));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
+    transfer(1'b0, addr, '0, 4'h0);
+    check(!last_error, $sformatf("read of 0x%03h refused", addr));
+    check(last_waits == 0, $sformatf("read of 0x%03h waited", addr));
+    data = last_rdata;
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] value;
+    read_reg(addr, value);
+    check(value == expected, $sformatf("0x%03h reads 0x%08h, expected 0x%08h", addr, value, expected
+          ));
+  endtask
+
+  task automatic expect_refused(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                                input logic [3:0] strobes);
+    transfer(write, addr, data, strobes);
+    check(last_error, $sformatf("%s of 0x%03h not refused", write ? "write" : "read", addr));
+    check(last_rdata == '0, $sformatf("refused access to 0x%03h returned data", addr));
+    check(last_waits == 0, $sformatf("refused access to 0x%03h waited", addr));
+  endtask
+
+  task automatic wait_until_end_of(input int unsigned target);
+    check(cycle <= target + 1, $sformatf("target cycle %0d already passed", target));
+    while (cycle < target + 1) @(negedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int count;
+    count = 0;
+    repeat (2) @(negedge clk);
+    while (status.busy || status.pend_commit || status.pend_l_change) begin
+      @(negedge clk);
+      count++;
+      if (count > IDLE_LIMIT) $fatal(1, "tb_reconf: sequencer never idle");
+    end
+    @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // Expected tables
+  // ===========================================================================
+
+  entry_t exp_active       [PATTERNS];
+  entry_t exp_shadow       [PATTERNS];
+  int     exp_bank;
+  int     exp_epoch;
+  int     exp_l;
+  bit     exp_acquired;
+  bit     exp_staging;
+  bit     exp_staging_lost;
+
+  function automatic entry_t reset_entry(input int pattern);
+    entry_t entry;
+    for (int phase = 0; phase < PHASES; phase++) begin
+      entry[phase] = pattern[L_MAX-2] ? 9'sd128 : -9'sd128;
+    end
+    return entry;
+  endfunction
+
+  task automatic model_reset();
+    // Loops that call tasks are kept rolled here and below, because the
+    // simulator inlines every task and would copy it into each iteration.
+    /*verilator unroll_disable*/
+    for (int p = 0; p < PATTERNS; p++) begin
+      exp_active[p] = reset_entry(p);
+      exp_shadow[p] = reset_entry(p);
+    end
+    exp_bank         = 0;
+    exp_epoch        = 0;
+    exp_l            = L_MAX;
+    exp_acquired     = 1'b0;
+    exp_staging      = 1'b0;
+    exp_staging_lost = 1'b0;
+  endtask
+
+  function automatic logic [31:0] word_of(input entry_t entry);
+    return {{7{entry[1][8]}}, entry[1], {7{entry[0][8]}}, entry[0]};
+  endfunction
+
+  function automatic int floor_div(input int numerator, input int denominator);
+    int quotient;
+    quotient = numerator / denominator;
+    if (numerator % denominator != 0 && numerator < 0) quotient--;
+    return quotient;
+  endfunction
+
+  // Pattern q of the table an L change from l_from to l_to writes.
+  function automatic entry_t transformed(input int l_from, input int l_to, input int q);
+    entry_t result;
+    int     d;
+    int     sum;
+    int     mean;
+    if (q >= (1 << (l_to + 1)) || l_to == l_from) return exp_active[q];
+    if (l_to > l_from) return exp_active[q/(1<<(l_to-l_from))];
+    d = l_from - l_to;
+    for (int phase = 0; phase < PHASES; phase++) begin
+      sum = 0;
+      for (int j = 0; j < (1 << d); j++) sum += int'(exp_active[q*(1<<d)+j][phase]);
+      mean = floor_div(sum + (1 << (d - 1)), 1 << d);
+      if (mean < -256 || mean > 255) $fatal(1, "tb_reconf: mean %0d out of range", mean);
+      result[phase] = rep_t'(mean);
+    end
+    return result;
+  endfunction
+
+  task automatic form_l_change(input int l_to, output entry_t expected[PATTERNS]);
+    /*verilator unroll_disable*/
+    for (int q = 0; q < PATTERNS; q++) begin
+      expected[q] = transformed(exp_l, l_to, q);
+    end
+  endtask
+
+  function automatic entry_t random_entry();
+    entry_t entry;
+    int     extremes[6] = '{-256, 255, -255, 254, 0, -1};
+    for (int phase = 0; phase < PHASES; phase++) begin
+      if ($urandom_range(3) == 0) entry[phase] = rep_t'(extremes[$urandom_range(5)]);
+      else entry[phase] = rep_t'(int'($urandom_range(511)) - 256);
+    end
+    return entry;
+  endfunction
+
+  task automatic model_swap(input entry_t next[PATTERNS], input int l_next);
+    /*verilator unroll_disable*/
+    for (int p = 0; p < PATTERNS; p++) begin
+      exp_active[p] = next[p];
+      exp_shadow[p] = next[p];
+    end
+    exp_bank  = 1 - exp_bank;
+    exp_epoch = (exp_epoch + 1) % 16;
+    exp_l     = l_next;
+  endtask
+
+  task automatic model_commit();
+    model_swap(exp_shadow, exp_l);
+    exp_acquired = 1'b1;
+    exp_staging  = 1'b0;
+  endtask
+
+  task automatic expect_status();
+    logic [31:0] expected;
+    expected = '0;
+    expected[3:0] = 4'(exp_epoch);
+    expected[6:4] = 3'(exp_l);
+    expected[13] = exp_staging;
+    expected[14] = exp_staging_lost;
+    expected[15] = exp_acquired;
+    expected[16] = ingress_los;
+    expected[17] = ingress_stuck;
+    expect_reg(ADDR_STATUS, expected);
+  endtask
+
+  task automatic check_tables();
+    check(bank_epochs[exp_bank] == 4'(exp_epoch) && bank_epochs[1-exp_bank] == 4'(exp_epoch),
+          "bank epochs differ from the model");
+    expect_status();
+    expect_reg(ADDR_ACTIVE_INFO, 32'(exp_bank << 8 | exp_l << 4 | exp_epoch));
+    expect_reg(ADDR_SHADOW_INFO, 32'((1 - exp_bank) << 8 | exp_l << 4 | exp_epoch));
+    /*verilator unroll_disable*/
+    for (int p = 0; p < PATTERNS; p++) begin
+      expect_reg(12'(32'h400 + 4 * p), word_of(exp_active[p]));
+      expect_reg(12'(32'h500 + 4 * p), word_of(exp_shadow[p]));
+    end
+  endtask
+
+  // ===========================================================================
+  // Operations
+  // ===========================================================================
+
+  task automatic write_shadow(input int pattern, input entry_t entry);
+    logic [31:0] data;
+    data = $urandom;
+    data[8:0] = entry[0];
+    data[24:16] = entry[1];
+    write_reg(12'(32'h500 + 4 * pattern), data);
+    exp_shadow[pattern] = entry;
+    if (!exp_staging) exp_staging = 1'b1;
+  endtask
+
+  // Checks operation index of the logs, served in cycle serve.
+  task automatic check_operation(input int index, input int kind, input int unsigned serve,
+                                 input int epoch, input int l);
+    int unsigned swap_at;
+    int unsigned bound;
+    irq_t        done;
+    swap_at = (kind == KIND_L_CHANGE) ? serve + PATTERNS : serve;
+    bound   = (kind == KIND_L_CHANGE) ? L_CHANGE_CYCLES : COMMIT_CYCLES;
+    done    = irq_t'(1 << ((kind == KIND_L_CHANGE) ? IRQ_L_CHANGE_DONE : IRQ_COMMIT_DONE));
+    if (swap_cycles.size() <= index || copy_cycles.size() <= index || busy_rises.size() <= index
+        || busy_falls.size() <= index || done_cycles.size() <= index) begin
+      check(1'b0, $sformatf("operation %0d served in %0d left no complete log", index, serve));
+      return;
+    end
+    check(swap_cycles[index] == swap_at, $sformatf(
+          "swap in %0d, expected %0d", swap_cycles[index], swap_at));
+    check(swap_epochs[index] == epoch, $sformatf(
+          "swap epoch %0d, expected %0d", swap_epochs[index], epoch));
+    check(swap_ls[index] == l, $sformatf("swap L %0d, expected %0d", swap_ls[index], l));
+    check(copy_cycles[index] == swap_at + DRAIN + 1, $sformatf(
+          "copy in %0d, expected %0d", copy_cycles[index], swap_at + DRAIN + 1));
+    check(busy_rises[index] == serve + 1, $sformatf(
+          "BUSY rose in %0d, expected %0d", busy_rises[index], serve + 1));
+    check(busy_falls[index] == serve + bound, $sformatf(
+          "BUSY fell in %0d, expected %0d", busy_falls[index], serve + bound));
+    check(done_cycles[index] == serve + bound - 1, $sformatf(
+          "done event in %0d, expected %0d", done_cycles[index], serve + bound - 1));
+    check(done_bits[index] == done, $sformatf(
+          "done bits 0x%03h, expected 0x%03h", done_bits[index], done));
+  endtask
+
+  task automatic check_counts(input int operations);
+    check(swap_cycles.size() == operations, $sformatf(
+          "%0d swaps, expected %0d", swap_cycles.size(), operations));
+    check(copy_cycles.size() == operations, $sformatf(
+          "%0d copies, expected %0d", copy_cycles.size(), operations));
+    check(done_cycles.size() == operations, $sformatf(
+          "%0d done events, expected %0d", done_cycles.size(), operations));
+  endtask
+
+  // Checks the pattern writes of an L change served in cycle serve.
+  task automatic check_l_change_writes(input int first, input int unsigned serve,
+                                       input entry_t expected[PATTERNS]);
+    if (seq_cycles.size() < first + PATTERNS) begin
+      check(1'b0, $sformatf(
+            "%0d sequencer writes, expected %0d", seq_cycles.size(), first + PATTERNS));
+      return;
+    end
+    /*verilator unroll_disable*/
+    for (int q = 0; q < PATTERNS; q++) begin
+      check(seq_cycles[first+q] == serve + 1 + q, $sformatf(
+            "pattern write %0d in %0d, expected %0d", q, seq_cycles[first+q], serve + 1 + q));
+      check(seq_patterns[first+q] == q, $sformatf(
+            "write %0d went to pattern %0d", q, seq_patterns[first+q]));
+      check(seq_entries[first+q] == expected[q], $sformatf(
+            "L change from %0d, pattern %0d: 0x%05h, expected 0x%05h",
+            exp_l,
+            q,
+            seq_entries[first+q],
+            expected[q]
+            ));
+    end
+  endtask
+
+  task automatic commit_idle();
+    int unsigned serve;
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve = last_access + 1;
+    wait_idle();
+    check_counts(1);
+    check_operation(0, KIND_COMMIT, serve, (exp_epoch + 1) % 16, exp_l);
+    check(seq_cycles.size() == 0, "commit wrote the shadow");
+    model_commit();
+  endtask
+
+  task automatic l_change_idle(input int l_to);
+    int unsigned serve;
+    entry_t      expected[PATTERNS];
+    write_reg(ADDR_L_NEXT, 32'(l_to));
+    form_l_change(l_to, expected);
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_L_CHANGE);
+    serve = last_access + 1;
+    wait_idle();
+    check_counts(1);
+    check_operation(0, KIND_L_CHANGE, serve, (exp_epoch + 1) % 16, l_to);
+    check_l_change_writes(0, serve, expected);
+    model_swap(expected, l_to);
+    if (exp_staging) begin
+      exp_staging      = 1'b0;
+      exp_staging_lost = 1'b1;
+    end
+  endtask
+
+  task automatic load_random_table();
+    /*verilator unroll_disable*/
+    for (int p = 0; p < PATTERNS; p++) begin
+      write_shadow(p, random_entry());
+    end
+    commit_idle();
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic apply_reset(input int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    model_reset();
+  endtask
+
+  task automatic test_reset_values();
+    logic [31:0] config_value;
+    config_value = {8'd0, 8'(SYMBOLS == 128 ? 41 : 37), 4'(SYMBOLS / 32), 4'(L_MAX), 8'(SYMBOLS)};
+    expect_reg(ADDR_ID, 32'h4552_554D);
+    check(last_waits == 0, "first access after reset waited");
+    expect_reg(ADDR_VERSION, 32'h0001_0000);
+    expect_reg(ADDR_CONFIG, config_value);
+    expect_reg(ADDR_CTRL, 32'h0);
+    expect_reg(ADDR_L_NEXT, 32'(L_MAX));
+    expect_reg(ADDR_IN_CTRL, 32'h0);
+    expect_reg(ADDR_IN_OFFSET, 32'h0);
+    expect_reg(ADDR_IN_CLIP, 32'd63);
+    expect_reg(ADDR_STUCK_WORDS, 32'd8);
+    expect_reg(ADDR_LOS_HOLDOFF, 32'd16);
+    expect_reg(ADDR_TRAIN_COUNT, 32'd262144);
+    expect_reg(ADDR_TRAIN_LOCK, 32'd128 << 16 | 32'd16 << 8 | 32'd4);
+    expect_reg(ADDR_TRAIN_TIMEOUT, 32'd4096);
+    expect_reg(ADDR_TRAIN_STATUS, 32'h0);
+    expect_reg(ADDR_TRACK_CTRL, 32'd256 << 16 | 32'd6);
+    expect_reg(ADDR_MON_CTRL, 32'd1024);
+    /*verilator unroll_disable*/
+    for (int a = 32'h064; a <= 32'h080; a += 4) begin
+      expect_reg(12'(a), 32'h0);
+    end
+    expect_reg(ADDR_IRQ_STATUS, 32'h0);
+    expect_reg(ADDR_IRQ_ENABLE, 32'h0);
+    check(!irq, "interrupt after reset");
+    check_tables();
+  endtask
+
+  task automatic rw_check(input logic [11:0] addr, input logic [31:0] data,
+                          input logic [31:0] mask);
+    write_reg(addr, data);
+    expect_reg(addr, data & mask);
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] data;
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 8; i++) begin
+      data = $urandom & ~32'h1F00;
+      rw_check(ADDR_CTRL, data, 32'h3);
+      check(cfg.enable == data[0] && cfg.track_enable == data[1], "CTRL fields");
+      data = $urandom & ~32'h7 | 32'($urandom_range(L_MAX, L_MIN));
+      rw_check(ADDR_L_NEXT, data, 32'h7);
+      check(cfg.next_l == data[2:0], "L_NEXT field");
+      data = $urandom;
+      rw_check(ADDR_IN_CTRL, data, 32'h3);
+      check(cfg.polarity == data[0] && cfg.phase == data[1], "IN_CTRL fields");
+      data = $urandom;
+      rw_check(ADDR_IN_OFFSET, data, 32'h7F);
+      check(cfg.offset == data[6:0], "IN_OFFSET field");
+      data = $urandom;
+      rw_check(ADDR_IN_CLIP, data, 32'h3F);
+      check(cfg.clip == data[5:0], "IN_CLIP field");
+      data = $urandom;
+      rw_check(ADDR_STUCK_WORDS, data, 32'hFF);
+      check(cfg.stuck_words == data[7:0], "STUCK_WORDS field");
+      data = $urandom & ~32'h7F | 32'($urandom_range(64));
+      rw_check(ADDR_LOS_HOLDOFF, data, 32'h7F);
+      check(cfg.los_holdoff == data[6:0], "LOS_HOLDOFF field");
+      data = $urandom & ~32'h7FFFF | 32'($urandom_range(262144, 1));
+      rw_check(ADDR_TRAIN_COUNT, data, 32'h7FFFF);
+      check(cfg.train_count == data[18:0], "TRAIN_COUNT field");
+      data = $urandom & ~32'hFF | 32'($urandom_range(255, 1));
+      rw_check(ADDR_TRAIN_LOCK, data, 32'hFFFF_FFFF);
+      check(
+          cfg.train_check_words == data[7:0] && cfg.train_err_max == data[15:8]
+            && cfg.train_min_ones == data[31:16],
+          "TRAIN_LOCK fields");
+      data = $urandom & ~32'hFFFF | 32'($urandom_range(65535, 1));
+      rw_check(ADDR_TRAIN_TIMEOUT, data, 32'hFFFF);
+      check(cfg.train_timeout == data[15:0], "TRAIN_TIMEOUT field");
+      data = $urandom & 32'h0000_FFF0 | 32'($urandom_range(12, 1)) |
+          32'($urandom_range(65535, 1)) << 16;
+      rw_check(ADDR_TRACK_CTRL, data, 32'hFFFF_000F);
+      check(cfg.track_shift == data[3:0] && cfg.track_interval == data[31:16], "TRACK_CTRL fields");
+      data = $urandom & ~32'hFFFF | 32'($urandom_range(65535, 1));
+      rw_check(ADDR_MON_CTRL, data, 32'hFFFF);
+      check(cfg.mon_window == data[15:0], "MON_CTRL field");
+      rw_check(ADDR_IRQ_ENABLE, $urandom, 32'h1FF);
+    end
+
+    // range limits
+    rw_check(ADDR_L_NEXT, 32'(L_MIN), 32'h7);
+    rw_check(ADDR_L_NEXT, 32'(L_MAX), 32'h7);
+    rw_check(ADDR_LOS_HOLDOFF, 32'd0, 32'h7F);
+    rw_check(ADDR_LOS_HOLDOFF, 32'd64, 32'h7F);
+    rw_check(ADDR_TRAIN_COUNT, 32'd1, 32'h7FFFF);
+    rw_check(ADDR_TRAIN_COUNT, 32'd262144, 32'h7FFFF);
+    rw_check(ADDR_TRACK_CTRL, 32'h0001_0001, 32'hFFFF_000F);
+    rw_check(ADDR_TRACK_CTRL, 32'hFFFF_000C, 32'hFFFF_000F);
+    rw_check(ADDR_STUCK_WORDS, 32'd0, 32'hFF);
+    write_reg(ADDR_IRQ_ENABLE, 32'h0);
+    write_reg(ADDR_CTRL, 32'h0);
+  endtask
+
+  task automatic test_errors();
+    logic [11:0] unmapped [$];
+    logic [11:0] read_only[$];
+    logic [31:0] previous;
+
+    // unmapped and unaligned
+    unmapped = '{
+        12'h00C,
+        12'h01C,
+        12'h034,
+        12'h03C,
+        12'h054,
+        12'h05C,
+        12'h084,
+        12'h08C,
+        12'h098,
+        12'h09C,
+        12'h0A8,
+        12'h0FC,
+        12'h100,
+        12'h3FC,
+        12'h600,
+        12'hFFC,
+        12'h001,
+        12'h002,
+        12'h003,
+        12'h015,
+        12'h402,
+        12'h503
+    };
+    if (PATTERNS < 64) begin
+      unmapped.push_back(12'(32'h400 + 4 * PATTERNS));
+      unmapped.push_back(12'(32'h500 + 4 * PATTERNS));
+      unmapped.push_back(12'h4FC);
+      unmapped.push_back(12'h5FC);
+    end
+    foreach (unmapped[i]) begin
+      expect_refused(1'b0, unmapped[i], '0, 4'h0);
+      expect_refused(1'b1, unmapped[i], $urandom, 4'hF);
+    end
+
+    // read-only registers
+    read_only = '{
+        ADDR_ID,
+        ADDR_VERSION,
+        ADDR_CONFIG,
+        ADDR_STATUS,
+        ADDR_TRAIN_STATUS,
+        ADDR_MON_BITS_LO,
+        ADDR_MON_BITS_HI,
+        ADDR_MON_ERRORS,
+        ADDR_MON_LOCK_LOSS,
+        ADDR_MON_QUALITY,
+        ADDR_MON_CLIPPED,
+        ADDR_MON_SATURATED,
+        ADDR_MON_SQUELCHED,
+        ADDR_ACTIVE_INFO,
+        ADDR_SHADOW_INFO,
+        ADDR_ACTIVE_TABLE,
+        12'(32'h400 + 4 * (PATTERNS - 1))
+    };
+    foreach (read_only[i]) begin
+      read_reg(read_only[i], previous);
+      expect_refused(1'b1, read_only[i], ~previous, 4'hF);
+      expect_reg(read_only[i], previous);
+    end
+
+    // partial strobes
+    write_reg(ADDR_L_NEXT, 32'(L_MAX));
+    expect_refused(1'b1, ADDR_L_NEXT, 32'(L_MIN), 4'h7);
+    expect_refused(1'b1, ADDR_L_NEXT, 32'(L_MIN), 4'h1);
+    expect_refused(1'b1, ADDR_L_NEXT, 32'(L_MIN), 4'h0);
+    expect_reg(ADDR_L_NEXT, 32'(L_MAX));
+    expect_refused(1'b1, ADDR_SHADOW_TABLE, 32'h0055_0055, 4'hE);
+    expect_refused(1'b1, ADDR_IRQ_ENABLE, 32'h1FF, 4'hB);
+    expect_reg(ADDR_IRQ_ENABLE, 32'h0);
+    expect_refused(1'b1, ADDR_CTRL, BIT_COMMIT | 32'h1, 4'h3);
+    expect_reg(ADDR_CTRL, 32'h0);
+
+    // out-of-range values, each dropped whole
+    /*verilator unroll_disable*/
+    for (int l = 0; l < 8; l++) begin
+      if (l < L_MIN || l > L_MAX) expect_refused(1'b1, ADDR_L_NEXT, 32'(l), 4'hF);
+    end
+    expect_reg(ADDR_L_NEXT, 32'(L_MAX));
+    write_reg(ADDR_LOS_HOLDOFF, 32'd5);
+    expect_refused(1'b1, ADDR_LOS_HOLDOFF, 32'd65, 4'hF);
+    expect_refused(1'b1, ADDR_LOS_HOLDOFF, 32'd127, 4'hF);
+    expect_reg(ADDR_LOS_HOLDOFF, 32'd5);
+    write_reg(ADDR_TRAIN_COUNT, 32'd77);
+    expect_refused(1'b1, ADDR_TRAIN_COUNT, 32'd0, 4'hF);
+    expect_refused(1'b1, ADDR_TRAIN_COUNT, 32'd262145, 4'hF);
+    expect_refused(1'b1, ADDR_TRAIN_COUNT, 32'h7FFFF, 4'hF);
+    expect_refused(1'b1, ADDR_TRAIN_COUNT, 32'hFFF8_0000, 4'hF);
+    expect_reg(ADDR_TRAIN_COUNT, 32'd77);
+    write_reg(ADDR_TRAIN_LOCK, 32'h0102_0304);
+    expect_refused(1'b1, ADDR_TRAIN_LOCK, 32'hFFFF_FF00, 4'hF);
+    expect_reg(ADDR_TRAIN_LOCK, 32'h0102_0304);
+    write_reg(ADDR_TRAIN_TIMEOUT, 32'd9);
+    expect_refused(1'b1, ADDR_TRAIN_TIMEOUT, 32'hFFFF_0000, 4'hF);
+    expect_reg(ADDR_TRAIN_TIMEOUT, 32'd9);
+    write_reg(ADDR_TRACK_CTRL, 32'h0005_0003);
+    expect_refused(1'b1, ADDR_TRACK_CTRL, 32'h0007_0000, 4'hF);
+    expect_refused(1'b1, ADDR_TRACK_CTRL, 32'h0007_000D, 4'hF);
+    expect_refused(1'b1, ADDR_TRACK_CTRL, 32'h0007_000F, 4'hF);
+    expect_refused(1'b1, ADDR_TRACK_CTRL, 32'h0000_0004, 4'hF);
+    expect_reg(ADDR_TRACK_CTRL, 32'h0005_0003);
+    write_reg(ADDR_MON_CTRL, 32'd3);
+    expect_refused(1'b1, ADDR_MON_CTRL, 32'hFFFF_0000, 4'hF);
+    expect_reg(ADDR_MON_CTRL, 32'd3);
+    check(host_cycles.size() == 0, "refused shadow write reached the table");
+    check(!status.busy && !status.staging, "refused access had an effect");
+  endtask
+
+  task automatic test_interrupts();
+    logic [31:0] value;
+
+    // event, status and level
+    write_reg(ADDR_IRQ_ENABLE, 32'h1FF);
+    check(!irq, "interrupt with no event");
+    tb_events = irq_t'(1 << IRQ_LOS);
+    check(!irq, "interrupt in the event cycle");
+    @(negedge clk);
+    tb_events = '0;
+    check(irq, "no interrupt after the event");
+    expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_LOS));
+
+    // enable follows a write in the next cycle
+    write_reg(ADDR_IRQ_ENABLE, 32'(1 << IRQ_STUCK));
+    check(irq_seen[last_access], "interrupt dropped in the write cycle");
+    check(!irq, "masked interrupt still high");
+    write_reg(ADDR_IRQ_ENABLE, 32'(1 << IRQ_LOS));
+    check(irq, "unmasked interrupt low");
+
+    // write one to clear, and a write of zero
+    write_reg(ADDR_IRQ_STATUS, 32'h0);
+    check(irq, "write of zero cleared a bit");
+    write_reg(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+    check(irq_seen[last_access], "interrupt dropped in the clearing cycle");
+    check(!irq, "interrupt still high after clear");
+    expect_reg(ADDR_IRQ_STATUS, 32'h0);
+
+    // an event in the cycle of its clearing write keeps the bit set
+    write_reg(ADDR_IRQ_ENABLE, 32'h1FF);
+    tb_events = irq_t'(1 << IRQ_MON_LOCK_LOSS);
+    @(negedge clk);
+    tb_events = '0;
+    fork
+      write_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_LOS | 1 << IRQ_MON_LOCK_LOSS));
+      begin
+        @(negedge clk);
+        tb_events = irq_t'(1 << IRQ_LOS | 1 << IRQ_STUCK);
+        @(negedge clk);
+        tb_events = '0;
+      end
+    join
+    expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_LOS | 1 << IRQ_STUCK));
+    check(irq, "interrupt low with events set");
+
+    // every event bit
+    /*verilator unroll_disable*/
+    for (int b = 0; b < IRQ_W; b++) begin
+      write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+      write_reg(ADDR_IRQ_ENABLE, 32'(1 << b));
+      tb_events = irq_t'(1 << b);
+      @(negedge clk);
+      tb_events = '0;
+      check(irq, $sformatf("event %0d raised no interrupt", b));
+      read_reg(ADDR_IRQ_STATUS, value);
+      check(value == 32'(1 << b), $sformatf("event %0d reads 0x%03h", b, value));
+    end
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_ENABLE, 32'h0);
+
+    // link status bits
+    ingress_los   = 1'b1;
+    ingress_stuck = 1'b0;
+    expect_status();
+    ingress_los   = 1'b0;
+    ingress_stuck = 1'b1;
+    expect_status();
+    ingress_stuck = 1'b0;
+  endtask
+
+  task automatic test_commit_timing();
+    int unsigned serve;
+    int          epoch;
+
+    // commit of the reset table, with BUSY and the done bit read at the edges
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_ENABLE, 32'(1 << IRQ_COMMIT_DONE));
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve = last_access + 1;
+    check(!status.busy, "BUSY in the commit write cycle");
+    wait_until_end_of(serve - 1);
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == serve + 1, "STATUS read not in the cycle after the serve");
+    check(last_rdata[8] && last_rdata[15], "BUSY or ACQUIRED low after the serve");
+    check(last_rdata[3:0] == 4'(exp_epoch + 1), "epoch not advanced after the serve");
+    wait_until_end_of(serve + COMMIT_CYCLES - 3);
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == serve + COMMIT_CYCLES - 1, "STATUS read misplaced");
+    check(last_rdata[8], "BUSY low in the last busy cycle");
+    check(!irq_seen[last_access], "interrupt before unlock");
+    check(irq, "no interrupt at unlock");
+    check(!status.busy, "BUSY high at unlock");
+    expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_COMMIT_DONE));
+    check_counts(1);
+    check_operation(0, KIND_COMMIT, serve, (exp_epoch + 1) % 16, exp_l);
+    model_commit();
+    check_tables();
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_ENABLE, 32'h0);
+
+    // shadow write that waits for the unlock
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve = last_access + 1;
+    epoch = exp_epoch;
+    model_commit();
+    write_shadow(3, random_entry());
+    check(last_access == serve + COMMIT_CYCLES, $sformatf(
+          "waiting write completed in %0d, expected %0d", last_access, serve + COMMIT_CYCLES));
+    check(last_waits == COMMIT_CYCLES - 1, $sformatf("write waited %0d cycles", last_waits));
+    check(host_cycles.size() == 1 && host_cycles[0] == last_access, "host write not at unlock");
+    check_operation(0, KIND_COMMIT, serve, (epoch + 1) % 16, exp_l);
+    check_tables();
+
+    // commits around the epoch wrap
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 18; i++) begin
+      if (i % 3 == 0) write_shadow($urandom_range(PATTERNS - 1), random_entry());
+      commit_idle();
+    end
+    check_tables();
+  endtask
+
+  task automatic test_l_change_pairs();
+    int unsigned serve;
+    entry_t      expected[PATTERNS];
+    /*verilator unroll_disable*/
+    for (int l_from = L_MIN; l_from <= L_MAX; l_from++) begin
+      /*verilator unroll_disable*/
+      for (int l_to = L_MIN; l_to <= L_MAX; l_to++) begin
+        if (exp_l != l_from) l_change_idle(l_from);
+        load_random_table();
+        check_tables();
+        if (l_from == L_MAX && l_to == L_MIN) begin
+          // shadow reads while locked see the writes so far and do not wait
+          write_reg(ADDR_L_NEXT, 32'(l_to));
+          form_l_change(l_to, expected);
+          clear_logs();
+          write_reg(ADDR_CTRL, BIT_L_CHANGE);
+          serve = last_access + 1;
+          @(negedge clk);
+          expect_reg(ADDR_SHADOW_TABLE, word_of(expected[0]));
+          check(last_access == serve + 2, "early shadow read misplaced");
+          expect_reg(12'(32'h500 + 4 * (PATTERNS - 1)), word_of(exp_shadow[PATTERNS-1]));
+          wait_idle();
+          check_operation(0, KIND_L_CHANGE, serve, (exp_epoch + 1) % 16, l_to);
+          check_l_change_writes(0, serve, expected);
+          model_swap(expected, l_to);
+        end else begin
+          l_change_idle(l_to);
+        end
+        check_tables();
+      end
+    end
+  endtask
+
+  task automatic test_pending();
+    int unsigned serve;
+    int unsigned unlock;
+    int          l_to;
+    int          epoch;
+    entry_t      expected[PATTERNS];
+
+    // L change ahead of an earlier commit request, merged commits, and L_NEXT
+    // as it reads in the serve cycle
+    if (exp_l == L_MAX) l_to = L_MIN;
+    else l_to = L_MAX;
+    load_random_table();
+    write_reg(ADDR_L_NEXT, 32'(exp_l));
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve  = last_access + 1;
+    unlock = serve + COMMIT_CYCLES;
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    write_reg(ADDR_CTRL, BIT_L_CHANGE);
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    expect_reg(ADDR_STATUS,
+               32'(1 << 15 | 1 << 10 | 1 << 9 | 1 << 8 | exp_l << 4 | (exp_epoch + 1) % 16));
+    wait_until_end_of(unlock - 3);
+    write_reg(ADDR_L_NEXT, 32'(l_to));
+    check(last_access == unlock - 1, "L_NEXT write misplaced");
+    write_reg(ADDR_L_NEXT, 32'(exp_l));
+    check(last_access == unlock + 1, "late L_NEXT write misplaced");
+    wait_idle();
+    check_counts(3);
+    epoch = exp_epoch;
+    check_operation(0, KIND_COMMIT, serve, (epoch + 1) % 16, exp_l);
+    model_commit();
+    form_l_change(l_to, expected);
+    check_operation(1, KIND_L_CHANGE, unlock, (epoch + 2) % 16, l_to);
+    check_l_change_writes(0, unlock, expected);
+    model_swap(expected, l_to);
+    check_operation(2, KIND_COMMIT, unlock + L_CHANGE_CYCLES, (epoch + 3) % 16, l_to);
+    model_commit();
+    check_tables();
+
+    // a commit request in the serve cycle of a pending commit stays pending
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve  = last_access + 1;
+    unlock = serve + COMMIT_CYCLES;
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    wait_until_end_of(unlock - 3);
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    check(last_access == unlock - 1, "commit request misplaced");
+    wait_idle();
+    check_counts(3);
+    epoch = exp_epoch;
+    check_operation(0, KIND_COMMIT, serve, (epoch + 1) % 16, exp_l);
+    check_operation(1, KIND_COMMIT, unlock, (epoch + 2) % 16, exp_l);
+    check_operation(2, KIND_COMMIT, unlock + COMMIT_CYCLES, (epoch + 3) % 16, exp_l);
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 3; i++) begin
+      model_commit();
+    end
+
+    // both requests in one write to an idle sequencer
+    write_reg(ADDR_L_NEXT, 32'(exp_l));
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
+    serve = last_access + 1;
+    form_l_change(exp_l, expected);
+    wait_idle();
+    check_counts(2);
+    epoch = exp_epoch;
+    check_operation(0, KIND_L_CHANGE, serve, (epoch + 1) % 16, exp_l);
+    check_l_change_writes(0, serve, expected);
+    model_swap(expected, exp_l);
+    check_operation(1, KIND_COMMIT, serve + L_CHANGE_CYCLES, (epoch + 2) % 16, exp_l);
+    model_commit();
+
+    // a shadow write completing at unlock holds the pending commit back a cycle
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve  = last_access + 1;
+    unlock = serve + COMMIT_CYCLES;
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    model_commit();
+    write_shadow(5, random_entry());
+    check(last_access == unlock, "waiting write not at unlock");
+    wait_idle();
+    check_counts(2);
+    check_operation(1, KIND_COMMIT, unlock + 1, (exp_epoch + 1) % 16, exp_l);
+    model_commit();
+    check_tables();
+  endtask
+
+  task automatic test_staging();
+    int unsigned        serve;
+    int unsigned        unlock;
+    entry_t             expected [PATTERNS];
+    logic        [31:0] previous;
+
+    // staging starts with a shadow write and ends with a commit
+    expect_status();
+    write_shadow(1, random_entry());
+    expect_status();
+    write_shadow(2, random_entry());
+    commit_idle();
+    expect_status();
+
+    // an L change while staging discards it and cancels the commit requested with it
+    write_shadow(4, random_entry());
+    write_reg(ADDR_L_NEXT, 32'(exp_l));
+    form_l_change(exp_l, expected);
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
+    serve = last_access + 1;
+    wait_idle();
+    check_counts(1);
+    check(lost_cycles.size() == 1 && lost_cycles[0] == serve, "STAGING_LOST event misplaced");
+    check_operation(0, KIND_L_CHANGE, serve, (exp_epoch + 1) % 16, exp_l);
+    check_l_change_writes(0, serve, expected);
+    model_swap(expected, exp_l);
+    exp_staging      = 1'b0;
+    exp_staging_lost = 1'b1;
+    check_tables();
+    expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_STAGING_LOST | 1 << IRQ_L_CHANGE_DONE));
+
+    // refused while STAGING_LOST
+    read_reg(ADDR_SHADOW_TABLE, previous);
+    expect_refused(1'b1, ADDR_SHADOW_TABLE, ~previous, 4'hF);
+    expect_reg(ADDR_SHADOW_TABLE, previous);
+    expect_refused(1'b1, ADDR_CTRL, BIT_COMMIT | 32'h1, 4'hF);
+    expect_reg(ADDR_CTRL, 32'h0);
+    write_reg(ADDR_CTRL, 32'h1);
+    expect_reg(ADDR_CTRL, 32'h1);
+    write_reg(ADDR_CTRL, 32'h0);
+    repeat (3) @(negedge clk);
+    check(swap_cycles.size() == 1, "refused commit was served");
+    expect_status();
+    write_reg(ADDR_CTRL, BIT_STAGING_CLEAR);
+    exp_staging_lost = 1'b0;
+    expect_status();
+    write_shadow(6, random_entry());
+    expect_status();
+    commit_idle();
+    check_tables();
+
+    // pending commit cancelled when the staging write waited for the unlock
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve  = last_access + 1;
+    unlock = serve + COMMIT_CYCLES;
+    write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
+    model_commit();
+    write_shadow(7, random_entry());
+    check(last_access == unlock, "staging write not at unlock");
+    form_l_change(exp_l, expected);
+    wait_idle();
+    check_counts(2);
+    check(lost_cycles.size() == 1 && lost_cycles[0] == unlock + 1, "STAGING_LOST event misplaced");
+    check_operation(1, KIND_L_CHANGE, unlock + 1, (exp_epoch + 1) % 16, exp_l);
+    check_l_change_writes(0, unlock + 1, expected);
+    model_swap(expected, exp_l);
+    exp_staging      = 1'b0;
+    exp_staging_lost = 1'b1;
+    check_tables();
+    write_reg(ADDR_CTRL, BIT_STAGING_CLEAR);
+    exp_staging_lost = 1'b0;
+
+    // an L change without staging keeps a pending commit
+    write_reg(ADDR_L_NEXT, 32'(exp_l));
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
+    serve = last_access + 1;
+    form_l_change(exp_l, expected);
+    wait_idle();
+    check_counts(2);
+    check(lost_cycles.size() == 0, "STAGING_LOST without staging");
+    model_swap(expected, exp_l);
+    model_commit();
+    check_tables();
+  endtask
+
+  task automatic test_wait_bound();
+    int unsigned serve;
+    entry_t      expected[PATTERNS];
+    entry_t      entry;
+    int          l_to;
+    l_to = (exp_l == L_MIN) ? L_MAX : exp_l - 1;
+    write_reg(ADDR_L_NEXT, 32'(l_to));
+    form_l_change(l_to, expected);
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_L_CHANGE);
+    serve = last_access + 1;
+    entry = random_entry();
+    write_shadow(0, entry);
+    check(
+        last_access == serve + L_CHANGE_CYCLES, $sformatf(
+        "write after L change completed in %0d, expected %0d", last_access, serve + L_CHANGE_CYCLES
+        ));
+    check(last_waits == L_CHANGE_CYCLES - 1 && last_waits <= HOST_WAIT_MAX, $sformatf(
+          "write waited %0d cycles", last_waits));
+    model_swap(expected, l_to);
+    exp_shadow[0] = entry;
+    exp_staging   = 1'b1;
+    check_tables();
+    commit_idle();
+  endtask
+
+  task automatic test_reset_in_operation();
+    write_reg(ADDR_L_NEXT, 32'(L_MIN));
+    write_reg(ADDR_IRQ_ENABLE, 32'h1FF);
+    tb_events = irq_t'(1 << IRQ_LOS);
+    @(negedge clk);
+    tb_events = '0;
+    write_reg(ADDR_CTRL, BIT_L_CHANGE | 32'h3);
+    repeat (20) @(negedge clk);
+    check(status.busy && irq, "no operation in progress before reset");
+
+    // an access phase held through reset gets no answer
+    rst_n = 1'b0;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = ADDR_ID;
+    repeat (4) begin
+      @(posedge clk);
+      check(!pready && !pslverr && prdata == '0 && !irq, "outputs active in reset");
+      check(table_write == '0 && !table_ctrl.swap && !table_ctrl.copy, "table access in reset");
+      @(negedge clk);
+      penable = 1'b1;
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    rst_n   = 1'b1;
+    @(negedge clk);
+    model_reset();
+    expect_reg(ADDR_L_NEXT, 32'(L_MAX));
+    check(last_waits == 0, "first access after reset waited");
+    test_reset_values();
+
+    // an L change alone does not make the table acquired
+    l_change_idle(L_MIN);
+    expect_status();
+    check_tables();
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors        = 0;
+    cycle         = 0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    tb_events     = '0;
+    ingress_los   = 1'b0;
+    ingress_stuck = 1'b0;
+    rst_n         = 1'b0;
+
+    if (SYMBOLS == 128) begin
+      check(
+          D_DRAIN == DRAIN && COMMIT_BOUND == 42 && L_CHANGE_BOUND == 106
+            && LOAD_BOUND == HOST_WAIT_MAX,
+          "package bounds differ from the specification");
+    end
+
+    apply_reset(4);
+    $display("tb_reconf: reset values");
+    test_reset_values();
+    $display("tb_reconf: read and write");
+    test_read_write();
+    $display("tb_reconf: errors");
+    test_errors();
+    $display("tb_reconf: interrupts");
+    test_interrupts();
+    $display("tb_reconf: commit timing");
+    test_commit_timing();
+    $display("tb_reconf: L change for every pair");
+    test_l_change_pairs();
+    $display("tb_reconf: pending requests");
+    test_pending();
+    $display("tb_reconf: staging");
+    test_staging();
+    $display("tb_reconf: wait bound");
+    test_wait_bound();
+    $display("tb_reconf: reset in operation");
+    test_reset_in_operation();
+
+    if (errors != 0) $fatal(1, "tb_reconf: %0d errors", errors);
+    $display("PASS tb_reconf (%0d cycles, seed %0d)", cycle, seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,437 @@
+// =============================================================================
+// eru_reconf.sv : commit and L change sequencer, shadow write arbiter
+// =============================================================================
+
+module eru_reconf
+  import eru_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    // Only L_NEXT, the commit and L change requests and the active bank's
+    // fields are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  cfg_t                 i_cfg,
+    input  host_req_t            i_host_req,
+    input  table_info_t          i_table_info,
+    // verilator lint_on UNUSEDSIGNAL
+    input  table_write_t         i_host_write,
+    output logic                 o_host_write_ready,
+    input  table_t         [1:0] i_banks,
+    output table_write_t         o_table_write,
+    output table_ctrl_t          o_table_ctrl,
+    output reconf_status_t       o_status,
+    output irq_t                 o_events
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int SPAN_MAX = L_MAX - L_MIN;  // largest collapse or expand step
+  localparam int FAN = 2 ** SPAN_MAX;  // entries averaged by the widest collapse
+  localparam int PAIRS = FAN / 2;
+  localparam int PAIR_W = REP_W + 1;
+  localparam int SUM_W = REP_W + SPAN_MAX + 1;
+  localparam int COPY_COUNT = D_DRAIN + 1;
+  localparam int COUNT_MAX = (PATTERNS > COPY_COUNT) ? PATTERNS : COPY_COUNT;
+  localparam int COUNT_W = $clog2(COUNT_MAX + 1);
+
+  localparam logic [1:0] PHASE_IDLE = 2'd0;
+  localparam logic [1:0] PHASE_WRITE = 2'd1;
+  localparam logic [1:0] PHASE_DRAIN = 2'd2;
+
+  localparam logic [1:0] KIND_COMMIT = 2'd0;
+  localparam logic [1:0] KIND_L_CHANGE = 2'd1;
+  localparam logic [1:0] KIND_LOAD = 2'd2;
+  localparam logic [1:0] KIND_TRACK = 2'd3;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  logic        [        1:0]                        phase_r;
+  logic        [        1:0]                        phase_nxt;
+  logic        [        1:0]                        kind_r;
+  logic        [        1:0]                        kind_nxt;
+  logic        [COUNT_W-1:0]                        count_r;
+  logic        [COUNT_W-1:0]                        count_nxt;
+  l_t                                               l_target_r;
+  l_t                                               l_target_nxt;
+  logic                                             shrink_r;
+  logic                                             shrink_nxt;
+  logic                                             grow_r;
+  logic                                             grow_nxt;
+  l_t                                               span_r;
+  l_t                                               span_nxt;
+
+  logic                                             pend_commit_r;
+  logic                                             pend_commit_nxt;
+  logic                                             pend_l_change_r;
+  logic                                             pend_l_change_nxt;
+  logic                                             pend_load_r;
+  logic                                             pend_load_nxt;
+  logic                                             pend_track_r;
+  logic                                             pend_track_nxt;
+  logic                                             staging_r;
+  logic                                             staging_nxt;
+  logic                                             staging_lost_r;
+  logic                                             staging_lost_nxt;
+  logic                                             acquired_r;
+  logic                                             acquired_nxt;
+
+  logic signed [ PHASES-1:0][PAIRS-1:0][PAIR_W-1:0] pair_r;
+  entry_t                                           single_r;
+  logic                                             seq_valid_r;
+  logic                                             seq_valid_nxt;
+  pattern_t                                         seq_pattern_r;
+  pattern_t                                         seq_pattern_nxt;
+  entry_t                                           seq_entry_r;
+  entry_t                                           seq_entry_nxt;
+
+  logic                                             locked;
+
+  assign locked = phase_r != PHASE_IDLE;
+
+  // ===========================================================================
+  // Requests and service order
+  // ===========================================================================
+
+  logic request_load;
+  logic request_track;
+  logic want_commit;
+  logic want_l_change;
+  logic want_load;
+  logic want_track;
+  logic may_serve;
+  logic serve_commit;
+  logic serve_l_change;
+  logic serve_load;
+  logic serve_track;
+  logic serve;
+  logic host_write_done;
+  logic lose_staging;
+
+  // No trainer or tracker is connected yet.
+  assign request_load    = 1'b0;
+  assign request_track   = 1'b0;
+
+  assign want_commit     = pend_commit_r || i_host_req.commit;
+  assign want_l_change   = pend_l_change_r || i_host_req.l_change;
+  assign want_load       = pend_load_r || request_load;
+  assign want_track      = pend_track_r || (request_track && !staging_r);
+
+  assign may_serve       = !locked && !i_host_write.valid;
+  assign serve_l_change  = may_serve && want_l_change;
+  assign serve_commit    = may_serve && !want_l_change && want_commit;
+  assign serve_load      = may_serve && !want_l_change && !want_commit && want_load;
+  assign serve_track     = may_serve && !want_l_change && !want_commit && !want_load && want_track;
+  assign serve           = serve_l_change || serve_commit || serve_load || serve_track;
+
+  assign host_write_done = i_host_write.valid && !locked;
+  assign lose_staging    = staging_r && (serve_l_change || serve_load);
+
+  // A request that arrives in the serve cycle of its own kind stays pending
+  // for a second operation.
+  always_comb begin
+    pend_commit_nxt = serve_commit ? pend_commit_r && i_host_req.commit : want_commit;
+    if (lose_staging) pend_commit_nxt = 1'b0;
+
+    pend_l_change_nxt = serve_l_change ? pend_l_change_r && i_host_req.l_change : want_l_change;
+    pend_load_nxt = serve_load ? pend_load_r && request_load : want_load;
+    pend_track_nxt = serve_track ? pend_track_r && request_track : want_track;
+    if (staging_nxt) pend_track_nxt = 1'b0;
+  end
+
+  // ===========================================================================
+  // Staging and acquisition
+  // ===========================================================================
+
+  always_comb begin
+    staging_nxt = staging_r || host_write_done;
+    if (serve_commit || serve_l_change || serve_load) staging_nxt = 1'b0;
+
+    staging_lost_nxt = staging_lost_r && !i_host_req.staging_clear;
+    if (lose_staging) staging_lost_nxt = 1'b1;
+
+    acquired_nxt = acquired_r || serve_commit || serve_load;
+  end
+
+  // ===========================================================================
+  // L change transform
+  // ===========================================================================
+
+  // Each pattern passes two stages before its write: the operand reads with
+  // pair sums, then the rest of the sum and the rounding. The writes still
+  // run from s+1 to s+PATTERNS, so the read stage of pattern 0 runs in every
+  // idle cycle (its operands are entries 0 upwards at any span, and the
+  // active bank cannot change in the cycle before a serve), and the serve
+  // cycle reads pattern 1 with the span that L_NEXT gives.
+  table_t active_bank;
+  l_t     l_old;
+  l_t     l_new;
+  logic   writing;
+  logic   shrink_now;
+  logic   grow_now;
+  l_t     span_now;
+  logic   shrink;
+  logic   grow;
+  l_t     span;
+
+  assign active_bank = i_banks[i_table_info.bank];
+  assign l_old       = i_table_info.active_l;
+  assign writing     = phase_r == PHASE_WRITE;
+
+  assign shrink_now  = i_cfg.next_l < l_old;
+  assign grow_now    = i_cfg.next_l > l_old;
+  assign span_now    = shrink_now ? l_old - i_cfg.next_l : grow_now ? i_cfg.next_l - l_old : '0;
+
+  assign l_new       = writing ? l_target_r : i_cfg.next_l;
+  assign shrink      = writing ? shrink_r : shrink_now;
+  assign grow        = writing ? grow_r : grow_now;
+  assign span        = writing ? span_r : span_now;
+
+  // read stage
+  pattern_t                                        read_pattern;
+  logic                                            read_in_range;
+  pattern_t    [   FAN-1:0]                        source;
+  logic signed [PHASES-1:0][PAIRS-1:0][PAIR_W-1:0] pair_nxt;
+  entry_t                                          single_nxt;
+
+  assign read_pattern  = writing ? count_r[PATTERN_W-1:0] + 1'b1 : PATTERN_W'(serve_l_change);
+  assign read_in_range = (read_pattern >> (l_new + 1'b1)) == '0;
+
+  always_comb begin
+    for (int i = 0; i < FAN; i++) source[i] = (read_pattern << span) | PATTERN_W'(i);
+    if (read_in_range && grow) source[0] = read_pattern >> span;
+    else if (!(read_in_range && shrink)) source[0] = read_pattern;
+  end
+
+  always_comb begin
+    for (int phase = 0; phase < PHASES; phase++) begin
+      for (int j = 0; j < PAIRS; j++) begin
+        pair_nxt[phase][j] = PAIR_W'(active_bank[source[2*j]][phase])
+            + PAIR_W'(active_bank[source[2*j+1]][phase]);
+      end
+      single_nxt[phase] = active_bank[source[0]][phase];
+    end
+  end
+
+  // rounding stage
+  pattern_t                pattern;
+  logic                    in_range;
+  logic                    collapse;
+  logic signed [SUM_W-1:0] sum;
+  logic signed [SUM_W-1:0] half;
+  rep_t                    mean;
+
+  assign pattern  = writing ? count_r[PATTERN_W-1:0] : '0;
+  assign in_range = (pattern >> (l_target_r + 1'b1)) == '0;
+  assign collapse = in_range && shrink;
+  assign half     = (span == '0) ? '0 : SUM_W'(1) <<< (span - 1'b1);
+
+  always_comb begin
+    for (int phase = 0; phase < PHASES; phase++) begin
+      sum = '0;
+      for (int j = 0; j < PAIRS; j++) begin
+        if (2 * j < (1 << span)) sum = sum + SUM_W'($signed(pair_r[phase][j]));
+      end
+      mean = rep_t'((sum + half) >>> span);
+      seq_entry_nxt[phase] = collapse ? mean : single_r[phase];
+    end
+  end
+
+  assign seq_pattern_nxt = pattern;
+
+  // ===========================================================================
+  // Operation phases
+  // ===========================================================================
+
+  logic swap;
+  logic copy;
+  logic writes_left;
+
+  assign writes_left = phase_r == PHASE_WRITE && count_r < COUNT_W'(PATTERNS);
+  assign swap = serve_commit || serve_load || serve_track
+      || (phase_r == PHASE_WRITE && count_r == COUNT_W'(PATTERNS));
+  assign copy = phase_r == PHASE_DRAIN && count_r == COUNT_W'(COPY_COUNT);
+  assign seq_valid_nxt = serve_l_change || writes_left;
+
+  always_comb begin
+    phase_nxt    = phase_r;
+    kind_nxt     = kind_r;
+    count_nxt    = count_r + 1'b1;
+    l_target_nxt = l_target_r;
+    shrink_nxt   = shrink_r;
+    grow_nxt     = grow_r;
+    span_nxt     = span_r;
+
+    if (serve) begin
+      count_nxt = COUNT_W'(1);
+      if (serve_l_change) begin
+        phase_nxt    = PHASE_WRITE;
+        kind_nxt     = KIND_L_CHANGE;
+        l_target_nxt = i_cfg.next_l;
+        shrink_nxt   = shrink_now;
+        grow_nxt     = grow_now;
+        span_nxt     = span_now;
+      end else begin
+        phase_nxt = PHASE_DRAIN;
+        kind_nxt  = serve_commit ? KIND_COMMIT : serve_load ? KIND_LOAD : KIND_TRACK;
+      end
+    end else if (swap) begin
+      phase_nxt = PHASE_DRAIN;
+      count_nxt = COUNT_W'(1);
+    end else if (copy) begin
+      phase_nxt = PHASE_IDLE;
+      count_nxt = '0;
+    end else if (phase_r == PHASE_IDLE) begin
+      count_nxt = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r         <= PHASE_IDLE;
+      pair_r          <= '0;
+      single_r        <= '0;
+      kind_r          <= KIND_COMMIT;
+      count_r         <= '0;
+      l_target_r      <= l_t'(L_MAX);
+      shrink_r        <= 1'b0;
+      grow_r          <= 1'b0;
+      span_r          <= '0;
+      pend_commit_r   <= 1'b0;
+      pend_l_change_r <= 1'b0;
+      pend_load_r     <= 1'b0;
+      pend_track_r    <= 1'b0;
+      staging_r       <= 1'b0;
+      staging_lost_r  <= 1'b0;
+      acquired_r      <= 1'b0;
+      seq_valid_r     <= 1'b0;
+      seq_pattern_r   <= '0;
+      seq_entry_r     <= '0;
+    end else begin
+      phase_r         <= phase_nxt;
+      pair_r          <= pair_nxt;
+      single_r        <= single_nxt;
+      kind_r          <= kind_nxt;
+      count_r         <= count_nxt;
+      l_target_r      <= l_target_nxt;
+      shrink_r        <= shrink_nxt;
+      grow_r          <= grow_nxt;
+      span_r          <= span_nxt;
+      pend_commit_r   <= pend_commit_nxt;
+      pend_l_change_r <= pend_l_change_nxt;
+      pend_load_r     <= pend_load_nxt;
+      pend_track_r    <= pend_track_nxt;
+      staging_r       <= staging_nxt;
+      staging_lost_r  <= staging_lost_nxt;
+      acquired_r      <= acquired_nxt;
+      seq_valid_r     <= seq_valid_nxt;
+      seq_pattern_r   <= seq_pattern_nxt;
+      seq_entry_r     <= seq_entry_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign o_host_write_ready = !locked;
+
+  always_comb begin
+    o_table_write = '0;
+    if (seq_valid_r) begin
+      o_table_write.valid   = 1'b1;
+      o_table_write.src     = SRC_SEQUENCER;
+      o_table_write.pattern = seq_pattern_r;
+      o_table_write.entry   = seq_entry_r;
+    end else if (host_write_done) begin
+      o_table_write = i_host_write;
+    end
+  end
+
+  assign o_table_ctrl.swap      = swap;
+  assign o_table_ctrl.epoch     = i_table_info.active_epoch + 1'b1;
+  assign o_table_ctrl.l         = (phase_r == PHASE_WRITE) ? l_target_r : i_table_info.active_l;
+  assign o_table_ctrl.copy      = copy;
+
+  assign o_status.busy          = locked;
+  assign o_status.locked        = locked;
+  assign o_status.pend_commit   = pend_commit_r;
+  assign o_status.pend_l_change = pend_l_change_r;
+  assign o_status.pend_load     = pend_load_r;
+  assign o_status.pend_track    = pend_track_r;
+  assign o_status.staging       = staging_r;
+  assign o_status.staging_lost  = staging_lost_r;
+  assign o_status.acquired      = acquired_r;
+
+  always_comb begin
+    o_events                    = '0;
+    o_events[IRQ_COMMIT_DONE]   = copy && kind_r == KIND_COMMIT;
+    o_events[IRQ_L_CHANGE_DONE] = copy && kind_r == KIND_L_CHANGE;
+    o_events[IRQ_TRAIN_DONE]    = copy && kind_r == KIND_LOAD;
+    o_events[IRQ_TRACK_COMMIT]  = copy && kind_r == KIND_TRACK;
+    o_events[IRQ_STAGING_LOST]  = lose_staging;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [$clog2(L_CHANGE_BOUND+1)-1:0] busy_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_cycles_r <= '0;
+    end else if (locked) begin
+      busy_cycles_r <= busy_cycles_r + 1'b1;
+    end else begin
+      busy_cycles_r <= '0;
+    end
+  end
+
+  a_one_operation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {serve_commit, serve_l_change, serve_load, serve_track}
+  ) && !(serve && locked));
+
+  a_no_serve_in_host_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve |-> !i_host_write.valid);
+
+  a_sequencer_writes_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_valid_r |-> locked);
+
+  a_host_writes_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_table_write.valid && o_table_write.src == SRC_HOST |-> !locked);
+
+  a_swap_copy_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(swap && copy));
+
+  a_busy_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cycles_r < $bits(
+      busy_cycles_r
+  )'(L_CHANGE_BOUND));
+
+  a_commit_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_commit |-> ##(COMMIT_BOUND - 1) locked ##1 !locked);
+
+  a_l_change_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_l_change |-> ##PATTERNS swap);
+
+  a_l_change_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_l_change |-> ##(L_CHANGE_BOUND - 1) locked ##1 !locked);
+
+  a_unlock_by_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) locked && !copy |=> locked);
+`endif
+
+endmodule

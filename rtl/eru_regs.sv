@@ -1,0 +1,416 @@
+// =============================================================================
+// eru_regs.sv : APB4 registers, requests and interrupt
+// =============================================================================
+
+module eru_regs
+  import eru_pkg::*;
+(
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    // APB4
+    input  logic                              i_psel,
+    input  logic                              i_penable,
+    input  logic                              i_pwrite,
+    input  logic           [  APB_ADDR_W-1:0] i_paddr,
+    input  logic           [  APB_DATA_W-1:0] i_pwdata,
+    input  logic           [APB_DATA_W/8-1:0] i_pstrb,
+    // PPROT carries no meaning for this slave.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic           [             2:0] i_pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                              o_pready,
+    output logic           [  APB_DATA_W-1:0] o_prdata,
+    output logic                              o_pslverr,
+    output logic                              o_irq,
+    // configuration and requests
+    output cfg_t                              o_cfg,
+    output host_req_t                         o_host_req,
+    output table_write_t                      o_host_write,
+    input  logic                              i_host_write_ready,
+    // status
+    input  table_t         [             1:0] i_banks,
+    input  table_info_t                       i_table_info,
+    input  reconf_status_t                    i_reconf_status,
+    input  logic                              i_ingress_los,
+    input  logic                              i_ingress_stuck,
+    input  irq_t                              i_events
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam logic [3:0] PAGE_ACTIVE = ADDR_ACTIVE_TABLE[APB_ADDR_W-1:8];
+  localparam logic [3:0] PAGE_SHADOW = ADDR_SHADOW_TABLE[APB_ADDR_W-1:8];
+  localparam int PAGE_INDEX_W = 6;
+  localparam int ENTRY_READ_W = 16;
+  localparam int PHASE1_LSB = 16;
+
+  localparam int LOS_HOLDOFF_MAX = 64;
+  localparam int TRAIN_COUNT_MAX = 2 ** 18;
+  localparam int TRACK_SHIFT_MIN = 1;
+  localparam int TRACK_SHIFT_MAX = 12;
+
+  localparam cfg_t CFG_RESET = '{
+      enable: 1'b0,
+      track_enable: 1'b0,
+      polarity: 1'b0,
+      phase: 1'b0,
+      offset: '0,
+      clip: 6'd63,
+      stuck_words: 8'd8,
+      los_holdoff: 7'd16,
+      next_l: l_t'(L_MAX),
+      train_count: 19'(TRAIN_COUNT_MAX),
+      train_check_words: 8'd4,
+      train_err_max: 8'd16,
+      train_min_ones: 16'd128,
+      train_timeout: 16'd4096,
+      track_shift: 4'd6,
+      track_interval: 16'd256,
+      mon_window: 16'd1024
+  };
+
+  localparam logic [APB_DATA_W-1:0] CONFIG_VALUE = {
+    8'd0, 8'(LATENCY), 4'(BLOCKS), 4'(L_MAX), 8'(SYMBOLS)
+  };
+
+  // Sign-extends both entries of a pattern into one table word.
+  function automatic logic [APB_DATA_W-1:0] table_word(input entry_t entry);
+    logic signed [ENTRY_READ_W-1:0] phase0;
+    logic signed [ENTRY_READ_W-1:0] phase1;
+    phase0 = ENTRY_READ_W'(entry[0]);
+    phase1 = ENTRY_READ_W'(entry[1]);
+    return {phase1, phase0};
+  endfunction
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  logic                         live_r;
+  cfg_t                         cfg_r;
+  cfg_t                         cfg_nxt;
+  host_req_t                    host_req_r;
+  host_req_t                    host_req_nxt;
+  irq_t                         irq_status_r;
+  irq_t                         irq_status_nxt;
+  irq_t                         irq_enable_r;
+  irq_t                         irq_enable_nxt;
+
+  // ===========================================================================
+  // Access decode
+  // ===========================================================================
+
+  logic                         access;
+  logic                         aligned;
+  logic                         strobes_full;
+  logic      [  APB_ADDR_W-1:0] register_addr;
+  logic      [PAGE_INDEX_W-1:0] page_index;
+  logic      [   PATTERN_W-1:0] table_pattern;
+  logic                         table_index_ok;
+  logic                         active_hit;
+  logic                         shadow_hit;
+  table_t                       active_bank;
+  table_t                       shadow_bank;
+
+  // The slave answers nothing in the cycle after a reset edge, so a transfer
+  // left open by the master across reset cannot complete.
+  assign access         = live_r & i_psel & i_penable;
+  assign aligned        = i_paddr[1:0] == 2'b00;
+  assign strobes_full   = &i_pstrb;
+  assign register_addr  = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign page_index     = i_paddr[2+:PAGE_INDEX_W];
+  assign table_pattern  = i_paddr[2+:PATTERN_W];
+  assign table_index_ok = {1'b0, page_index} < (PAGE_INDEX_W + 1)'(PATTERNS);
+  assign active_hit     = i_paddr[APB_ADDR_W-1:8] == PAGE_ACTIVE && table_index_ok;
+  assign shadow_hit     = i_paddr[APB_ADDR_W-1:8] == PAGE_SHADOW && table_index_ok;
+  assign active_bank    = i_banks[i_table_info.bank];
+  assign shadow_bank    = i_banks[~i_table_info.bank];
+
+  // ===========================================================================
+  // Read data and write checks
+  // ===========================================================================
+
+  logic                  mapped;
+  logic                  writable;
+  logic                  value_ok;
+  logic [APB_DATA_W-1:0] read_value;
+  logic [APB_DATA_W-1:0] status_value;
+
+  always_comb begin
+    status_value                            = '0;
+    status_value[STATUS_EPOCH_LSB+:EPOCH_W] = i_table_info.active_epoch;
+    status_value[STATUS_L_LSB+:L_W]         = i_table_info.active_l;
+    status_value[STATUS_BUSY]               = i_reconf_status.busy;
+    status_value[STATUS_PEND_COMMIT]        = i_reconf_status.pend_commit;
+    status_value[STATUS_PEND_L_CHANGE]      = i_reconf_status.pend_l_change;
+    status_value[STATUS_PEND_LOAD]          = i_reconf_status.pend_load;
+    status_value[STATUS_PEND_TRACK]         = i_reconf_status.pend_track;
+    status_value[STATUS_STAGING]            = i_reconf_status.staging;
+    status_value[STATUS_STAGING_LOST]       = i_reconf_status.staging_lost;
+    status_value[STATUS_ACQUIRED]           = i_reconf_status.acquired;
+    status_value[STATUS_LOS]                = i_ingress_los;
+    status_value[STATUS_STUCK]              = i_ingress_stuck;
+  end
+
+  always_comb begin
+    mapped     = 1'b1;
+    writable   = 1'b0;
+    value_ok   = 1'b1;
+    read_value = '0;
+
+    if (active_hit) begin
+      read_value = table_word(active_bank[table_pattern]);
+    end else if (shadow_hit) begin
+      read_value = table_word(shadow_bank[table_pattern]);
+      writable   = 1'b1;
+      value_ok   = !i_reconf_status.staging_lost;
+    end else begin
+      case (register_addr)
+        ADDR_ID: read_value = ID_VALUE;
+        ADDR_VERSION: read_value = VERSION_VALUE;
+        ADDR_CONFIG: read_value = CONFIG_VALUE;
+        ADDR_CTRL: begin
+          read_value[CTRL_ENABLE]       = cfg_r.enable;
+          read_value[CTRL_TRACK_ENABLE] = cfg_r.track_enable;
+          writable                      = 1'b1;
+          value_ok                      = !(i_pwdata[CTRL_COMMIT] && i_reconf_status.staging_lost);
+        end
+        ADDR_STATUS: read_value = status_value;
+        ADDR_L_NEXT: begin
+          read_value[L_W-1:0] = cfg_r.next_l;
+          writable = 1'b1;
+          value_ok = i_pwdata[L_W-1:0] >= L_W'(L_MIN) && i_pwdata[L_W-1:0] <= L_W'(L_MAX);
+        end
+        ADDR_IN_CTRL: begin
+          read_value[1:0] = {cfg_r.phase, cfg_r.polarity};
+          writable        = 1'b1;
+        end
+        ADDR_IN_OFFSET: begin
+          read_value[SAMPLE_W-1:0] = cfg_r.offset;
+          writable                 = 1'b1;
+        end
+        ADDR_IN_CLIP: begin
+          read_value[5:0] = cfg_r.clip;
+          writable        = 1'b1;
+        end
+        ADDR_STUCK_WORDS: begin
+          read_value[7:0] = cfg_r.stuck_words;
+          writable        = 1'b1;
+        end
+        ADDR_LOS_HOLDOFF: begin
+          read_value[6:0] = cfg_r.los_holdoff;
+          writable        = 1'b1;
+          value_ok        = i_pwdata[6:0] <= 7'(LOS_HOLDOFF_MAX);
+        end
+        ADDR_TRAIN_COUNT: begin
+          read_value[18:0] = cfg_r.train_count;
+          writable         = 1'b1;
+          value_ok         = i_pwdata[18:0] != '0 && i_pwdata[18:0] <= 19'(TRAIN_COUNT_MAX);
+        end
+        ADDR_TRAIN_LOCK: begin
+          read_value = {cfg_r.train_min_ones, cfg_r.train_err_max, cfg_r.train_check_words};
+          writable   = 1'b1;
+          value_ok   = i_pwdata[7:0] != '0;
+        end
+        ADDR_TRAIN_TIMEOUT: begin
+          read_value[15:0] = cfg_r.train_timeout;
+          writable         = 1'b1;
+          value_ok         = i_pwdata[15:0] != '0;
+        end
+        ADDR_TRAIN_STATUS: read_value = '0;
+        ADDR_TRACK_CTRL: begin
+          read_value[3:0] = cfg_r.track_shift;
+          read_value[31:16] = cfg_r.track_interval;
+          writable = 1'b1;
+          value_ok = i_pwdata[3:0] >= 4'(TRACK_SHIFT_MIN) && i_pwdata[3:0] <= 4'(TRACK_SHIFT_MAX)
+              && i_pwdata[31:16] != '0;
+        end
+        ADDR_MON_CTRL: begin
+          read_value[15:0] = cfg_r.mon_window;
+          writable         = 1'b1;
+          value_ok         = i_pwdata[15:0] != '0;
+        end
+        ADDR_MON_BITS_LO, ADDR_MON_BITS_HI, ADDR_MON_ERRORS, ADDR_MON_LOCK_LOSS,
+        ADDR_MON_QUALITY, ADDR_MON_CLIPPED, ADDR_MON_SATURATED, ADDR_MON_SQUELCHED:
+        read_value = '0;
+        ADDR_IRQ_STATUS: begin
+          read_value[IRQ_W-1:0] = irq_status_r;
+          writable              = 1'b1;
+        end
+        ADDR_IRQ_ENABLE: begin
+          read_value[IRQ_W-1:0] = irq_enable_r;
+          writable              = 1'b1;
+        end
+        ADDR_ACTIVE_INFO: begin
+          read_value[3:0] = i_table_info.active_epoch;
+          read_value[6:4] = i_table_info.active_l;
+          read_value[8]   = i_table_info.bank;
+        end
+        ADDR_SHADOW_INFO: begin
+          read_value[3:0] = i_table_info.shadow_epoch;
+          read_value[6:4] = i_table_info.shadow_l;
+          read_value[8]   = ~i_table_info.bank;
+          read_value[9]   = i_reconf_status.locked;
+        end
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Response
+  // ===========================================================================
+
+  logic error;
+  logic register_write;
+
+  assign error = !mapped || !aligned || (i_pwrite && (!writable || !strobes_full || !value_ok));
+
+  assign o_host_write.valid = access && i_pwrite && shadow_hit && !error;
+  assign o_host_write.src = SRC_HOST;
+  assign o_host_write.pattern = table_pattern;
+  assign o_host_write.entry = {i_pwdata[PHASE1_LSB+:REP_W], i_pwdata[REP_W-1:0]};
+
+  assign o_pready = access && !(o_host_write.valid && !i_host_write_ready);
+  assign o_pslverr = access && error;
+  assign o_prdata = (access && !i_pwrite && !error) ? read_value : '0;
+  assign register_write = access && i_pwrite && !error;
+
+  // ===========================================================================
+  // Register updates
+  // ===========================================================================
+
+  always_comb begin
+    cfg_nxt        = cfg_r;
+    host_req_nxt   = '0;
+    irq_enable_nxt = irq_enable_r;
+    irq_status_nxt = irq_status_r;
+
+    // A shadow write falls to the default branch, so the wait for the lock
+    // stays off the register write path.
+    if (register_write) begin
+      case (register_addr)
+        ADDR_CTRL: begin
+          cfg_nxt.enable             = i_pwdata[CTRL_ENABLE];
+          cfg_nxt.track_enable       = i_pwdata[CTRL_TRACK_ENABLE];
+          host_req_nxt.commit        = i_pwdata[CTRL_COMMIT];
+          host_req_nxt.l_change      = i_pwdata[CTRL_L_CHANGE];
+          host_req_nxt.retrain       = i_pwdata[CTRL_RETRAIN];
+          host_req_nxt.snapshot      = i_pwdata[CTRL_SNAPSHOT];
+          host_req_nxt.staging_clear = i_pwdata[CTRL_STAGING_CLEAR];
+        end
+        ADDR_L_NEXT:        cfg_nxt.next_l = i_pwdata[L_W-1:0];
+        ADDR_IN_CTRL: begin
+          cfg_nxt.polarity = i_pwdata[0];
+          cfg_nxt.phase    = i_pwdata[1];
+        end
+        ADDR_IN_OFFSET:     cfg_nxt.offset = i_pwdata[SAMPLE_W-1:0];
+        ADDR_IN_CLIP:       cfg_nxt.clip = i_pwdata[5:0];
+        ADDR_STUCK_WORDS:   cfg_nxt.stuck_words = i_pwdata[7:0];
+        ADDR_LOS_HOLDOFF:   cfg_nxt.los_holdoff = i_pwdata[6:0];
+        ADDR_TRAIN_COUNT:   cfg_nxt.train_count = i_pwdata[18:0];
+        ADDR_TRAIN_LOCK: begin
+          cfg_nxt.train_check_words = i_pwdata[7:0];
+          cfg_nxt.train_err_max     = i_pwdata[15:8];
+          cfg_nxt.train_min_ones    = i_pwdata[31:16];
+        end
+        ADDR_TRAIN_TIMEOUT: cfg_nxt.train_timeout = i_pwdata[15:0];
+        ADDR_TRACK_CTRL: begin
+          cfg_nxt.track_shift    = i_pwdata[3:0];
+          cfg_nxt.track_interval = i_pwdata[31:16];
+        end
+        ADDR_MON_CTRL:      cfg_nxt.mon_window = i_pwdata[15:0];
+        ADDR_IRQ_STATUS:    irq_status_nxt = irq_status_r & ~i_pwdata[IRQ_W-1:0];
+        ADDR_IRQ_ENABLE:    irq_enable_nxt = i_pwdata[IRQ_W-1:0];
+        default:            ;
+      endcase
+    end
+
+    // An event in the cycle of a clearing write keeps its bit set.
+    irq_status_nxt = irq_status_nxt | i_events;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r       <= 1'b0;
+      cfg_r        <= CFG_RESET;
+      host_req_r   <= '0;
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+    end else begin
+      live_r       <= 1'b1;
+      cfg_r        <= cfg_nxt;
+      host_req_r   <= host_req_nxt;
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+    end
+  end
+
+  assign o_cfg      = cfg_r;
+  assign o_host_req = host_req_r;
+  assign o_irq      = |(irq_status_r & irq_enable_r);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [$clog2(LOAD_BOUND+2)-1:0] wait_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_cycles_r <= '0;
+    end else if (access && !o_pready) begin
+      wait_cycles_r <= wait_cycles_r + 1'b1;
+    end else begin
+      wait_cycles_r <= '0;
+    end
+  end
+
+  a_ready_in_access :
+  assert property (@(posedge i_clk) o_pready |-> i_psel && i_penable);
+
+  a_error_with_ready :
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> !o_pready && !o_pslverr && o_prdata == '0 && !o_irq);
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r && i_psel && !i_penable |=> i_psel && i_penable);
+
+  a_stable_while_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && !o_pready |=> i_psel && i_penable && $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  ));
+
+  a_host_write_in_access :
+  assert property (@(posedge i_clk) o_host_write.valid |-> access && i_pwrite);
+
+  a_host_write_only_ready :
+  assert property (@(posedge i_clk) o_host_write.valid && o_pready |-> i_host_write_ready);
+
+  a_only_shadow_waits :
+  assert property (@(posedge i_clk) access && !o_pready |-> o_host_write.valid);
+
+  a_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_cycles_r <= $bits(
+      wait_cycles_r
+  )'(LOAD_BOUND));
+
+  a_request_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_host_req |=> !(|o_host_req));
+`endif
+
+endmodule
