@@ -332,7 +332,7 @@ training load     merge and divide (at most 768 cycles),       874
 A swap gives the new active bank the epoch of the old active bank plus 1
 (modulo 16). A host commit and a tracker commit keep L. An L change takes
 L_NEXT as it reads in cycle s. A host commit and a training load set
-STATUS.ACQUIRED. The done event of an operation sets its IRQ_STATUS bit at the
+STATUS.ACQUIRED at the end of the serve cycle, and only reset clears it. The done event of an operation sets its IRQ_STATUS bit at the
 end of the last cycle in which BUSY reads 1.
 
 7.3 L change
@@ -373,12 +373,13 @@ completes in that cycle and is visible from the next cycle. A host write to a
 locked shadow holds ``o_pready`` low until the first cycle in which the shadow
 is unlocked, and completes then. No write waits more than 874 cycles.
 
-The first host shadow write after a commit starts *host staging*
-(STATUS.STAGING). Staging cancels a pending tracker commit, suspends the
+A host shadow write while staging is off starts *host staging*
+(STATUS.STAGING), also before the first commit after reset. Staging cancels a pending tracker commit, suspends the
 tracker, and lasts until a host commit, an L change or a training load is
 served. An L change or a training load served while staging is set discards
 the staged entries (it writes every pattern from the active bank), cancels a
-pending host commit, and sets STATUS.STAGING_LOST and its interrupt. While
+pending host commit, and sets STATUS.STAGING_LOST and its interrupt at the end
+of the serve cycle. While
 STAGING_LOST is 1, host shadow writes and CTRL writes with COMMIT = 1 are
 refused with PSLVERR and have no effect. CTRL.STAGING_CLEAR clears it.
 
@@ -684,7 +685,8 @@ Bit  Name              Event
 The shipped build has the sizes below. The reduced build, selected by the
 define ERU_REDUCED, is used for proofs and layout and changes only the shared
 package. It has one block and L_MAX = 3, so HEAD = 8, 12 steps, 8 states, 16
-patterns, LATENCY = 37 and HOLD_MAX = 27. The following table gives the
+patterns, LATENCY = 37, HOLD_MAX = 27 and D_DRAIN = 36, and L_NEXT accepts 2
+and 3. The following table gives the
 shipped sizes.
 
 ============  =====  =======================================================

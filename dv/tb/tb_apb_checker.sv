@@ -1,0 +1,122 @@
+// =============================================================================
+// tb_apb_checker.sv : APB4 and decision port protocol assertions
+// =============================================================================
+
+module tb_apb_checker
+  import eru_pkg::*;
+  import tb_pkg::*;
+(
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic            i_psel,
+    input logic            i_penable,
+    input logic            i_pwrite,
+    input addr_t           i_paddr,
+    input data_t           i_pwdata,
+    input logic      [3:0] i_pstrb,
+    input logic            i_pready,
+    input data_t           i_prdata,
+    input logic            i_pslverr,
+    input logic            i_irq,
+    input logic            i_dec_valid,
+    input logic            i_dec_squelch,
+    input epoch_t          i_dec_epoch,
+    input dec_data_t       i_dec_data
+);
+
+  // ===========================================================================
+  // Reset tracking
+  // ===========================================================================
+
+  // Nothing is checked before the first edge that samples reset, because
+  // every flop starts random.
+  logic armed_r;
+  logic rst_q_r;
+  int   wait_cycles_r;
+
+  initial armed_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    armed_r <= armed_r | ~i_rst_n;
+    rst_q_r <= i_rst_n;
+  end
+
+  wire in_reset = ~rst_q_r;
+  wire access = i_psel & i_penable;
+  wire complete = access & i_pready;
+  wire shadow_write = i_pwrite & (i_paddr[11:8] == 4'h5);
+
+  always_ff @(posedge i_clk) begin
+    if (!armed_r || in_reset || !access || i_pready) wait_cycles_r <= 0;
+    else wait_cycles_r <= wait_cycles_r + 1;
+  end
+
+  // ===========================================================================
+  // Outputs during reset
+  // ===========================================================================
+
+  a_reset_outputs :
+  assert property (@(posedge i_clk) disable iff (!armed_r)
+      in_reset |-> !i_pready && !i_pslverr && i_prdata == '0 && !i_irq && !i_dec_valid)
+  else $fatal(1, "outputs not quiet in a reset cycle");
+
+  // ===========================================================================
+  // Slave rules
+  // ===========================================================================
+
+  a_pslverr_completes :
+  assert property (@(posedge i_clk) disable iff (!armed_r) i_pslverr |-> complete)
+  else $fatal(1, "PSLVERR outside a completing access phase");
+
+  a_error_read_zero :
+  assert property (@(posedge i_clk) disable iff (!armed_r)
+      complete && !i_pwrite && i_pslverr |-> i_prdata == '0)
+  else $fatal(1, "refused read returned %h", i_prdata);
+
+  // Only a shadow write may wait, and only for the lock.
+  a_no_wait :
+  assert property (@(posedge i_clk) disable iff (!armed_r)
+      i_psel && !i_penable && !in_reset && i_rst_n |=> i_pready || shadow_write)
+  else $fatal(1, "access to %h waited", i_paddr);
+
+  a_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!armed_r) wait_cycles_r <= APB_WAIT_LIMIT)
+  else $fatal(1, "access to %h waited more than %0d cycles", i_paddr, APB_WAIT_LIMIT);
+
+  // ===========================================================================
+  // Master rules
+  // ===========================================================================
+
+  a_enable_needs_select :
+  assert property (@(posedge i_clk) disable iff (!armed_r) i_penable |-> i_psel)
+  else $fatal(1, "testbench drove PENABLE without PSEL");
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!armed_r || in_reset || !i_rst_n)
+      i_psel && !i_penable |=> i_psel && i_penable && $stable(
+      {i_pwrite, i_paddr, i_pwdata, i_pstrb}
+  ))
+  else $fatal(1, "testbench broke the setup to access sequence");
+
+  a_access_held :
+  assert property (@(posedge i_clk) disable iff (!armed_r || in_reset || !i_rst_n)
+      access && !i_pready |=> access && $stable(
+      {i_pwrite, i_paddr, i_pwdata, i_pstrb}
+  ))
+  else $fatal(1, "testbench left an access phase early");
+
+  // ===========================================================================
+  // Decision port
+  // ===========================================================================
+
+  a_decision_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!armed_r)
+      !i_dec_valid |-> !i_dec_squelch && i_dec_epoch == '0 && i_dec_data == '0)
+  else $fatal(1, "decision port not zero while o_dec_valid is low");
+
+  a_squelch_zero :
+  assert property (@(posedge i_clk) disable iff (!armed_r)
+      i_dec_valid && i_dec_squelch |-> i_dec_data == '0)
+  else $fatal(1, "squelched word with nonzero data");
+
+endmodule
