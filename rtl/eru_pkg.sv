@@ -305,7 +305,7 @@ package eru_pkg;
   localparam int STATUS_ACQUIRED = 15;
   localparam int STATUS_LOS = 16;
   localparam int STATUS_STUCK = 17;
-  localparam int STATUS_LOCKED = 18;
+  localparam int STATUS_TRAIN_LOCKED = 18;
   localparam int STATUS_MON_LOCKED = 19;
 
 endpackage

@@ -371,7 +371,7 @@ def main():
         return 1
 
     rows = read_table()
-    used = {(row["file"], row["old"].strip()) for row in rows}
+    used = {(row["file"], " ".join(row["old"].split())) for row in rows}
     quota = {kind: args.rows // 2 - sum(row["kind"] == kind for row in rows) for kind in ("control", "data")}
     if max(quota.values()) <= 0:
         print(f"draw: table already holds {len(rows)} rows")
@@ -384,7 +384,7 @@ def main():
             continue
         for number, text, in_reset in candidate_lines(ROOT / file):
             faults = faults_for(text, in_reset)
-            if faults and (file, text.strip()) not in used:
+            if faults and (file, " ".join(text.split())) not in used:
                 kind = "control" if is_control(split_comment(text)[0]) else "data"
                 pools[kind][f"{file}:{number}"] = (file, number, text, faults)
 
