@@ -1,0 +1,70 @@
+# =============================================================================
+# synth.tcl : gatesyn synthesis of one unit
+# =============================================================================
+
+# =============================================================================
+# Arguments
+# =============================================================================
+
+# top out_dir sdc threads -lib FILE.. -rtl FILE..
+lassign $argv top out_dir sdc threads
+set libs    {}
+set sources {}
+set target  ""
+foreach word [lrange $argv 4 end] {
+  switch -- $word {
+    -lib    { set target libs }
+    -rtl    { set target sources }
+    default { lappend $target $word }
+  }
+}
+if {$top eq "" || [llength $libs] == 0 || [llength $sources] == 0} {
+  puts stderr "synth.tcl: usage: top out_dir sdc threads -lib FILE.. -rtl FILE.."
+  exit 3
+}
+
+# =============================================================================
+# Read and build
+# =============================================================================
+
+set_thread_count $threads
+read_liberty {*}$libs
+read_rtl -top $top {*}$sources
+link_design $top
+read_sdc $sdc
+
+synthesize
+write_netlist $out_dir/$top.v
+
+# =============================================================================
+# Reports
+# =============================================================================
+
+report_results
+report_checks -path_count 3 -format end
+report_checks -path_count 1
+
+puts "=== memories"
+report_memories
+puts "=== end"
+
+# =============================================================================
+# Summary
+# =============================================================================
+
+# The cell area comes from the Liberty models so that the summary does not
+# depend on the layout of a printed report.
+set area 0.0
+set cells [get_cells -hierarchical *]
+foreach cell $cells {
+  set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
+}
+
+set summary [open $out_dir/summary.txt w]
+puts $summary "unit      $top"
+puts $summary "sta_ps    [format %.1f [worst_slack -max]]"
+puts $summary "tns_ps    [format %.1f [total_negative_slack -max]]"
+puts $summary "cells     [llength $cells]"
+puts $summary "flops     [llength [all_registers]]"
+puts $summary "area_um2  [format %.3f $area]"
+close $summary
