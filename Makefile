@@ -1,0 +1,261 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration, synthesis and mutants
+# =============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD         := build
+JOBS          ?= $(shell nproc)
+TOP           := eru_top
+RTL_LIST      := rtl/eru.f
+REDUCED       := +define+ERU_REDUCED
+PYTHON        ?= python3
+
+# Verilator finds ccache through OBJCACHE, which makes rebuilds of mutant
+# copies and reruns cheap.
+export OBJCACHE   ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
+
+include tools/tools.mk
+
+# =============================================================================
+# Help
+# =============================================================================
+
+.PHONY: help
+help:
+	@echo "make lint     Verilator and slang on the shipped and reduced builds, format check"
+	@echo "make test     model tests, unit testbenches, top-level register and replay tests"
+	@echo "make elab     elaboration check for latches, loops, undriven and multiply driven nets"
+	@echo "make synth    unit-by-unit synthesis at 388.8 MHz, slow corner"
+	@echo "make mutants  deliberate one-line faults against their catching tests"
+	@echo "make ber      fixed-point against floating-point BER in the model"
+	@echo "make sva      unit testbenches in the second simulator, every SVA operator checked"
+	@echo "make clean    remove $(BUILD)/"
+	@echo "Tool commands live in tools/tools.mk, see tools/README.rst."
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+VERILATOR     ?= verilator
+SLANG         ?= slang
+VERIBLE_FMT   ?= verible-verilog-format
+LINT_DIR      := $(BUILD)/lint
+LINT_WAIVERS  := rtl/lint/waivers.vlt
+FORMAT_FILES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+
+.PHONY: lint lint-checks lint-verilator lint-verilator-reduced lint-slang lint-slang-reduced lint-format
+lint:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) lint-checks
+
+lint-checks: lint-verilator lint-verilator-reduced lint-slang lint-slang-reduced lint-format
+
+lint-verilator:
+	@mkdir -p $(LINT_DIR)
+	$(VERILATOR) --lint-only -Wall --Mdir $(LINT_DIR)/shipped --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_LIST)
+
+lint-verilator-reduced:
+	@mkdir -p $(LINT_DIR)
+	$(VERILATOR) --lint-only -Wall --Mdir $(LINT_DIR)/reduced --top-module $(TOP) $(REDUCED) $(LINT_WAIVERS) -f $(RTL_LIST)
+
+lint-slang:
+	$(SLANG) --quiet --top $(TOP) -Werror -f $(RTL_LIST)
+
+lint-slang-reduced:
+	$(SLANG) --quiet --top $(TOP) -Werror $(REDUCED) -f $(RTL_LIST)
+
+lint-format:
+	@test -n "$(FORMAT_FILES)" || { echo "no SystemVerilog files to check"; exit 1; }
+	@bad=0; for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FMT) --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; bad=1; }; \
+	done; exit $$bad
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+TEST_DIR      := $(BUILD)/test
+STATUS_DIR    := $(TEST_DIR)/status
+CASE_DIR      := $(BUILD)/cases
+KNOWN_ISSUES  := dv/known_failures.txt
+SEED          ?= 1
+UNIT_TIMEOUT  ?= 600
+TOP_TIMEOUT   ?= 900
+UNITS         := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
+TOP_DIRECTED  := regs ops
+TOP_CASES      = $(shell sed -e 's/\#.*//' $(CASE_DIR)/tests.txt 2>/dev/null | awk 'NF {print $$1}')
+VLT_JOBS      ?= 0
+VLT_FLAGS     := --binary --timing --timescale 1ps/1ps -Wall -Wno-fatal --assert -j $(VLT_JOBS) \
+                 --x-assign unique --x-initial unique
+VLT_TOP_FLAGS := --output-split 20000 --output-split-cfuncs 2000 \
+                 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+RUN_ARGS       = +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+TOP_RUNNER    := $(wildcard dv/tb/run_top.sh)
+
+# Sources come from SRC and objects go to OUT, so that the mutant runner can
+# build a patched copy of rtl/ with the same rules. Runs start in the
+# repository root whatever SRC is.
+SRC           ?= .
+OUT           ?= $(TEST_DIR)
+
+# Pass needs exit 0 and the testbench's own PASS line; a crash, a time-out
+# or a run with no verdict is never a pass.
+define judge
+	rc=0; start=$$(date +%s); timeout $(3) $(1) > $(2).log 2>&1 || rc=$$?; \
+	echo $$(($$(date +%s) - start)) > $(2).seconds; \
+	if [ $$rc -eq 124 ]; then verdict="TIMEOUT after $(3) s"; \
+	elif [ $$rc -gt 128 ]; then verdict="CRASH signal $$((rc - 128))"; \
+	elif grep -qE '%(Error|Fatal)|Assertion failed' $(2).log; then verdict="FAIL $$(grep -m1 -E '%(Error|Fatal)|Assertion failed' $(2).log | cut -c1-160)"; \
+	elif [ $$rc -ne 0 ]; then verdict="NOVERDICT exit $$rc"; \
+	elif grep -qE '^PASS $(4)' $(2).log; then verdict=PASS; \
+	else verdict="NOVERDICT no PASS line"; fi; \
+	echo "$$verdict" > $(2).status
+endef
+
+.PHONY: test test-all test-model test-units test-top test-top-runs
+test:
+	@rm -rf $(STATUS_DIR) && mkdir -p $(STATUS_DIR)
+	@$(MAKE) --no-print-directory -j$(JOBS) test-all || true
+	@$(PYTHON) dv/test_summary.py $(STATUS_DIR) $(KNOWN_ISSUES) $(TEST_REQUIRED) --cases $(CASE_DIR)/tests.txt
+
+TEST_REQUIRED := model top_cases top_build $(addprefix top_,$(TOP_DIRECTED)) $(addprefix unit_,$(UNITS))
+
+test-all: test-model test-units test-top
+
+test-model:
+	@mkdir -p $(STATUS_DIR)
+	@rc=0; $(PYTHON) -m pytest -q dv/model/tests > $(STATUS_DIR)/model.log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL pytest exit $$rc"; fi > $(STATUS_DIR)/model.status; \
+	  tail -n 1 $(STATUS_DIR)/model.log
+
+# Unit testbenches
+test-units: $(addprefix unit-,$(UNITS))
+	@test -n "$(UNITS)" || echo "FAIL no unit testbench found" > $(STATUS_DIR)/unit_testbenches.status
+
+unit-%:
+	@$(MAKE) --no-print-directory unit-run UNIT=$* STATUS=$(STATUS_DIR)/unit_$*
+
+.PHONY: unit-build unit-run
+unit-build:
+	@mkdir -p $(OUT)/unit/$(UNIT) $(dir $(STATUS))
+	@rm -f $(STATUS).status $(STATUS).seconds $(OUT)/unit/$(UNIT)/Vtb_$(UNIT)
+	@(cd $(SRC) && $(VERILATOR) $(VLT_FLAGS) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
+	    --Mdir $(abspath $(OUT))/unit/$(UNIT) -o Vtb_$(UNIT)) > $(OUT)/unit/$(UNIT)/build.log 2>&1 \
+	  || echo "BUILD_ERROR see $(OUT)/unit/$(UNIT)/build.log" > $(STATUS).status
+
+unit-run: unit-build
+	@test -f $(STATUS).status || { $(call judge,$(abspath $(OUT))/unit/$(UNIT)/Vtb_$(UNIT) $(RUN_ARGS),$(STATUS),$(UNIT_TIMEOUT),tb_$(UNIT)); }
+	@echo "unit_$(UNIT): $$(cat $(STATUS).status)"
+
+# Top-level testbench
+test-top: top-build top-cases
+	@$(MAKE) --no-print-directory test-top-runs
+
+top-cases:
+	@mkdir -p $(STATUS_DIR)
+	@rm -rf $(CASE_DIR) && mkdir -p $(CASE_DIR)
+	@rc=0; $(PYTHON) dv/model/gen_cases.py $(CASE_DIR) > $(STATUS_DIR)/top_cases.log 2>&1 || rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "FAIL gen_cases exit $$rc"; \
+	  elif [ -z "$$(sed -e 's/#.*//' $(CASE_DIR)/tests.txt 2>/dev/null | awk NF)" ]; then echo "FAIL no cases in tests.txt"; \
+	  else echo PASS; fi > $(STATUS_DIR)/top_cases.status
+
+# The testbench's own runner builds the top when it is there, so that its
+# flags and ours cannot drift apart.
+top-build:
+	@mkdir -p $(OUT)/top $(STATUS_DIR)
+	@rc=0; \
+	  if [ -n "$(TOP_RUNNER)" ]; then \
+	    TB_BUILD=$(abspath $(OUT))/top TB_RTL=$(RTL_LIST) $(SRC)/$(TOP_RUNNER) build > $(OUT)/top/runner.log 2>&1 || rc=$$?; \
+	  else \
+	    mkdir -p $(OUT)/top/obj; \
+	    (cd $(SRC) && $(VERILATOR) $(VLT_FLAGS) $(VLT_TOP_FLAGS) --top-module tb_top -f $(RTL_LIST) -f dv/tb/tb.f \
+	      --Mdir $(abspath $(OUT))/top/obj -o tb_top) > $(OUT)/top/build.log 2>&1 || rc=$$?; \
+	  fi; \
+	  if [ $$rc -eq 0 ] && [ -x $(OUT)/top/obj/tb_top ]; then echo PASS; \
+	  else echo "BUILD_ERROR see $(OUT)/top/build.log"; fi > $(STATUS_DIR)/top_build.status
+	@echo "top_build: $$(cat $(STATUS_DIR)/top_build.status)"
+
+test-top-runs: $(addprefix top-run-,$(TOP_DIRECTED) $(TOP_CASES))
+
+$(addprefix top-run-,$(TOP_DIRECTED)): top-run-%:
+	@$(MAKE) --no-print-directory top-run TEST_NAME=$* TEST_ARGS="+test=$*"
+
+top-run-%:
+	@$(MAKE) --no-print-directory top-run TEST_NAME=$* \
+	  TEST_ARGS="+test=replay +stim=$(CASE_DIR)/$*.stim +exp=$(CASE_DIR)/$*.exp"
+
+.PHONY: top-run
+top-run:
+	@if grep -qx PASS $(STATUS_DIR)/top_build.status 2>/dev/null; then \
+	  $(call judge,$(abspath $(OUT))/top/obj/tb_top $(TEST_ARGS) $(RUN_ARGS),$(STATUS_DIR)/top_$(TEST_NAME),$(TOP_TIMEOUT),); \
+	else echo "BUILD_ERROR top-level testbench did not build" > $(STATUS_DIR)/top_$(TEST_NAME).status; fi
+	@echo "top_$(TEST_NAME): $$(cat $(STATUS_DIR)/top_$(TEST_NAME).status)"
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+
+ELAB_DIR      := $(BUILD)/elab
+
+.PHONY: elab
+elab:
+	@$(MAKE) --no-print-directory -k -j2 elab-shipped elab-reduced
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+SYN_DIR       := $(BUILD)/synth
+SYN_SDC       := syn/eru.sdc
+SYN_GATE      := syn/eru_clock_gate_asap7.sv
+SYN_UNITS     := eru_bmu_step eru_acs4 eru_trellis eru_merge eru_egress eru_window \
+                 eru_ingress eru_regs eru_reconf eru_table
+SYN_JOBS      ?= 4
+SYN_THREADS   ?= 2
+
+# Every shipped source but the top, with the clock gate bound to the library
+# cell, so that gated registers are timed.
+SYN_SOURCES    = rtl/eru_pkg.sv $(SYN_GATE) \
+                 $(filter-out rtl/eru_pkg.sv rtl/eru_clock_gate.sv rtl/eru_top.sv, \
+                   $(wildcard $(shell sed -e 's/\#.*//' $(RTL_LIST) | grep -E '\.s?v$$')))
+
+.PHONY: synth
+synth:
+	@rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
+	@$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS))
+	@$(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS)
+
+# =============================================================================
+# Mutants
+# =============================================================================
+
+.PHONY: mutants mutants-draw
+mutants:
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+mutants-draw:
+	@$(PYTHON) dv/mutants/draw.py --rows 30
+
+# =============================================================================
+# BER
+# =============================================================================
+
+.PHONY: ber
+ber:
+	$(PYTHON) dv/model/ber_fixed.py
+
+# =============================================================================
+# SVA in the second simulator
+# =============================================================================
+
+.PHONY: sva
+sva:
+	@test -n "$(UNITS)" || { echo "no unit testbench found"; exit 1; }
+	@$(MAKE) --no-print-directory -k $(addprefix sva-unit-,$(UNITS))

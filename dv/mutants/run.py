@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : apply each mutant to a copy of rtl/ and run its test
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WAIVERS = ROOT / "dv/mutants/waivers.txt"
+KNOWN_ISSUES = ROOT / "dv/known_failures.txt"
+WORK = ROOT / "build/mutants"
+COLUMNS = ["id", "file", "line", "old", "new", "test", "kind", "operator"]
+WAIVER_LIMIT = 2
+
+
+# =============================================================================
+# Inputs
+# =============================================================================
+
+def read_table():
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("#") or not line.strip() or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            raise SystemExit(f"mutants: unparsed table line {line!r}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def read_reasons(path, prefix=""):
+    """Read 'name reason' lines; a name without a reason is an error."""
+    reasons, problems = {}, []
+    if not path.is_file():
+        return reasons, problems
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        words = text.split(None, 1)
+        if len(words) < 2:
+            problems.append(f"{path.relative_to(ROOT)}:{number}: {words[0]} has no reason")
+        elif words[0].startswith(prefix):
+            reasons[words[0][len(prefix):]] = words[1]
+    return reasons, problems
+
+
+def testbench_exists(test):
+    if test.startswith("unit_"):
+        return (ROOT / f"dv/unit/{test[5:]}/tb.f").is_file()
+    return (ROOT / "dv/tb/tb.f").is_file()
+
+
+# =============================================================================
+# Test runs
+# =============================================================================
+
+def make(*words, timeout=None):
+    command = ["make", "--no-print-directory", "-C", str(ROOT)] + list(words)
+    return subprocess.run(command, capture_output=True, text=True, timeout=timeout)
+
+
+def run_test(test, source, out, timeout):
+    """Build and run one test on the sources in source; return (verdict, detail, run seconds)."""
+    out.mkdir(parents=True, exist_ok=True)
+    status = out / "result"
+    common = [f"SRC={source}", f"OUT={out}", f"VLT_JOBS={VLT_JOBS}"]
+    try:
+        if test.startswith("unit_"):
+            make("unit-run", f"UNIT={test[5:]}", f"STATUS={status}",
+                 f"UNIT_TIMEOUT={timeout}", *common, timeout=timeout + BUILD_LIMIT)
+            verdicts = [read_status(status)]
+            seconds = read_seconds(status)
+        else:
+            name = test[4:]
+            status_dir = out / "status"
+            shutil.rmtree(status_dir, ignore_errors=True)
+            make("top-build", f"STATUS_DIR={status_dir}", *common, timeout=BUILD_LIMIT)
+            cases = [name] if name != "replay" else case_names()
+            targets = [f"top-run-{case}" for case in cases]
+            make("-j", str(TOP_JOBS), *targets, f"STATUS_DIR={status_dir}", f"TOP_TIMEOUT={timeout}",
+                 *common, timeout=len(cases) * timeout + BUILD_LIMIT)
+            build = read_status(status_dir / "top_build")
+            verdicts = [build] if build[0] != "PASS" else [read_status(status_dir / f"top_{case}")
+                                                            for case in cases]
+            seconds = max(read_seconds(status_dir / f"top_{case}") for case in cases)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", "make did not finish", 0
+
+    # A kill by any one case counts; otherwise the worst outcome stands
+    for verdict in verdicts:
+        if verdict[0] == "FAIL":
+            return verdict + (seconds,)
+    for verdict in verdicts:
+        if verdict[0] != "PASS":
+            return verdict + (seconds,)
+    return "PASS", "", seconds
+
+
+def read_seconds(path):
+    try:
+        return int(pathlib.Path(str(path) + ".seconds").read_text())
+    except (OSError, ValueError):
+        return 0
+
+
+def read_status(path):
+    status = pathlib.Path(str(path) + ".status")
+    if not status.is_file():
+        return "NOVERDICT", "no status written"
+    text = status.read_text().strip()
+    word, _, detail = text.partition(" ")
+    return word, detail
+
+
+def case_names():
+    tests = ROOT / "build/cases/tests.txt"
+    if not tests.is_file():
+        make("top-cases", f"STATUS_DIR={WORK / 'status'}")
+    return [line.split()[0] for line in tests.read_text().splitlines()
+            if line.split("#", 1)[0].strip()]
+
+
+def normalized(text):
+    """Line text with runs of white space folded, so that reformatting keeps a row."""
+    return " ".join(text.split())
+
+
+def prepare_copy(row):
+    """Copy rtl/ and apply the row; return (source folder, note) or (None, reason)."""
+    path = ROOT / row["file"]
+    if not path.is_file():
+        return None, f"{row['file']} is gone"
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    old = normalized(row["old"])
+    if not (1 <= number <= len(lines) and normalized(lines[number - 1]) == old):
+        hits = [index + 1 for index, text in enumerate(lines) if normalized(text) == old]
+        if not hits:
+            return None, f"line is gone from {row['file']}"
+        number = min(hits, key=lambda hit: abs(hit - int(row["line"])))
+    text = lines[number - 1]
+    lines[number - 1] = text[: len(text) - len(text.lstrip())] + row["new"]
+
+    source = WORK / row["id"] / "src"
+    if source.exists():
+        shutil.rmtree(source)
+    source.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", source / "rtl")
+    (source / "dv").symlink_to(ROOT / "dv")
+    (source / row["file"]).write_text("\n".join(lines) + "\n")
+    note = "" if number == int(row["line"]) else f"found at line {number}"
+    return source, note
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    global VLT_JOBS, TOP_JOBS, BUILD_LIMIT
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="rows to run, all by default")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=0, help="seconds per test run, 0 for 10x baseline")
+    args = parser.parse_args()
+
+    parallel = max(1, args.jobs // 2)
+    VLT_JOBS = max(1, args.jobs // parallel)
+    TOP_JOBS = max(1, args.jobs // parallel)
+    BUILD_LIMIT = 3600
+
+    rows = read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    waivers, problems = read_reasons(WAIVERS)
+    known, known_problems = read_reasons(KNOWN_ISSUES, prefix="mutant_")
+    problems += known_problems
+    if len(waivers) > WAIVER_LIMIT:
+        problems.append(f"{len(waivers)} waivers, at most {WAIVER_LIMIT} allowed")
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    # Baselines on the clean sources
+    tests = sorted({row["test"] for row in rows if testbench_exists(row["test"])})
+    def baseline(test):
+        start = time.monotonic()
+        verdict, detail, seconds = run_test(test, ROOT, WORK / "baseline" / test, 3600)
+        print(f"baseline {test}: {verdict} {detail} (run {seconds} s, in all {time.monotonic() - start:.0f} s)",
+              flush=True)
+        return verdict, detail, seconds
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
+        baselines = dict(zip(tests, pool.map(baseline, tests)))
+
+    # Mutants
+    def one(row):
+        test = row["test"]
+        if not testbench_exists(test):
+            return "pending", f"no testbench for {test}"
+        if baselines[test][0] != "PASS":
+            return "error", f"{test} fails on clean sources: {baselines[test][0]}"
+        source, note = prepare_copy(row)
+        if source is None:
+            return "error", note
+        timeout = args.timeout or max(120, int(10 * baselines[test][2]))
+        verdict, detail, _ = run_test(test, source, WORK / row["id"], timeout)
+        outcome = {"FAIL": "killed", "PASS": "survived", "BUILD_ERROR": "does not build"}.get(verdict, "error")
+        return outcome, " ".join(part for part in (note, verdict if outcome == "error" else "", detail) if part)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
+        results = list(pool.map(one, rows))
+
+    # Report
+    counts = {}
+    failed = 0
+    lines = []
+    for row, (outcome, detail) in zip(rows, results):
+        excuse = ""
+        if outcome == "survived" and row["id"] in waivers:
+            excuse = f"waived: {waivers[row['id']]}"
+        elif outcome in ("survived", "pending") and row["id"] in known:
+            excuse = f"known issue: {known[row['id']]}"
+        if outcome != "killed" and not excuse:
+            failed += 1
+        counts[outcome] = counts.get(outcome, 0) + 1
+        line = f"{row['id']:>3}  {outcome:<15} {row['test']:<13} {row['file']}:{row['line']}  {row['operator']}"
+        lines.append(line + (f"  [{detail}]" if detail else "") + (f"  ({excuse})" if excuse else ""))
+    for problem in problems:
+        failed += 1
+        lines.append(f"FAIL {problem}")
+
+    report = "\n".join(lines) + "\n"
+    (WORK / "results.txt").write_text(report)
+    print(report, end="")
+    print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    killed = counts.get("killed", 0)
+    print(f"mutants: {killed} passed, {len(rows) - killed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
