@@ -319,18 +319,25 @@ module tb_trellis;
     $finish;
   endfunction
 
+  // Random initial values can give a falling edge at time 0, before any
+  // rising edge has sampled reset, so checks start after the first reset edge.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Outputs are read and inputs written on the falling edge
   always @(negedge clk) begin
-    cycle++;
-    if (cycle > CYCLE_LIMIT) $fatal(1, "tb_trellis: watchdog at cycle %0d", cycle);
+    if (reset_seen) begin
+      cycle++;
+      if (cycle > CYCLE_LIMIT) $fatal(1, "tb_trellis: watchdog at cycle %0d", cycle);
 
-    check_trellis(ring[(cycle+RING-TRELLIS_LAT)%RING]);
-    check_merge(ring[(cycle+RING-MERGE_DUE)%RING]);
-    drive();
+      check_trellis(ring[(cycle+RING-TRELLIS_LAT)%RING]);
+      check_merge(ring[(cycle+RING-MERGE_DUE)%RING]);
+      drive();
 
-    if (plan.size() == 0 && idle_left == 0 && reset_left == 0 && cycle > last_issue + MERGE_DUE)
-    begin
-      finish();
+      if (plan.size() == 0 && idle_left == 0 && reset_left == 0 &&
+          cycle > last_issue + MERGE_DUE) begin
+        finish();
+      end
     end
   end
 
