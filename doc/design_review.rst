@@ -1,0 +1,132 @@
+.. ============================================================================
+.. design_review.rst : review findings, fixes and covering tests
+.. ============================================================================
+
+==========================
+Design Review Findings
+==========================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second reading of the plan added cases C1 to C3. The following table
+gives each finding with its severity, its fix and the test or run that covers
+it. "Not yet covered" marks a finding whose unit or test is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Forward metrics 16,380 and 16,390 are stored as 16,380 and 6 with
+       PM_W = 14. Their 15-bit sums with equal backward metrics pick the
+       wrong state, and a modulo-2^14 compare of the sums also fails.
+     - high
+     - The merge takes each direction's metrics relative to state 0, modulo
+       2^14 read as signed, and adds those in 15 bits (interface
+       Section 4.5).
+     - trellis unit test, wrap case (``make test``)
+   * - R2
+     - Starting from equal metrics with B = 2,046 on the windows into state
+       0's cone for three steps, the candidate spread reaches 8,184. A width
+       sized from 3B alone is too small.
+     - medium
+     - PM_W is sized from the candidate spread 4B, which gives 14 bits
+       (interface Section 4.4).
+     - trellis unit test, cone case (``make test``)
+   * - R3
+     - With ENABLE low or no input, a commit waits for a released word that
+       never comes, and a following shadow write holds PREADY low for ever.
+     - high
+     - The bank pointer swaps in the serve cycle. The next word released
+       carries the new bank, and the drain counts from the swap.
+     - top-level cases for commit with ENABLE low and with valid low
+       (``make test``)
+   * - R4
+     - A training load merges and divides for L = 5, an L change to 3 is
+       served first, and L = 5 entries are loaded into an L = 3 table.
+     - high
+     - The trainer merges and divides only after its load is granted.
+     - not yet covered, trainer not built
+   * - R5
+     - An ADC stuck at a rail or a long run of zeros seeds the PRBS checker
+       with zeros, a fixed point, so training locks on a dead link.
+     - high
+     - An all-zero seed is refused, lock needs a minimum number of ones,
+       stuck-flagged words are excluded, and the monitor has the same guard.
+     - stuck-ADC and long-run cases cover the squelch (``make test``);
+       training and monitor not built
+   * - R6
+     - The tracker's commit timer fires in the cycle of the host's first
+       table write, so a table with one new entry goes live.
+     - medium
+     - The first host write cancels a pending tracker commit and suspends
+       the tracker until the next commit that is not the tracker's, and the
+       sequencer serves nothing in a cycle with a host shadow write.
+     - not yet covered, tracker not built
+   * - R7
+     - The copy after each drain rewrote every entry and cleared the
+       tracker's fractions, so small errors never moved an entry.
+     - medium
+     - The copy and the tracker's own writes keep fractions. Host writes,
+       L changes and training loads clear them.
+     - not yet covered, tracker not built
+   * - R8
+     - During an L change from 3 to 5, L = 3 words update shadow entries
+       that name other patterns at L = 5.
+     - medium
+     - The shadow is locked from serve to unlock, and a tracker update is
+       applied only for a word of the active epoch.
+     - not yet covered, tracker not built
+   * - R9
+     - A word followed by a gap of 24 cycles or more leaves later than 64
+       cycles, and never leaves if input stops.
+     - medium
+     - A word whose successor has not arrived within HOLD_MAX = 23 cycles is
+       released squelched (interface Section 5.1).
+     - top-level gap cases of 1, 23 and 24 cycles and a stopped input
+       (``make test``)
+   * - R10
+     - About a million flip-flops and several million cells. Full-size
+       training does not fit a ten-minute test run.
+     - medium
+     - One registered bank mux per step position shared by eight trellises,
+       short training counts at the top level.
+     - unit synthesis report (``make synth``), build time and cycle rate in
+       the README
+   * - R11
+     - The trainer's sums and counts in one array, and a skew line as one
+       array, exceed 4,096 bits.
+     - low
+     - Separate arrays under 4,096 bits, skew lines as shift registers.
+     - elaboration check and synthesis report (``make elab``, ``make synth``)
+   * - C1
+     - The reset table keyed by b(k) aligns training so that patterns cover
+       only earlier bits, and precursor ISI from dispersion is left as noise.
+     - medium
+     - The reset table is keyed by b(k-2) (interface Section 3.4), and the
+       float reference uses its best alignment.
+     - alignment study of the float model (``make ber``)
+   * - C2
+     - After lock, LOS or a disable slips the line against the trainer's
+       generator, and the rest of the sums fall into the wrong bins.
+     - high
+     - The trainer keeps checking after lock, and any absent, LOS or stuck
+       word or a failed check group discards the sums and starts a new lock
+       (interface Section 8.2).
+     - not yet covered, trainer not built
+   * - C3
+     - A training load or L change during host staging commits a table mixed
+       from two sources.
+     - high
+     - An L change or training load writes every pattern from the active
+       bank, sets STAGING_LOST and refuses host table writes and commits
+       until it is cleared (interface Section 7.5).
+     - top-level staging-lost case (``make test``); training load not built
