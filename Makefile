@@ -250,6 +250,8 @@ mutants-draw:
 .PHONY: ber
 ber:
 	$(PYTHON) dv/model/ber_fixed.py
+	$(PYTHON) dv/model/ber_float.py
+	$(PYTHON) dv/model/alignment.py --memories 3,5
 
 # =============================================================================
 # SVA in the second simulator

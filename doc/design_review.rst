@@ -54,7 +54,8 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
        served first, and L = 5 entries are loaded into an L = 3 table.
      - high
      - The trainer merges and divides only after its load is granted.
-     - not yet covered, trainer not built
+     - not yet covered, trainer not built (planned test in the verification
+       README)
    * - R5
      - An ADC stuck at a rail or a long run of zeros seeds the PRBS checker
        with zeros, a fixed point, so training locks on a dead link.
@@ -113,7 +114,8 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
      - medium
      - The reset table is keyed by b(k-2) (interface Section 3.4), and the
        float reference uses its best alignment.
-     - alignment study of the float model (``make ber``)
+     - alignment study of the float model (``dv/model/alignment.py``),
+       figures in the README
    * - C2
      - After lock, LOS or a disable slips the line against the trainer's
        generator, and the rest of the sums fall into the wrong bins.
@@ -121,7 +123,8 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
      - The trainer keeps checking after lock, and any absent, LOS or stuck
        word or a failed check group discards the sums and starts a new lock
        (interface Section 8.2).
-     - not yet covered, trainer not built
+     - not yet covered, trainer not built (planned test in the verification
+       README)
    * - C3
      - A training load or L change during host staging commits a table mixed
        from two sources.
