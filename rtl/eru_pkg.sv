@@ -103,7 +103,7 @@ package eru_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic absent;  // a neighbour word is missing
+    logic absent;   // a neighbour word is missing
     logic los;
     logic stuck;
     logic holdoff;
@@ -111,14 +111,14 @@ package eru_pkg;
   } squelch_t;
 
   typedef struct packed {
-    logic            valid;
-    logic            bank;
-    epoch_t          epoch;
-    l_t              l;
-    squelch_t        squelch;
+    logic                valid;
+    logic                bank;
+    epoch_t              epoch;
+    l_t                  l;
+    squelch_t            squelch;
     logic [SYMBOL_W-1:0] tap_pos;
-    symbol_samples_t tap_samples;
-    seq_t            seq;
+    symbol_samples_t     tap_samples;
+    seq_t                seq;
   } word_tag_t;
 
   typedef struct packed {
@@ -135,7 +135,7 @@ package eru_pkg;
   typedef struct packed {
     logic los;
     logic stuck;
-    logic start;  // first word after reset or enable
+    logic start;    // first word after reset or enable
     logic holdoff;
   } word_flags_t;
 
@@ -144,11 +144,11 @@ package eru_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic                valid;
-    word_tag_t           tag;
-    logic [SYMBOLS-1:0]  decisions;  // raw, never squelched
-    logic [L_MAX-1:0]    previous;  // last L_MAX raw bits of the word before
-    pattern_t            pattern;  // tap pattern at L_MAX, newest bit high
+    logic               valid;
+    word_tag_t          tag;
+    logic [SYMBOLS-1:0] decisions;  // raw, never squelched
+    logic [L_MAX-1:0]   previous;   // last L_MAX raw bits of the word before
+    pattern_t           pattern;    // tap pattern at L_MAX, newest bit high
   } tap_t;
 
   // ===========================================================================
@@ -156,23 +156,23 @@ package eru_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic            enable;
-    logic            track_enable;
-    logic            polarity;
-    logic            phase;
-    sample_t         offset;
-    logic [5:0]      clip;
-    logic [7:0]      stuck_words;
-    logic [6:0]      los_holdoff;
-    l_t              next_l;
-    logic [18:0]     train_count;
-    logic [7:0]      train_check_words;
-    logic [7:0]      train_err_max;
-    logic [15:0]     train_min_ones;
-    logic [15:0]     train_timeout;
-    logic [3:0]      track_shift;
-    logic [15:0]     track_interval;
-    logic [15:0]     mon_window;
+    logic        enable;
+    logic        track_enable;
+    logic        polarity;
+    logic        phase;
+    sample_t     offset;
+    logic [5:0]  clip;
+    logic [7:0]  stuck_words;
+    logic [6:0]  los_holdoff;
+    l_t          next_l;
+    logic [18:0] train_count;
+    logic [7:0]  train_check_words;
+    logic [7:0]  train_err_max;
+    logic [15:0] train_min_ones;
+    logic [15:0] train_timeout;
+    logic [3:0]  track_shift;
+    logic [15:0] track_interval;
+    logic [15:0] mon_window;
   } cfg_t;
 
   typedef struct packed {
@@ -198,14 +198,14 @@ package eru_pkg;
   } table_write_t;
 
   typedef struct packed {
-    logic   swap;  // shadow becomes active
+    logic   swap;   // shadow becomes active
     epoch_t epoch;  // epoch of the new active bank
-    l_t     l;  // memory length of the new active bank
-    logic   copy;  // active bank copied into the shadow
+    l_t     l;      // memory length of the new active bank
+    logic   copy;   // active bank copied into the shadow
   } table_ctrl_t;
 
   typedef struct packed {
-    logic   bank;  // active bank index
+    logic   bank;          // active bank index
     epoch_t active_epoch;
     l_t     active_l;
     epoch_t shadow_epoch;

@@ -11,22 +11,22 @@ module eru_top
     // ADC
     input  logic                          i_adc_valid,
     input  logic                          i_adc_los,
-    input  logic [SAMPLES*SAMPLE_W-1:0]   i_adc_data,
+    input  logic   [SAMPLES*SAMPLE_W-1:0] i_adc_data,
     // decisions
     output logic                          o_dec_valid,
     output logic                          o_dec_squelch,
     output epoch_t                        o_dec_epoch,
-    output logic [SYMBOLS-1:0]            o_dec_data,
+    output logic   [         SYMBOLS-1:0] o_dec_data,
     // APB4
     input  logic                          i_psel,
     input  logic                          i_penable,
     input  logic                          i_pwrite,
-    input  logic [APB_ADDR_W-1:0]         i_paddr,
-    input  logic [APB_DATA_W-1:0]         i_pwdata,
-    input  logic [APB_DATA_W/8-1:0]       i_pstrb,
-    input  logic [2:0]                    i_pprot,
+    input  logic   [      APB_ADDR_W-1:0] i_paddr,
+    input  logic   [      APB_DATA_W-1:0] i_pwdata,
+    input  logic   [    APB_DATA_W/8-1:0] i_pstrb,
+    input  logic   [                 2:0] i_pprot,
     output logic                          o_pready,
-    output logic [APB_DATA_W-1:0]         o_prdata,
+    output logic   [      APB_DATA_W-1:0] o_prdata,
     output logic                          o_pslverr,
     output logic                          o_irq
 );
@@ -35,72 +35,82 @@ module eru_top
   // Interconnect
   // ===========================================================================
 
-  cfg_t                                    cfg;
-  host_req_t                               host_req;
-  irq_t                                    ingress_events;
-  irq_t                                    reconf_events;
-  logic                                    ingress_los;
-  logic                                    ingress_stuck;
+  cfg_t                                                                           cfg;
+  host_req_t                                                                      host_req;
+  irq_t                                                                           ingress_events;
+  irq_t                                                                           reconf_events;
+  logic                                                                           ingress_los;
+  logic                                                                           ingress_stuck;
 
-  logic                                    word_valid;
-  sample_t              [SAMPLES-1:0]      word_samples;
-  word_flags_t                             word_flags;
-  logic                 [CLIP_COUNT_W-1:0] word_clip_count;
-  logic                                    word_flush;
+  logic                                                                           word_valid;
+  sample_t         [     SAMPLES-1:0]                                             word_samples;
+  word_flags_t                                                                    word_flags;
+  // The clip count and the tap feed the monitor, trainer and tracker, which
+  // are not in this build yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [CLIP_COUNT_W-1:0]                                             word_clip_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                                           word_flush;
 
-  symbol_samples_t      [BLOCKS-1:0][BLOCK_SPAN-1:0] block_samples;
-  word_tag_t                               window_tag;
+  symbol_samples_t [      BLOCKS-1:0][   BLOCK_SPAN-1:0]                          block_samples;
+  word_tag_t                                                                      window_tag;
 
-  table_t               [1:0]              banks;
-  table_info_t                             table_info;
-  table_write_t                            table_write;
-  table_ctrl_t                             table_ctrl;
+  table_t          [             1:0]                                             banks;
+  table_info_t                                                                    table_info;
+  table_write_t                                                                   table_write;
+  table_ctrl_t                                                                    table_ctrl;
 
-  bm4_t [BLOCKS-1:0][DIRECTIONS-1:0][STEPS-1:0][WINDOWS-1:0] branch_metrics;
-  step_tag_t            [STEPS-1:0]        step_tags;
-  word_tag_t                               bmu_tag;
+  bm4_t            [      BLOCKS-1:0][   DIRECTIONS-1:0][ STEPS-1:0][WINDOWS-1:0] branch_metrics;
+  step_tag_t       [       STEPS-1:0]                                             step_tags;
+  word_tag_t                                                                      bmu_tag;
 
-  pm_t                  [BLOCKS-1:0][DIRECTIONS-1:0][STATES-1:0] final_metrics;
-  surv_t                [BLOCKS-1:0][DIRECTIONS-1:0][STATES-1:0] survivors;
-  word_tag_t            [BLOCKS-1:0][DIRECTIONS-1:0]             trellis_tags;
+  pm_t             [      BLOCKS-1:0][   DIRECTIONS-1:0][STATES-1:0]              final_metrics;
+  surv_t           [      BLOCKS-1:0][   DIRECTIONS-1:0][STATES-1:0]              survivors;
+  word_tag_t       [      BLOCKS-1:0][   DIRECTIONS-1:0]                          trellis_tags;
 
-  logic                 [BLOCKS-1:0][BLOCK_SYMBOLS-1:0] block_bits;
-  word_tag_t            [BLOCKS-1:0]       merge_tags;
+  logic            [      BLOCKS-1:0][BLOCK_SYMBOLS-1:0]                          block_bits;
+  // Every merge carries its block's tag for its own checks, and the egress
+  // takes the tag of block 0.
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_tag_t       [      BLOCKS-1:0]                                             merge_tags;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  tap_t                                    tap;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tap_t                                                                           tap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  table_write_t                            host_write;
-  logic                                    host_write_ready;
-  reconf_status_t                          reconf_status;
+  table_write_t                                                                   host_write;
+  logic                                                                           host_write_ready;
+  reconf_status_t                                                                 reconf_status;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
   eru_regs u_regs (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_psel             (i_psel),
-      .i_penable          (i_penable),
-      .i_pwrite           (i_pwrite),
-      .i_paddr            (i_paddr),
-      .i_pwdata           (i_pwdata),
-      .i_pstrb            (i_pstrb),
-      .i_pprot            (i_pprot),
-      .o_pready           (o_pready),
-      .o_prdata           (o_prdata),
-      .o_pslverr          (o_pslverr),
-      .o_irq              (o_irq),
-      .o_cfg              (cfg),
-      .o_host_req         (host_req),
-      .o_host_write       (host_write),
-      .i_host_write_ready (host_write_ready),
-      .i_banks            (banks),
-      .i_table_info       (table_info),
-      .i_reconf_status    (reconf_status),
-      .i_ingress_los      (ingress_los),
-      .i_ingress_stuck    (ingress_stuck),
-      .i_events           (ingress_events | reconf_events)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .i_pprot           (i_pprot),
+      .o_pready          (o_pready),
+      .o_prdata          (o_prdata),
+      .o_pslverr         (o_pslverr),
+      .o_irq             (o_irq),
+      .o_cfg             (cfg),
+      .o_host_req        (host_req),
+      .o_host_write      (host_write),
+      .i_host_write_ready(host_write_ready),
+      .i_banks           (banks),
+      .i_table_info      (table_info),
+      .i_reconf_status   (reconf_status),
+      .i_ingress_los     (ingress_los),
+      .i_ingress_stuck   (ingress_stuck),
+      .i_events          (ingress_events | reconf_events)
   );
 
   // ===========================================================================
@@ -108,20 +118,20 @@ module eru_top
   // ===========================================================================
 
   eru_ingress u_ingress (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_adc_valid    (i_adc_valid),
-      .i_adc_los      (i_adc_los),
-      .i_adc_data     (i_adc_data),
-      .i_cfg          (cfg),
-      .o_valid        (word_valid),
-      .o_samples      (word_samples),
-      .o_flags        (word_flags),
-      .o_clip_count   (word_clip_count),
-      .o_flush        (word_flush),
-      .o_los          (ingress_los),
-      .o_stuck        (ingress_stuck),
-      .o_events       (ingress_events)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_adc_valid (i_adc_valid),
+      .i_adc_los   (i_adc_los),
+      .i_adc_data  (i_adc_data),
+      .i_cfg       (cfg),
+      .o_valid     (word_valid),
+      .o_samples   (word_samples),
+      .o_flags     (word_flags),
+      .o_clip_count(word_clip_count),
+      .o_flush     (word_flush),
+      .o_los       (ingress_los),
+      .o_stuck     (ingress_stuck),
+      .o_events    (ingress_events)
   );
 
   // ===========================================================================
@@ -129,16 +139,16 @@ module eru_top
   // ===========================================================================
 
   eru_window u_window (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_valid        (word_valid),
-      .i_samples      (word_samples),
-      .i_flags        (word_flags),
-      .i_flush        (word_flush),
-      .i_table_info   (table_info),
-      .i_acquired     (reconf_status.acquired),
-      .o_blocks       (block_samples),
-      .o_tag          (window_tag)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (word_valid),
+      .i_samples   (word_samples),
+      .i_flags     (word_flags),
+      .i_flush     (word_flush),
+      .i_table_info(table_info),
+      .i_acquired  (reconf_status.acquired),
+      .o_blocks    (block_samples),
+      .o_tag       (window_tag)
   );
 
   // ===========================================================================
@@ -146,18 +156,18 @@ module eru_top
   // ===========================================================================
 
   eru_bmu u_bmu (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_test_en      (i_test_en),
-      .i_blocks       (block_samples),
-      .i_tag          (window_tag),
-      .i_table_write  (table_write),
-      .i_table_ctrl   (table_ctrl),
-      .o_banks        (banks),
-      .o_table_info   (table_info),
-      .o_bm           (branch_metrics),
-      .o_step_tags    (step_tags),
-      .o_tag          (bmu_tag)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_blocks     (block_samples),
+      .i_tag        (window_tag),
+      .i_table_write(table_write),
+      .i_table_ctrl (table_ctrl),
+      .o_banks      (banks),
+      .o_table_info (table_info),
+      .o_bm         (branch_metrics),
+      .o_step_tags  (step_tags),
+      .o_tag        (bmu_tag)
   );
 
   // ===========================================================================
@@ -167,30 +177,30 @@ module eru_top
   for (genvar block = 0; block < BLOCKS; block++) begin : g_block
     for (genvar direction = 0; direction < DIRECTIONS; direction++) begin : g_direction
       eru_trellis #(
-          .FORWARD (direction == 0)
+          .FORWARD(direction == 0)
       ) u_trellis (
-          .i_clk       (i_clk),
-          .i_rst_n     (i_rst_n),
-          .i_test_en   (i_test_en),
-          .i_bm        (branch_metrics[block][direction]),
-          .i_step_tags (step_tags),
-          .i_tag       (bmu_tag),
-          .o_metrics   (final_metrics[block][direction]),
-          .o_survivors (survivors[block][direction]),
-          .o_tag       (trellis_tags[block][direction])
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_test_en  (i_test_en),
+          .i_bm       (branch_metrics[block][direction]),
+          .i_step_tags(step_tags),
+          .i_tag      (bmu_tag),
+          .o_metrics  (final_metrics[block][direction]),
+          .o_survivors(survivors[block][direction]),
+          .o_tag      (trellis_tags[block][direction])
       );
     end
 
     eru_merge u_merge (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_fwd_metrics   (final_metrics[block][0]),
-        .i_fwd_survivors (survivors[block][0]),
-        .i_bwd_metrics   (final_metrics[block][1]),
-        .i_bwd_survivors (survivors[block][1]),
-        .i_tag           (trellis_tags[block][0]),
-        .o_bits          (block_bits[block]),
-        .o_tag           (merge_tags[block])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_fwd_metrics  (final_metrics[block][0]),
+        .i_fwd_survivors(survivors[block][0]),
+        .i_bwd_metrics  (final_metrics[block][1]),
+        .i_bwd_survivors(survivors[block][1]),
+        .i_tag          (trellis_tags[block][0]),
+        .o_bits         (block_bits[block]),
+        .o_tag          (merge_tags[block])
     );
   end
 
@@ -199,15 +209,15 @@ module eru_top
   // ===========================================================================
 
   eru_egress u_egress (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_bits         (block_bits),
-      .i_tag          (merge_tags[0]),
-      .o_dec_valid    (o_dec_valid),
-      .o_dec_squelch  (o_dec_squelch),
-      .o_dec_epoch    (o_dec_epoch),
-      .o_dec_data     (o_dec_data),
-      .o_tap          (tap)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bits       (block_bits),
+      .i_tag        (merge_tags[0]),
+      .o_dec_valid  (o_dec_valid),
+      .o_dec_squelch(o_dec_squelch),
+      .o_dec_epoch  (o_dec_epoch),
+      .o_dec_data   (o_dec_data),
+      .o_tap        (tap)
   );
 
   // ===========================================================================
@@ -215,18 +225,18 @@ module eru_top
   // ===========================================================================
 
   eru_reconf u_reconf (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_cfg              (cfg),
-      .i_host_req         (host_req),
-      .i_host_write       (host_write),
-      .o_host_write_ready (host_write_ready),
-      .i_banks            (banks),
-      .i_table_info       (table_info),
-      .o_table_write      (table_write),
-      .o_table_ctrl       (table_ctrl),
-      .o_status           (reconf_status),
-      .o_events           (reconf_events)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_host_req        (host_req),
+      .i_host_write      (host_write),
+      .o_host_write_ready(host_write_ready),
+      .i_banks           (banks),
+      .i_table_info      (table_info),
+      .o_table_write     (table_write),
+      .o_table_ctrl      (table_ctrl),
+      .o_status          (reconf_status),
+      .o_events          (reconf_events)
   );
 
 endmodule
