@@ -10,7 +10,7 @@
 
 import numpy as np
 
-from learn_table import PHASES, pattern_indices
+from learn_table import PHASES, pattern_bins
 
 CHUNK_STEPS = 2048
 STEP_BITS   = 3
@@ -23,21 +23,12 @@ def representatives(bits, samples, memory, delay, symbols=None):
     never seen takes the mean of every training sample of its phase."""
     samples = np.asarray(samples, dtype=np.float64)
     n_symbols = len(samples) // PHASES
-    pattern = pattern_indices(bits, memory, delay, n_symbols)
     pairs = samples[:n_symbols * PHASES].reshape(n_symbols, PHASES)
-    if symbols is not None:
-        pattern = pattern[symbols]
-        pairs = pairs[symbols]
-    keep = pattern >= 0
-    pattern = pattern[keep]
-    pairs = pairs[keep]
-    size = 2 ** (memory + 1)
-    counts = np.bincount(pattern, minlength=size)
-    table = np.empty((size, PHASES))
+    sums, counts, seen = pattern_bins(bits, pairs, memory, delay, symbols)
+    table = np.empty(sums.shape)
     for phase in range(PHASES):
-        sums = np.bincount(pattern, weights=pairs[:, phase], minlength=size)
-        table[:, phase] = np.where(counts > 0, sums / np.maximum(counts, 1),
-                                   pairs[:, phase].mean())
+        table[:, phase] = np.where(counts > 0, sums[:, phase] / np.maximum(counts, 1),
+                                   seen[:, phase].mean())
     return table
 
 

@@ -41,23 +41,31 @@ def default_table(memory, level, key_bit=0):
     return np.repeat(entry[:, None], PHASES, axis=1).astype(np.int64)
 
 
+def pattern_bins(bits, pairs, memory, delay, symbols=None):
+    """Per pattern and phase, the sum of the symbols' sample pairs (n x 2) and
+    the count, over the symbols selected by a slice or index array, with the
+    pairs that fell in a pattern."""
+    pattern = pattern_indices(bits, memory, delay, len(pairs))
+    if symbols is not None:
+        pattern = pattern[symbols]
+        pairs = pairs[symbols]
+    keep = pattern >= 0
+    pattern = pattern[keep]
+    pairs = pairs[keep]
+    size = 2 ** (memory + 1)
+    counts = np.bincount(pattern, minlength=size)
+    sums = np.stack([np.bincount(pattern, weights=pairs[:, phase], minlength=size)
+                     for phase in range(PHASES)], axis=1)
+    return sums, counts, pairs
+
+
 def pattern_sums(bits, codes, memory, delay, symbols=None):
     """Per pattern and phase, the sum of signed samples (code - 64) and the
     count, over the symbols selected by a slice or index array."""
     codes = np.asarray(codes)
     n_symbols = len(codes) // PHASES
-    pattern = pattern_indices(bits, memory, delay, n_symbols)
     signed = codes[:n_symbols * PHASES].astype(np.int64).reshape(n_symbols, PHASES) - ADC_MID
-    if symbols is not None:
-        pattern = pattern[symbols]
-        signed = signed[symbols]
-    keep = pattern >= 0
-    pattern = pattern[keep]
-    signed = signed[keep]
-    size = 2 ** (memory + 1)
-    counts = np.bincount(pattern, minlength=size)
-    sums = np.stack([np.bincount(pattern, weights=signed[:, phase], minlength=size)
-                     for phase in range(PHASES)], axis=1)
+    sums, counts, _ = pattern_bins(bits, signed, memory, delay, symbols)
     return sums.round().astype(np.int64), counts.astype(np.int64)
 
 
