@@ -103,13 +103,15 @@ A table holds 64 patterns, and each pattern has one entry per sample phase.
 An entry is a signed 9-bit Q1.8 number (-1.0 to +0.996). At memory L the
 equalizer uses patterns 0 to 2^(L+1) - 1 and ignores the others.
 
-The reset table is keyed by the bit b(k-2) of the pattern: both entries of a
-pattern are +128 (+0.5) where that bit is 1 and -128 where it is 0. Keying on an
-inner bit makes the first decisions, and so the PRBS lock and the trained
-table, align the trellis so that the pattern of symbol k covers two later bits
-and three earlier ones at L = 5. Precursor ISI from dispersion is then inside
-the model. Decision bit k is then the line bit whose main sample is that of
-symbol k+2.
+The reset table is keyed by the three bits b(k-1), b(k-2) and b(k-3) of the
+pattern. Both entries of a pattern are -192 + 128 n, where n is the number of
+ones among those bits, which gives the levels -0.75, -0.25, +0.25 and +0.75.
+Centring the key on b(k-2) aligns the trellis so that the pattern of symbol k
+covers two later bits and three earlier ones at L = 5, and precursor ISI from
+dispersion is then inside the model. Decision bit k is the line bit whose main
+sample is that of symbol k+2. A key of one bit leaves about 25 % of the raw
+decisions wrong at the shipped fiber lengths, where the three-bit key leaves
+3 % to 12 %, which the PRBS lock of Section 8.1 tolerates.
 
 4. Decoding
 ===========
@@ -325,8 +327,9 @@ tracker commit    swap in cycle s, drain, copy                 42
 L change          write all 64 shadow patterns from the        106
                   active bank in cycles s+1 .. s+64, swap
                   with the new L in cycle s+64, drain, copy
-training load     merge and divide (at most 768 cycles),       874
-                  write all 64 patterns, swap, drain, copy
+training load     merge and divide, pattern q written in       822
+                  cycle s+24+12q, swap in cycle s+780, drain,
+                  copy
 ================  ===========================================  =============
 
 A swap gives the new active bank the epoch of the old active bank plus 1
@@ -371,7 +374,7 @@ locked.
 A host write to the shadow in an access cycle in which the shadow is unlocked
 completes in that cycle and is visible from the next cycle. A host write to a
 locked shadow holds ``o_pready`` low until the first cycle in which the shadow
-is unlocked, and completes then. No write waits more than 874 cycles.
+is unlocked, and completes then. No write waits more than 822 cycles.
 
 A host shadow write while staging is off starts *host staging*
 (STATUS.STAGING), also before the first commit after reset. Staging cancels a pending tracker commit, suspends the
@@ -386,68 +389,183 @@ refused with PSLVERR and have no effect. CTRL.STAGING_CLEAR clears it.
 8. Training, tracking and monitoring
 ====================================
 
-8.1 PRBS31
-----------
+8.1 Tap and timing
+------------------
 
-The line carries PRBS31, t(n) = t(n-31) XOR t(n-28). A checker is *seeded*
-with 31 consecutive decided bits, which must not all be 0, and then predicts
-every following bit. Lock is declared after TRAIN_LOCK.CHECK_WORDS whole words
-that follow the seed word, when their errors sum to at most TRAIN_LOCK.ERR_MAX
-and their ones to at least TRAIN_LOCK.MIN_ONES. Otherwise the checker reseeds
-from the next usable word. The monitor's checker uses the same rule.
+Word N leaves on the decision port in its *output cycle* o(N) = r(N) + 37.
+In that cycle the trainer, the tracker and the monitor receive the word's raw
+decisions (never squelched), its tag (squelch causes, bank, epoch, L) and its
+tap. The tap symbol of word N is symbol T(N) = n mod 128, where n is the
+number of words released since reset before word N. Its two phase-mapped
+samples x0 and x1 are Q1.6 values from -64 to +63. Its *decided pattern* at
+L_MAX is the six decisions b(T), b(T-1), ..., b(T-5), newest bit high, where a
+negative position names a decision of the word output before word N. At
+memory L the decided pattern is the top L+1 bits of that value.
 
-8.2 Trainer
+Every effect of word N is tied to o(N) by a fixed number of cycles, given in
+the following table. "Applied in cycle c" means that the state changes at the
+end of cycle c and reads so from cycle c+1.
+
+=========================================  ===================================
+Effect of word N                           Cycle
+=========================================  ===================================
+trainer state, sums, TRAIN_STATUS,         applied in o(N) + 2
+STATUS.TRAIN_LOCKED, TRAIN_FAIL event
+trainer load request raised                from cycle o(N) + 3
+tracker shadow write                       in cycle o(N) + 1
+tracker commit request                     in cycle o(N) + 2
+monitor counters, lock, STATUS.MON_LOCKED, applied in o(N) + 2
+MON_LOCK_LOSS event, quality sum
+clipped samples of a word accepted in c    applied in c + 2
+=========================================  ===================================
+
+A request of the trainer or tracker that is presented in cycle q is served in
+cycle q at the earliest, like a host request (Section 7.4).
+
+8.2 PRBS31 checker
+------------------
+
+The line carries PRBS31, t(n) = t(n-31) XOR t(n-28), with bit 0 of a word
+first. The trainer and the monitor each have their own checker, and both use
+the rule below with the TRAIN_LOCK fields as they are in the cycle the word is
+applied.
+
+A checker is *unseeded* after reset, after a restart and after a failed
+check. An unseeded checker takes the next word it may use as its *seed word*
+when bits 0 to 30 of that word are not all 0, and then predicts the sequence
+t whose first 31 bits are those bits, through the seed word and every later
+word. A seed word whose bits 0 to 30 are all 0 is skipped. The CHECK_WORDS
+words that follow the seed word are the *check group*. For each, the errors
+(predicted bit differs from the decided bit) and the ones (decided bits equal
+to 1) are summed. After the last word of the group the checker locks when the
+errors sum to at most ERR_MAX and the ones to at least MIN_ONES. Otherwise it
+returns to unseeded, and the next usable word may be a new seed word.
+
+A locked checker goes on predicting and checks every following word in
+consecutive groups of CHECK_WORDS words. A group whose errors sum to more than
+ERR_MAX is a *failed group*. A word that the checker may not use ends both the
+seeded and the locked condition.
+
+8.3 Trainer
 -----------
 
-CTRL.RETRAIN starts the trainer, which discards any sums it holds. It uses the
-words free of the absent, los and stuck causes and seeds from bits 0 to 30 of
-such a word. A word with any of those causes, or a group of CHECK_WORDS words
-with more than ERR_MAX errors after lock, discards the sums and counts and
-starts a new lock. If no lock is reached within TRAIN_TIMEOUT words of the
-start, training fails (TRAIN_STATUS.FAILED and its interrupt).
+The trainer has four states, read in TRAIN_STATUS.STATE: idle, lock,
+accumulate and load. Reset leaves it idle with its sums cleared. A *usable*
+word is one free of the absent, los and stuck causes of Section 6. The other
+causes (holdoff, acquire) do not matter to the trainer.
 
-Once locked, every usable word adds its tap samples to the sums of the tap
-pattern at L_MAX = 5, with the pattern's bits taken from the checker's
-prediction, and counts one. After TRAIN_COUNT tap symbols the trainer requests
-a training load. When the load is granted, the trainer merges its bins for the
-active L (the sums and counts of the 2^(5-L) L_MAX patterns that share the top
-L+1 bits) and divides:
+CTRL.RETRAIN, whose request reaches the trainer in cycle q (the cycle after
+the CTRL write's access cycle), restarts it in every state but load: at the
+end of cycle q the sums, counts and TRAIN_STATUS.COUNT are cleared, FAILED and
+DONE are cleared, the checker is unseeded, the lock-word count is cleared and
+the state becomes lock. Words with o(N) <= q are not used by the restarted
+trainer. A RETRAIN in the load state is kept and takes effect in the cycle in
+which the load's TRAIN_DONE event is raised (the load itself completes), or at
+once if the load has not yet been served, in which case the load request is
+withdrawn.
+
+In the lock state each word, usable or not, adds one to the lock-word count.
+A usable word feeds the checker of Section 8.2. An unusable word makes the
+checker unseeded. When the checker locks, the state becomes accumulate and the
+lock-word count is cleared. Otherwise, when the lock-word count reaches
+TRAIN_TIMEOUT, the state becomes idle, TRAIN_STATUS.FAILED is set and the
+TRAIN_FAIL event is raised.
+
+In the accumulate state the checker keeps checking. Every usable word adds its
+tap samples to the sums of its *predicted pattern*, which is its decided
+pattern at L_MAX with the decided bits replaced by the predicted ones, and
+adds one to the count of that pattern and to TRAIN_STATUS.COUNT. An unusable
+word, or a failed group, clears the sums, counts and COUNT, unseeds the
+checker and returns the state to lock. The word that completes a failed group
+is accumulated before the group is judged, so its samples are cleared too.
+When COUNT reaches TRAIN_COUNT on a word that does not complete a failed
+group, the state becomes load, and later words are ignored. The sums are 25-bit signed and the counts 19-bit values, and neither
+can overflow because COUNT is at most 2^18.
+
+In the load state the trainer raises the load request (STATUS.PEND_LOAD while
+it waits) and holds it until the sequencer serves it in cycle s. The trainer
+then merges and divides at the active L of cycle s, which cannot change before
+the load's own swap. For pattern q below 2^(L+1), S(q, phase) and C(q) are the
+sums and counts of the 2^(5-L) L_MAX patterns q 2^(5-L) to q 2^(5-L) +
+2^(5-L) - 1, and the entry is
 
     entry = floor((8 S + C) / (2 C)),   saturated to -256..+255
 
-where S is the merged sum of Q1.6 sample values and C the merged count. A
-pattern with C = 0 keeps the active bank's entry. The tracker is suspended from
-RETRAIN to the end of the load.
+for C > 0. A pattern with C = 0, and every pattern from 2^(L+1) up, is written
+with the active bank's own entry. Pattern q is written into the shadow in cycle
+s + 24 + 12 q, all 64 patterns in ascending order, and the swap is in cycle
+s + 780, the cycle of the last write. The load then drains and copies like a
+commit. At the end of its last busy cycle the TRAIN_DONE event is raised, the
+state becomes idle and TRAIN_STATUS.DONE is set. The sums are kept until the
+next RETRAIN.
 
-8.3 Tracker
+STATUS.TRAIN_LOCKED reads 1 in the accumulate and load states. The tracker is
+suspended while the state is not idle.
+
+8.4 Tracker
 -----------
 
-With CTRL.TRACK_ENABLE = 1, each unsquelched output word whose epoch is the
-active epoch moves the entries of its tap pattern at the active L (taken from
-the word's own decisions) toward its tap samples. The tracker keeps each entry
-e with 8 more fractional bits and updates
+The tracker keeps a copy e of every shadow entry with 8 more fractional bits,
+a 17-bit signed value. At reset, and whenever the shadow port writes a pattern
+from any source other than the tracker (a host write, an L change, a training
+load), e of both phases of that pattern is set to the written entry times 256.
+The copy after a drain writes values that the shadow already holds, so it
+leaves e unchanged.
 
-    e = e + ((1024 x - e) >>> TRACK_CTRL.SHIFT)
+Word N is a *tracking word* when CTRL.TRACK_ENABLE is 1 in cycle o(N), the
+word is not squelched, its epoch equals the active epoch in cycle o(N) + 1,
+and the trainer is idle in cycle o(N) + 1. For a tracking word the tracker
+takes the word's decided pattern p at the word's L and computes, per phase,
 
-per phase, where x is the tap sample and >>> is an arithmetic shift. It writes
-floor(e / 256) into the shadow. The update is applied only when the shadow is
-unlocked, no host write completes in that cycle and staging is off. Otherwise
-it is discarded whole. A host write, an L change and a training load set e to
-the written entry times 256. Every TRACK_CTRL.INTERVAL output words, if an
-update was applied since its last commit, the tracker requests a commit.
+    e' = e + ((1024 x - e) >>> TRACK_CTRL.SHIFT)
 
-8.4 Monitor
+with the SHIFT of cycle o(N) + 1, where >>> is an arithmetic shift. It offers
+floor(e' / 256) of both phases as a shadow write of pattern p in cycle
+o(N) + 1. The update is *applied* (the shadow is written and e becomes e')
+when, in that cycle, the shadow is unlocked, no host shadow write completes,
+STATUS.STAGING is 0 and the sequencer serves no operation. Otherwise it is
+discarded whole and e keeps its value. Updates of consecutive words to one
+pattern build on each other.
+
+The tracker counts output words while CTRL.TRACK_ENABLE is 1, and the count is
+held at 0 while it is 0. When word N brings the count to TRACK_CTRL.INTERVAL,
+the count returns to 0 and, if an update was applied in a cycle up to
+o(N) + 1 and after the last cycle in which the sequencer served any
+operation, the tracker presents a commit request in cycle o(N) + 2, unless staging is set or the trainer is not
+idle in that cycle. A request while a tracker commit is pending merges with
+it, and the first host shadow write cancels a pending tracker commit.
+
+8.5 Monitor
 -----------
 
-The monitor checks unsquelched output words against its own PRBS31 checker
-and counts checked bits, bit errors and lock losses. A squelched word ends its
-lock without counting a loss. Its quality indicator adds the symbol metric of
-the tap symbol at its decided pattern, read from the word's own bank at the
-word's L, over MON_CTRL.WINDOW unsquelched words. It also counts clipped
-samples of accepted words, unsquelched words whose tap metric reached 1023,
-and squelched words. Counters saturate. CTRL.SNAPSHOT copies every counter into
-its register and clears it in the same cycle, and an event in that cycle
-counts toward the next interval.
+The monitor uses unsquelched words only. A squelched word unseeds its checker
+and ends its lock without counting a loss. Lock follows Section 8.2 with every
+unsquelched word usable. STATUS.MON_LOCKED reads 1 while it is locked.
+
+While locked, every unsquelched word after the word that locked adds 128 to
+the checked bits and its errors to the bit errors. A failed group ends the
+lock, adds one to the lock losses, raises the MON_LOCK_LOSS event and unseeds
+the checker, and the words of that group stay counted.
+
+For every unsquelched word the monitor reads the entries r0 and r1 of the
+word's decided pattern at the word's L from the word's own bank and forms the
+tap metric of Section 4.3, M = min(1023, floor((4 x0 - r0)^2 / 256) +
+floor((4 x1 - r1)^2 / 256)). The drain of every sequencer operation covers this
+read. The quality sum adds M over MON_CTRL.WINDOW unsquelched words. The word
+that completes a window copies the sum, itself included, into MON_QUALITY and
+restarts the sum at 0. A word whose M is 1023 counts one saturated word.
+
+The monitor also counts the clipped samples of every accepted word and every
+squelched output word.
+
+The counters are bits (48 bits), errors, losses (16 bits), clipped,
+saturated and squelched (32 bits), and every counter saturates at its
+largest value. CTRL.SNAPSHOT, whose request reaches the monitor in cycle q,
+copies every counter into its MON register at the end of cycle q and clears
+the counter, and an event applied in cycle q counts in the new interval.
+MON_QUALITY is not a counter. It changes only when a window completes, and
+SNAPSHOT leaves it and the running sum alone. The MON registers read 0 after
+reset.
 
 9. Where requests meet
 ======================
@@ -479,6 +597,11 @@ L change during training                            served, the load uses the
                                                     L active at its grant
 L change requested during a training load           pending until the load
                                                     ends
+RETRAIN while the load request waits                request withdrawn, trainer
+                                                    restarts
+RETRAIN during a served training load               load completes, trainer
+                                                    restarts at its TRAIN_DONE
+tracker update and a serve, same cycle              update discarded whole
 L_NEXT written while an L change is pending         value in the serve cycle
                                                     is used
 tracker update for a word of an older epoch         discarded
@@ -620,7 +743,7 @@ STUCK_WORDS     7:0      WORDS           RW      8          0 disables
 LOS_HOLDOFF     6:0      WORDS           RW      16         0..64
 TRAIN_COUNT     18:0     SYMBOLS         RW      262144     1..262144
 TRAIN_LOCK      7:0      CHECK_WORDS     RW      4          1..255
-TRAIN_LOCK      15:8     ERR_MAX         RW      16
+TRAIN_LOCK      15:8     ERR_MAX         RW      128
 TRAIN_LOCK      31:16    MIN_ONES        RW      128
 TRAIN_TIMEOUT   15:0     WORDS           RW      4096       1..65535
 TRAIN_STATUS    1:0      STATE           RO      0          0 idle, 1 lock,
@@ -685,7 +808,7 @@ Bit  Name              Event
 The shipped build has the sizes below. The reduced build, selected by the
 define ERU_REDUCED, is used for proofs and layout and changes only the shared
 package. It has one block and L_MAX = 3, so HEAD = 8, 12 steps, 8 states, 16
-patterns, LATENCY = 37, HOLD_MAX = 27 and D_DRAIN = 36, and L_NEXT accepts 2
+patterns, LATENCY = 37, HOLD_MAX = 27, D_DRAIN = 36 and LOAD_BOUND = 242, and L_NEXT accepts 2
 and 3. The following table gives the
 shipped sizes.
 
@@ -707,4 +830,5 @@ EPOCH_W       4      epoch bits
 LATENCY       41     cycles under continuous input
 HOLD_MAX      23     cycles a word waits for its successor
 D_DRAIN       40     cycles from a swap to the copy
+LOAD_BOUND    822    cycles from a training load's serve to its unlock
 ============  =====  =======================================================

@@ -55,9 +55,24 @@ package eru_pkg;
   localparam int EPOCH_W = 4;
   localparam int CLIP_COUNT_W = $clog2(SAMPLES + 1);
 
+  // Trainer, tracker and monitor
+  localparam int PRBS_W = 31;
+  localparam int TRAIN_COUNT_W = 19;
+  localparam int TRAIN_SUM_W = TRAIN_COUNT_W + SAMPLE_W - 1;  // 2^18 samples of -64..63
+  localparam int TRACK_FRACTION_W = 8;
+  localparam int TRACK_W = REP_W + TRACK_FRACTION_W;
+  localparam int MON_BITS_W = 48;
+  localparam int MON_LOSS_W = 16;
+  localparam int COUNTER_W = 32;
+
   localparam int BM_MAX = 2 ** BM_W - 1;
-  localparam int REP_DEFAULT = 128;  // +-0.5 in Q1.8
-  localparam int DEFAULT_BIT = 2;  // reset table is keyed by b(k-2)
+
+  // Reset table: REP_BASE plus REP_STEP for every one among b(k-1), b(k-2)
+  // and b(k-3), so the levels are -0.75, -0.25, +0.25 and +0.75.
+  localparam int REP_BASE = -192;
+  localparam int REP_STEP = 128;
+  localparam int DEFAULT_KEY_LSB = L_MAX - 3;  // b(k-3)
+  localparam int DEFAULT_KEY_W = 3;
 
   // ===========================================================================
   // Pipeline
@@ -77,8 +92,20 @@ package eru_pkg;
   localparam int D_DRAIN = RELEASE_TO_OUT + MON_READ_LAT + 1;
   localparam int COMMIT_BOUND = D_DRAIN + 2;
   localparam int L_CHANGE_BOUND = PATTERNS + D_DRAIN + 2;
-  localparam int DIVIDE_CYCLES = 768;
-  localparam int LOAD_BOUND = DIVIDE_CYCLES + PATTERNS + D_DRAIN + 2;
+
+  // Training load: one pattern per slot, written from the second slot on,
+  // and the swap in the cycle of the last write.
+  localparam int LOAD_SLOT = 12;
+  localparam int LOAD_FIRST_WRITE = 2 * LOAD_SLOT;
+  localparam int LOAD_SWAP = LOAD_FIRST_WRITE + LOAD_SLOT * (PATTERNS - 1);
+  localparam int LOAD_BOUND = LOAD_SWAP + D_DRAIN + 2;
+
+  // Cycles from a word's output cycle to the effect of its tap
+  localparam int TRAIN_LAT = 2;  // trainer outcome applied
+  localparam int TRACK_WRITE_LAT = 1;  // tracker shadow write
+  localparam int TRACK_REQUEST_LAT = 2;  // tracker commit request
+  localparam int MON_LAT = 2;  // monitor counters and lock
+  localparam int CLIP_LAT = INGRESS_LAT;  // clip count after acceptance
 
   // ===========================================================================
   // Samples, tables and metrics
@@ -223,6 +250,35 @@ package eru_pkg;
     logic staging_lost;
     logic acquired;
   } reconf_status_t;
+
+  // ===========================================================================
+  // Trainer and monitor status
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    TRAIN_IDLE       = 2'd0,
+    TRAIN_LOCK       = 2'd1,
+    TRAIN_ACCUMULATE = 2'd2,
+    TRAIN_LOAD       = 2'd3
+  } train_state_t;
+
+  typedef struct packed {
+    train_state_t             state;
+    logic                     failed;
+    logic                     done;
+    logic [TRAIN_COUNT_W-1:0] count;
+    logic                     locked;
+  } train_status_t;
+
+  typedef struct packed {
+    logic [MON_BITS_W-1:0] bits;
+    logic [COUNTER_W-1:0]  errors;
+    logic [MON_LOSS_W-1:0] losses;
+    logic [COUNTER_W-1:0]  quality;
+    logic [COUNTER_W-1:0]  clipped;
+    logic [COUNTER_W-1:0]  saturated;
+    logic [COUNTER_W-1:0]  squelched;
+  } mon_counters_t;
 
   // ===========================================================================
   // Interrupts

@@ -63,7 +63,7 @@ module eru_regs
       next_l: l_t'(L_MAX),
       train_count: 19'(TRAIN_COUNT_MAX),
       train_check_words: 8'd4,
-      train_err_max: 8'd16,
+      train_err_max: 8'd128,
       train_min_ones: 16'd128,
       train_timeout: 16'd4096,
       track_shift: 4'd6,

@@ -77,7 +77,7 @@ def run_length(length_km, seed):
     first = TRAIN_SYMBOLS
     last = first + BITS
 
-    default = learn_table.default_table(MEMORY, m.REP_DEFAULT, m.DEFAULT_BIT)
+    default = m.reset_table()[:2 ** (MEMORY + 1)]
     table = learn_table.learn_table(bits, codes, MEMORY, DELAY, default, slice(0, TRAIN_SYMBOLS))
 
     float_errors, compared = float_ber(bits, codes, first, last)

@@ -31,8 +31,9 @@ BM_W           = 10
 PM_W           = 14
 EPOCH_W        = 4
 EPOCHS         = 2 ** EPOCH_W
-REP_DEFAULT    = 128
-DEFAULT_BIT    = 2
+REP_BASE       = -192
+REP_STEP       = 128
+DEFAULT_KEY_LSB = L_MAX - 3
 
 # =============================================================================
 # Timing
@@ -161,7 +162,7 @@ FIELDS = {
     ADDR_LOS_HOLDOFF:   {"los_holdoff": Field(0, 7, 16, 0, HOLDOFF_MAX)},
     ADDR_TRAIN_COUNT:   {"train_count": Field(0, 19, 262144, 1, 262144)},
     ADDR_TRAIN_LOCK:    {"check_words": Field(0, 8, 4, 1, 255),
-                         "err_max": Field(8, 8, 16),
+                         "err_max": Field(8, 8, 128),
                          "min_ones": Field(16, 16, 128)},
     ADDR_TRAIN_TIMEOUT: {"train_timeout": Field(0, 16, 4096, 1, 65535)},
     ADDR_TRACK_CTRL:    {"track_shift": Field(0, 4, 6, 1, 12),
@@ -181,10 +182,10 @@ class ModelError(Exception):
 
 
 def reset_table():
-    """Both entries +REP_DEFAULT where b(k-2) is 1, else -REP_DEFAULT."""
+    """Both entries REP_BASE + REP_STEP x (ones among b(k-1), b(k-2), b(k-3))."""
     pattern = np.arange(PATTERNS)
-    key = (pattern >> (L_MAX - DEFAULT_BIT)) & 1
-    entry = np.where(key == 1, REP_DEFAULT, -REP_DEFAULT)
+    ones = sum((pattern >> (DEFAULT_KEY_LSB + i)) & 1 for i in range(3))
+    entry = REP_BASE + REP_STEP * ones
     return np.repeat(entry[:, None], PHASES, axis=1).astype(np.int64)
 
 

@@ -15,7 +15,7 @@ package tb_pkg;
   localparam int WORD_DIGITS = SYMBOLS / 4;
   localparam longint LATENCY_LIMIT = 64;
   localparam int IDLE_LIMIT = 200;
-  localparam int APB_WAIT_LIMIT = 874;
+  localparam int APB_WAIT_LIMIT = 822;
   localparam longint HOLD_LIMIT = 23;
   localparam longint COMMIT_CYCLES = 42;
   localparam longint L_CHANGE_CYCLES = 106;
@@ -187,7 +187,7 @@ package tb_pkg;
     specs.push_back('{"STUCK_WORDS", ADDR_STUCK_WORDS, ACCESS_RW, 32'd8, 32'h0000_00FF});
     specs.push_back('{"LOS_HOLDOFF", ADDR_LOS_HOLDOFF, ACCESS_RW, 32'd16, 32'h0000_007F});
     specs.push_back('{"TRAIN_COUNT", ADDR_TRAIN_COUNT, ACCESS_RW, 32'd262144, 32'h0007_FFFF});
-    specs.push_back('{"TRAIN_LOCK", ADDR_TRAIN_LOCK, ACCESS_RW, 32'h0080_1004, 32'hFFFF_FFFF});
+    specs.push_back('{"TRAIN_LOCK", ADDR_TRAIN_LOCK, ACCESS_RW, 32'h0080_8004, 32'hFFFF_FFFF});
     specs.push_back('{"TRAIN_TIMEOUT", ADDR_TRAIN_TIMEOUT, ACCESS_RW, 32'd4096, 32'h0000_FFFF});
     specs.push_back('{"TRAIN_STATUS", ADDR_TRAIN_STATUS, ACCESS_RO, 32'h0, 32'h0});
     specs.push_back('{"TRACK_CTRL", ADDR_TRACK_CTRL, ACCESS_RW, 32'h0100_0006, 32'hFFFF_000F});
@@ -238,7 +238,8 @@ package tb_pkg;
 
   function automatic entry_t reset_entry(int pattern);
     rep_t value;
-    value = pattern[L_MAX-2] ? rep_t'(128) : rep_t'(-128);
+    // -192 plus 128 for each one among b(k-1), b(k-2) and b(k-3)
+    value = rep_t'(-192 + 128 * (pattern[L_MAX-1] + pattern[L_MAX-2] + pattern[L_MAX-3]));
     return '{value, value};
   endfunction
 

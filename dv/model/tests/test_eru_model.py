@@ -131,10 +131,12 @@ def test_expand_repeats_entries():
     assert np.array_equal(m.l_change_table(active, 4, 4), active)
 
 
-def test_reset_table_keyed_by_bit_k_minus_2():
+def test_reset_table_keyed_by_three_middle_bits():
     table = m.reset_table()
-    assert table[0b001000, 0] == 128 and table[0b110111, 1] == -128
-    assert m.table_word(table[8]) == 0x00800080
+    # b(k-1), b(k-2), b(k-3) are pattern bits 4, 3 and 2 at L = 5
+    assert table[0b100011, 0] == -192 and table[0b011100, 1] == 192
+    assert table[0b001000, 0] == -64 and table[0b110111, 1] == 64
+    assert m.table_word(table[0b001000]) == 0xFFC0FFC0
     assert m.table_word([-128, -1]) == 0xFFFFFF80
 
 
@@ -470,7 +472,7 @@ def test_staging_lost_rules():
     assert staged >> m.STATUS_STAGING & 1 == 1
     assert lost >> m.STATUS_STAGING_LOST & 1 == 1 and lost >> m.STATUS_STAGING & 1 == 0
     assert lost >> m.STATUS_PEND_COMMIT & 1 == 0 and lost >> m.STATUS_BUSY & 1 == 1
-    assert shadow == 0xFF80FF80
+    assert shadow == 0xFF40FF40
     assert ctrl == 1
     assert status & 0xF == 2 and status >> m.STATUS_BUSY & 1 == 0
     assert irq == (1 << m.IRQ_COMMIT_DONE) | (1 << m.IRQ_L_CHANGE_DONE) | (1 << m.IRQ_STAGING_LOST)
@@ -530,7 +532,7 @@ def test_refused_writes_have_no_effect(address, data, strobe):
     case.read(m.ADDR_TRAIN_LOCK)
     case.finish(None)
     reads = [t.read_data for t in case.model.transfers if not t.write]
-    assert reads == [0x01000006, 5, 0x00801004]
+    assert reads == [0x01000006, 5, 0x00808004]
 
 
 def test_reads_and_reserved_bits():

@@ -19,7 +19,8 @@ module tb_bmu;
   localparam int ENTRY_MIN = -256;
   localparam int ENTRY_MAX = 255;
   localparam int EPOCHS = 16;
-  localparam int RESET_ENTRY = 128;
+  localparam int RESET_BASE = -192;
+  localparam int RESET_STEP = 128;
 
   // ===========================================================================
   // Device under test
@@ -103,10 +104,11 @@ module tb_bmu;
   function automatic void model_reset();
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        // b(k-2) is the third bit from the top of an L_MAX pattern
+        // -192 plus 128 for each one among b(k-1), b(k-2) and b(k-3)
         for (int bank = 0; bank < 2; bank++) begin
-          model_entry[bank][pattern][phase] =
-              ((pattern >> (L_MAX - 2)) % 2 == 1) ? RESET_ENTRY : -RESET_ENTRY;
+          model_entry[bank][pattern][phase] = RESET_BASE + RESET_STEP * (
+              ((pattern >> (L_MAX - 1)) % 2) + ((pattern >> (L_MAX - 2)) % 2)
+              + ((pattern >> (L_MAX - 3)) % 2));
         end
       end
     end

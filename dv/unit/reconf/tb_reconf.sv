@@ -18,7 +18,7 @@ module tb_reconf;
   localparam int DRAIN = (SYMBOLS == 128) ? 40 : 36;
   localparam int COMMIT_CYCLES = DRAIN + 2;
   localparam int L_CHANGE_CYCLES = PATTERNS + DRAIN + 2;
-  localparam int HOST_WAIT_MAX = 874;
+  localparam int HOST_WAIT_MAX = 822;
 
   localparam logic [31:0] BIT_COMMIT = 32'h0000_0100;
   localparam logic [31:0] BIT_L_CHANGE = 32'h0000_0200;
@@ -326,7 +326,7 @@ module tb_reconf;
   function automatic entry_t reset_entry(input int pattern);
     entry_t entry;
     for (int phase = 0; phase < PHASES; phase++) begin
-      entry[phase] = pattern[L_MAX-2] ? 9'sd128 : -9'sd128;
+      entry[phase] = 9'(-192 + 128 * (pattern[L_MAX-1] + pattern[L_MAX-2] + pattern[L_MAX-3]));
     end
     return entry;
   endfunction
@@ -581,7 +581,7 @@ module tb_reconf;
     expect_reg(ADDR_STUCK_WORDS, 32'd8);
     expect_reg(ADDR_LOS_HOLDOFF, 32'd16);
     expect_reg(ADDR_TRAIN_COUNT, 32'd262144);
-    expect_reg(ADDR_TRAIN_LOCK, 32'd128 << 16 | 32'd16 << 8 | 32'd4);
+    expect_reg(ADDR_TRAIN_LOCK, 32'd128 << 16 | 32'd128 << 8 | 32'd4);
     expect_reg(ADDR_TRAIN_TIMEOUT, 32'd4096);
     expect_reg(ADDR_TRAIN_STATUS, 32'h0);
     expect_reg(ADDR_TRACK_CTRL, 32'd256 << 16 | 32'd6);
