@@ -1,0 +1,3 @@
+rtl/eru_pkg.sv
+rtl/eru_track.sv
+dv/unit/track/tb_track.sv
