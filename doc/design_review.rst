@@ -11,7 +11,8 @@ Design Review Findings
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
-show. A second reading of the plan added cases C1 to C3. The following table
+show. A second reading of the plan added cases C1 to C3, and the
+acquisition study of the channel model added C4. The following table
 gives each finding with its severity, its fix and the test or run that covers
 it. "Not yet covered" marks a finding whose unit or test is not built.
 
@@ -112,7 +113,7 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
      - The reset table keyed by b(k) aligns training so that patterns cover
        only earlier bits, and precursor ISI from dispersion is left as noise.
      - medium
-     - The reset table is keyed by b(k-2) (interface Section 3.4), and the
+     - The reset table is centred on b(k-2) (interface Section 3.4), and the
        float reference uses its best alignment.
      - alignment study of the float model (``dv/model/alignment.py``),
        figures in the README
@@ -133,3 +134,17 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
        bank, sets STAGING_LOST and refuses host table writes and commits
        until it is cleared (interface Section 7.5).
      - top-level staging-lost case (``make test``); training load not built
+   * - C4
+     - With the reset table keyed by b(k-2) alone, about 25 % of the raw
+       decisions are wrong at 12 and 15 km whatever the noise, fewer than
+       one 31-bit seed window in a thousand is correct at 12 km and none at
+       15 km, and a check group of 512 bits holds about 128 errors against
+       ERR_MAX = 16, so cold training never locks on the links the block is
+       meant for.
+     - high
+     - The reset table is keyed by b(k-1), b(k-2) and b(k-3) with four
+       levels (interface Section 3.4), which leaves 3 % to 12 % raw errors,
+       and ERR_MAX resets to 128 of 512 checked bits, well above that rate
+       and far below the 50 % of a wrong seed.
+     - acquisition study (``make acquire``), cold acquisition cases at 12
+       and 15 km (``make test``)

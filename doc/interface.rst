@@ -279,7 +279,7 @@ absent     its predecessor or successor is absent (start after reset or
 los        word N-1, N or N+1, where present, is LOS-flagged
 stuck      word N-1, N or N+1, where present, is stuck-flagged
 holdoff    word N is holdoff-flagged
-acquire    STATUS.ACQUIRED is 0
+acquire    STATUS.ACQUIRED is 0 in cycle r(N) - 1, when the word is stamped
 =========  ===================================================================
 
 The trainer uses every word free of the absent, los and stuck causes, also
@@ -335,7 +335,8 @@ training load     merge and divide, pattern q written in       822
 A swap gives the new active bank the epoch of the old active bank plus 1
 (modulo 16). A host commit and a tracker commit keep L. An L change takes
 L_NEXT as it reads in cycle s. A host commit and a training load set
-STATUS.ACQUIRED at the end of the serve cycle, and only reset clears it. The done event of an operation sets its IRQ_STATUS bit at the
+STATUS.ACQUIRED at the end of their swap cycle, so no word decoded with the
+old table leaves unsquelched, and only reset clears it. The done event of an operation sets its IRQ_STATUS bit at the
 end of the last cycle in which BUSY reads 1.
 
 7.3 L change
@@ -377,9 +378,11 @@ locked shadow holds ``o_pready`` low until the first cycle in which the shadow
 is unlocked, and completes then. No write waits more than 822 cycles.
 
 A host shadow write while staging is off starts *host staging*
-(STATUS.STAGING), also before the first commit after reset. Staging cancels a pending tracker commit, suspends the
-tracker, and lasts until a host commit, an L change or a training load is
-served. An L change or a training load served while staging is set discards
+(STATUS.STAGING), also before the first commit after reset. Staging cancels
+a pending tracker commit, suspends the tracker, and lasts until a host
+commit, an L change or a training load is served. A tracker commit request
+presented in the cycle in which a host shadow write completes is dropped, and
+no tracker commit is served while staging is set. An L change or a training load served while staging is set discards
 the staged entries (it writes every pattern from the active bank), cancels a
 pending host commit, and sets STATUS.STAGING_LOST and its interrupt at the end
 of the serve cycle. While
@@ -425,6 +428,11 @@ cycle q at the earliest, like a host request (Section 7.4).
 8.2 PRBS31 checker
 ------------------
 
+Wherever a count is compared with a programmed limit in Section 8 (the check
+group with CHECK_WORDS, TRAIN_TIMEOUT, TRAIN_COUNT, TRACK_CTRL.INTERVAL and
+MON_CTRL.WINDOW), the limit is met when the count reaches or passes it, so a
+limit lowered while a count runs takes effect with the next word.
+
 The line carries PRBS31, t(n) = t(n-31) XOR t(n-28), with bit 0 of a word
 first. The trainer and the monitor each have their own checker, and both use
 the rule below with the TRAIN_LOCK fields as they are in the cycle the word is
@@ -459,10 +467,12 @@ the CTRL write's access cycle), restarts it in every state but load: at the
 end of cycle q the sums, counts and TRAIN_STATUS.COUNT are cleared, FAILED and
 DONE are cleared, the checker is unseeded, the lock-word count is cleared and
 the state becomes lock. Words with o(N) <= q are not used by the restarted
-trainer. A RETRAIN in the load state is kept and takes effect in the cycle in
-which the load's TRAIN_DONE event is raised (the load itself completes), or at
-once if the load has not yet been served, in which case the load request is
-withdrawn.
+trainer. A RETRAIN in the load state before the cycle s in which the load is served
+takes effect at once and withdraws the load request. A RETRAIN that reaches
+the trainer in cycle s or later is kept, the load completes, and the RETRAIN
+takes effect in the load's last busy cycle (q is that cycle), where it wins
+over the end of the load: the state becomes lock and DONE stays 0, while the
+TRAIN_DONE event is still raised.
 
 In the lock state each word, usable or not, adds one to the lock-word count.
 A usable word feeds the checker of Section 8.2. An unusable word makes the
@@ -482,8 +492,9 @@ When COUNT reaches TRAIN_COUNT on a word that does not complete a failed
 group, the state becomes load, and later words are ignored. The sums are 25-bit signed and the counts 19-bit values, and neither
 can overflow because COUNT is at most 2^18.
 
-In the load state the trainer raises the load request (STATUS.PEND_LOAD while
-it waits) and holds it until the sequencer serves it in cycle s. The trainer
+In the load state the trainer raises the load request and holds it until the
+sequencer serves it in cycle s. STATUS.PEND_LOAD reads 1 while the request
+waits. It falls at the end of cycle s and does not arm a second load. The trainer
 then merges and divides at the active L of cycle s, which cannot change before
 the load's own swap. For pattern q below 2^(L+1), S(q, phase) and C(q) are the
 sums and counts of the 2^(5-L) L_MAX patterns q 2^(5-L) to q 2^(5-L) +
@@ -509,8 +520,9 @@ The tracker keeps a copy e of every shadow entry with 8 more fractional bits,
 a 17-bit signed value. At reset, and whenever the shadow port writes a pattern
 from any source other than the tracker (a host write, an L change, a training
 load), e of both phases of that pattern is set to the written entry times 256.
-The copy after a drain writes values that the shadow already holds, so it
-leaves e unchanged.
+The copy after a drain is not a port write. It makes the shadow equal to the
+new active bank, which holds the values that e already follows, so it leaves
+e unchanged.
 
 Word N is a *tracking word* when CTRL.TRACK_ENABLE is 1 in cycle o(N), the
 word is not squelched, its epoch equals the active epoch in cycle o(N) + 1,
@@ -519,7 +531,8 @@ takes the word's decided pattern p at the word's L and computes, per phase,
 
     e' = e + ((1024 x - e) >>> TRACK_CTRL.SHIFT)
 
-with the SHIFT of cycle o(N) + 1, where >>> is an arithmetic shift. It offers
+with the SHIFT of cycle o(N) + 1, where >>> is an arithmetic shift. The
+difference 1024 x - e needs 18 signed bits, and e' stays within 17. It offers
 floor(e' / 256) of both phases as a shadow write of pattern p in cycle
 o(N) + 1. The update is *applied* (the shadow is written and e becomes e')
 when, in that cycle, the shadow is unlocked, no host shadow write completes,
@@ -528,11 +541,12 @@ discarded whole and e keeps its value. Updates of consecutive words to one
 pattern build on each other.
 
 The tracker counts output words while CTRL.TRACK_ENABLE is 1, and the count is
-held at 0 while it is 0. When word N brings the count to TRACK_CTRL.INTERVAL,
-the count returns to 0 and, if an update was applied in a cycle up to
-o(N) + 1 and after the last cycle in which the sequencer served any
-operation, the tracker presents a commit request in cycle o(N) + 2, unless staging is set or the trainer is not
-idle in that cycle. A request while a tracker commit is pending merges with
+held at 0 while it is 0. When word N brings the count to TRACK_CTRL.INTERVAL
+or past it (INTERVAL may be lowered while the count runs), the count returns
+to 0 and, if an update was applied in a cycle up to o(N) + 1 and after the
+last cycle up to o(N) + 1 in which the sequencer served any operation, the
+tracker presents a commit request in cycle o(N) + 2, unless staging is set
+or the trainer is not idle in that cycle. A request while a tracker commit is pending merges with
 it, and the first host shadow write cancels a pending tracker commit.
 
 8.5 Monitor
@@ -558,9 +572,9 @@ restarts the sum at 0. A word whose M is 1023 counts one saturated word.
 The monitor also counts the clipped samples of every accepted word and every
 squelched output word.
 
-The counters are bits (48 bits), errors, losses (16 bits), clipped,
-saturated and squelched (32 bits), and every counter saturates at its
-largest value. CTRL.SNAPSHOT, whose request reaches the monitor in cycle q,
+The counters are 48 bits wide for the checked bits, 16 bits for the lock
+losses and 32 bits for the bit errors, clipped samples, saturated words and
+squelched words, and every counter saturates at its largest value. CTRL.SNAPSHOT, whose request reaches the monitor in cycle q,
 copies every counter into its MON register at the end of cycle q and clears
 the counter, and an event applied in cycle q counts in the new interval.
 MON_QUALITY is not a counter. It changes only when a window completes, and
@@ -599,8 +613,11 @@ L change requested during a training load           pending until the load
                                                     ends
 RETRAIN while the load request waits                request withdrawn, trainer
                                                     restarts
-RETRAIN during a served training load               load completes, trainer
-                                                    restarts at its TRAIN_DONE
+RETRAIN in the serve cycle of a training load or    load completes, trainer
+later                                               restarts in its last busy
+                                                    cycle
+tracker commit request and a host shadow write,     request dropped
+same cycle
 tracker update and a serve, same cycle              update discarded whole
 L_NEXT written while an L change is pending         value in the serve cycle
                                                     is used
@@ -641,7 +658,9 @@ it, and the first word then has an absent predecessor.
 11.1 Access rules
 -----------------
 
-Registers are 32 bits wide at word-aligned byte addresses. Every access
+Registers are 32 bits wide at word-aligned byte addresses. The request bits
+of CTRL (COMMIT, L_CHANGE, RETRAIN, SNAPSHOT and STAGING_CLEAR) of a write
+whose access cycle is w reach their units in cycle w + 1. Every access
 completes in its first access cycle, except a shadow write that waits for the
 lock (Section 7.5). A read returns the value the register holds in the access
 cycle and has no side effect. Reserved bits read 0 and ignore writes. PPROT is
@@ -808,7 +827,9 @@ Bit  Name              Event
 The shipped build has the sizes below. The reduced build, selected by the
 define ERU_REDUCED, is used for proofs and layout and changes only the shared
 package. It has one block and L_MAX = 3, so HEAD = 8, 12 steps, 8 states, 16
-patterns, LATENCY = 37, HOLD_MAX = 27, D_DRAIN = 36 and LOAD_BOUND = 242, and L_NEXT accepts 2
+patterns, 32 symbols a word, LATENCY = 37, HOLD_MAX = 27, D_DRAIN = 36 and
+bounds of 38 (commit), 54 (L change) and 242 (training load). Reset leaves
+L = 3, the reset table is keyed by pattern bits 2 to 0, and L_NEXT accepts 2
 and 3. The following table gives the
 shipped sizes.
 
