@@ -34,6 +34,8 @@ EPOCHS         = 2 ** EPOCH_W
 REP_BASE       = -192
 REP_STEP       = 128
 DEFAULT_KEY_LSB = L_MAX - 3
+TRACK_FRACTION = 8
+TRACK_SCALE    = 1024   # Q1.6 sample to the tracker's Q1.16
 
 # =============================================================================
 # Timing
@@ -49,12 +51,17 @@ D_DRAIN         = 40
 COMMIT_BOUND    = D_DRAIN + 2
 L_CHANGE_WRITES = PATTERNS
 L_CHANGE_BOUND  = L_CHANGE_WRITES + D_DRAIN + 2
+LOAD_FIRST      = 24    # pattern q written in s + 24 + 12 q
+LOAD_STEP       = 12
+LOAD_SWAP       = LOAD_FIRST + LOAD_STEP * (PATTERNS - 1)
+LOAD_BOUND      = LOAD_SWAP + D_DRAIN + 2
 HOLDOFF_MAX     = 64
-
-# The specification does not say how many cycles after acceptance STATUS.LOS,
-# STATUS.STUCK and the LOS and STUCK interrupts follow a word, so reads inside
-# this many cycles after a change are reported as unknown.
-INGRESS_FLAG_SLACK = 4
+TRACK_DELAY     = 1     # tracker shadow write in o(N) + 1
+APPLY_DELAY     = 2     # trainer and monitor applied in o(N) + 2
+CLIP_DELAY      = 2     # clipped samples applied in c + 2
+REQUEST_DELAY   = 1     # CTRL request reaches its unit in w + 1
+FLAG_DELAY      = 1     # STATUS.LOS and STUCK of a word accepted in c from c + 2
+FLAG_IRQ_DELAY  = 2     # its LOS and STUCK events read 1 from c + 3
 
 # =============================================================================
 # Register map
@@ -128,6 +135,30 @@ IRQ_STAGING_LOST  = 7
 IRQ_TRACK_COMMIT  = 8
 IRQ_MASK          = 0x1FF
 
+TRAIN_STATUS_FAILED = 4
+TRAIN_STATUS_DONE   = 5
+TRAIN_STATUS_COUNT  = 12
+
+TRAIN_IDLE       = 0
+TRAIN_LOCK       = 1
+TRAIN_ACCUMULATE = 2
+TRAIN_LOAD       = 3
+
+# Operation kinds in serve priority, with their done events
+SERVE_ORDER = ("l_change", "commit", "load", "track")
+DONE_EVENT  = {"commit":   IRQ_COMMIT_DONE,
+               "l_change": IRQ_L_CHANGE_DONE,
+               "load":     IRQ_TRAIN_DONE,
+               "track":    IRQ_TRACK_COMMIT}
+
+# Monitor counter widths
+MONITOR_WIDTHS = {"bits":      48,
+                  "errors":    32,
+                  "losses":    16,
+                  "clipped":   32,
+                  "saturated": 32,
+                  "squelched": 32}
+
 MONITOR_REGISTERS = (ADDR_MON_BITS_LO, ADDR_MON_BITS_HI, ADDR_MON_ERRORS,
                      ADDR_MON_LOCK_LOSS, ADDR_MON_QUALITY, ADDR_MON_CLIPPED,
                      ADDR_MON_SATURATED, ADDR_MON_SQUELCHED)
@@ -172,8 +203,7 @@ FIELDS = {
 
 
 class ModelError(Exception):
-    """A stimulus that the specification does not define, or that this model
-    does not cover yet."""
+    """A stimulus that the specification does not define."""
 
 
 # =============================================================================
@@ -433,6 +463,281 @@ def bits_to_int(bits):
 
 
 # =============================================================================
+# PRBS31 checker
+# =============================================================================
+
+PRBS_ORDER = 31
+PRBS_TAP   = 28
+SEED_MASK  = (1 << PRBS_ORDER) - 1
+
+CHECK_UNSEEDED = 0
+CHECK_SEEDED   = 1
+CHECK_LOCKED   = 2
+
+
+def prbs31_extend(bits, known, total):
+    """Extend t(n) = t(n-31) ^ t(n-28), held as an int with bit n = t(n),
+    from its first known bits to total bits."""
+    while known < total:
+        chunk = min(PRBS_TAP, total - known)
+        new = ((bits >> (known - PRBS_ORDER)) ^ (bits >> (known - PRBS_TAP))) & ((1 << chunk) - 1)
+        bits |= new << known
+        known += chunk
+    return bits
+
+
+def prbs31_next_word(previous):
+    return prbs31_extend(previous, SYMBOLS, 2 * SYMBOLS) >> SYMBOLS
+
+
+class Prbs31Checker:
+    """Seed, check group and locked groups of one checker."""
+
+    def __init__(self):
+        self.restart()
+
+    def restart(self):
+        self.state = CHECK_UNSEEDED
+        self.predicted = 0
+        self.previous = 0
+        self._new_group()
+
+    def _new_group(self):
+        self.group_words = 0
+        self.group_errors = 0
+        self.group_ones = 0
+
+    @property
+    def locked(self):
+        return self.state == CHECK_LOCKED
+
+    def check(self, data, check_words, err_max, min_ones):
+        """Take one usable word. Returns (event, errors of the word), with
+        event None, "seed", "lock", "reject" or "fail"."""
+        if self.state == CHECK_UNSEEDED:
+            seed = data & SEED_MASK
+            if not seed:
+                return None, 0
+            self.previous = 0
+            self.predicted = prbs31_extend(seed, PRBS_ORDER, SYMBOLS)
+            self.state = CHECK_SEEDED
+            self._new_group()
+            return "seed", 0
+
+        self.previous = self.predicted
+        self.predicted = prbs31_next_word(self.predicted)
+        errors = (self.predicted ^ data).bit_count()
+        self.group_words += 1
+        self.group_errors += errors
+        self.group_ones += data.bit_count()
+        if self.group_words < check_words:
+            return None, errors
+
+        # group complete
+        event = None
+        if self.state == CHECK_SEEDED:
+            passed = self.group_errors <= err_max and self.group_ones >= min_ones
+            self.state = CHECK_LOCKED if passed else CHECK_UNSEEDED
+            event = "lock" if passed else "reject"
+        elif self.group_errors > err_max:
+            self.state = CHECK_UNSEEDED
+            event = "fail"
+        self._new_group()
+        return event, errors
+
+
+def window_pattern(current, previous, position):
+    """Bits b(T) .. b(T-5) of a word, newest high. Negative positions come
+    from the word before it."""
+    joined = (current << SYMBOLS) | previous
+    return (joined >> (SYMBOLS + position - L_MAX)) & (PATTERNS - 1)
+
+
+def usable_for_training(causes):
+    return not {"absent", "los", "stuck"} & set(causes)
+
+
+def tap_metric(samples, entries, saturation=2 ** BM_W - 1):
+    total = sum(((4 * int(x) - int(r)) ** 2) >> 8 for x, r in zip(samples, entries))
+    return min(saturation, total)
+
+
+# =============================================================================
+# Trainer
+# =============================================================================
+
+
+class Trainer:
+    """Trainer states, sums and counts. The load itself runs in the
+    sequencer."""
+
+    def __init__(self):
+        self.checker = Prbs31Checker()
+        self.sums = np.zeros((PATTERNS, PHASES), dtype=np.int64)
+        self.counts = np.zeros(PATTERNS, dtype=np.int64)
+        self.state = TRAIN_IDLE
+        self.failed = False
+        self.done = False
+        self.count = 0
+        self.lock_words = 0
+
+    def _clear(self):
+        self.sums[:] = 0
+        self.counts[:] = 0
+        self.count = 0
+
+    def _lose_lock(self):
+        self._clear()
+        self.checker.restart()
+        self.state = TRAIN_LOCK
+
+    def restart(self):
+        self._clear()
+        self.failed = False
+        self.done = False
+        self.checker.restart()
+        self.lock_words = 0
+        self.state = TRAIN_LOCK
+
+    def status(self):
+        return (self.state | int(self.failed) << TRAIN_STATUS_FAILED
+                | int(self.done) << TRAIN_STATUS_DONE | self.count << TRAIN_STATUS_COUNT)
+
+    def word(self, data, usable, position, samples, fields):
+        """Apply one word. Returns True when it times the lock out."""
+        check = (fields["check_words"], fields["err_max"], fields["min_ones"])
+        if self.state == TRAIN_LOCK:
+            self.lock_words += 1
+            event = None
+            if usable:
+                event, _ = self.checker.check(data, *check)
+            else:
+                self.checker.restart()
+            if event == "lock":
+                self.state = TRAIN_ACCUMULATE
+                self.lock_words = 0
+            elif self.lock_words >= fields["train_timeout"]:
+                self.state = TRAIN_IDLE
+                self.failed = True
+                return True
+        elif self.state == TRAIN_ACCUMULATE:
+            if not usable:
+                self._lose_lock()
+                return False
+            event, _ = self.checker.check(data, *check)
+            pattern = window_pattern(self.checker.predicted, self.checker.previous, position)
+            self.sums[pattern] += samples
+            self.counts[pattern] += 1
+            self.count += 1
+            if event == "fail":
+                self._lose_lock()
+            elif self.count >= fields["train_count"]:
+                self.state = TRAIN_LOAD
+        return False
+
+
+def training_table(sums, counts, active, memory):
+    """Entries written by a training load at memory L."""
+    used = 2 ** (memory + 1)
+    group = 2 ** (L_MAX - memory)
+    total = np.asarray(sums, dtype=np.int64).reshape(used, group, PHASES).sum(axis=1)
+    count = np.asarray(counts, dtype=np.int64).reshape(used, group).sum(axis=1)[:, None]
+    entry = np.floor_divide(8 * total + count, 2 * np.maximum(count, 1))
+    entry = np.clip(entry, REP_MIN, REP_MAX)
+    result = np.array(active, dtype=np.int64)
+    seen = count[:, 0] > 0
+    result[:used][seen] = entry[seen]
+    return result
+
+
+def trainer_lock_index(decisions, tags, check_words=4, err_max=128, min_ones=128, timeout=None):
+    """Index of the word on which a restarted trainer's checker locks, or
+    None. decisions are raw decision words as ints, tags their squelch
+    causes."""
+    trainer = Trainer()
+    trainer.restart()
+    fields = {"check_words": check_words, "err_max": err_max, "min_ones": min_ones,
+              "train_timeout": float("inf") if timeout is None else timeout}
+    for index, (data, causes) in enumerate(zip(decisions, tags)):
+        trainer.word(int(data), usable_for_training(causes), 0, 0, fields)
+        if trainer.state == TRAIN_ACCUMULATE:
+            return index
+        if trainer.state == TRAIN_IDLE:
+            return None
+    return None
+
+
+# =============================================================================
+# Tracker and monitor
+# =============================================================================
+
+
+class Tracker:
+    """Shadow copy with TRACK_FRACTION more fractional bits, word count and
+    the cycle of the last applied update."""
+
+    def __init__(self, table):
+        self.copy = np.asarray(table, dtype=np.int64) << TRACK_FRACTION
+        self.count = 0
+        self.last_applied = None
+
+    def set_entry(self, pattern, entry):
+        self.copy[pattern] = np.asarray(entry, dtype=np.int64) << TRACK_FRACTION
+
+    def offer(self, pattern, samples, shift):
+        """e' of both phases of one pattern."""
+        return [int(e) + ((TRACK_SCALE * int(x) - int(e)) >> shift)
+                for e, x in zip(self.copy[pattern], samples)]
+
+
+class Monitor:
+    def __init__(self):
+        self.checker = Prbs31Checker()
+        self.counters = dict.fromkeys(MONITOR_WIDTHS, 0)
+        self.registers = dict.fromkeys(MONITOR_WIDTHS, 0)
+        self.quality = 0
+        self.quality_sum = 0
+        self.window_words = 0
+
+    def add(self, name, amount):
+        self.counters[name] = min(self.counters[name] + amount, (1 << MONITOR_WIDTHS[name]) - 1)
+
+    def snapshot(self):
+        self.registers = self.counters
+        self.counters = dict.fromkeys(MONITOR_WIDTHS, 0)
+
+    def word(self, data, squelched, metric, saturation, fields):
+        """Apply one output word. Returns True on a lock loss."""
+        if squelched:
+            self.checker.restart()
+            self.add("squelched", 1)
+            return False
+
+        # PRBS check
+        was_locked = self.checker.locked
+        event, errors = self.checker.check(data, fields["check_words"], fields["err_max"],
+                                           fields["min_ones"])
+        lost = False
+        if was_locked:
+            self.add("bits", SYMBOLS)
+            self.add("errors", errors)
+            if event == "fail":
+                self.add("losses", 1)
+                lost = True
+
+        # quality
+        self.quality_sum += metric
+        self.window_words += 1
+        if self.window_words >= fields["mon_window"]:
+            self.quality = self.quality_sum
+            self.quality_sum = 0
+            self.window_words = 0
+        if metric == saturation:
+            self.add("saturated", 1)
+        return lost
+
+
+# =============================================================================
 # Transactions
 # =============================================================================
 
@@ -490,6 +795,11 @@ class Word:
     dropped: bool = False
     squelch_causes: tuple = ()
     data: int = 0
+    raw: int | None = None
+    tap_index: int = 0
+    position: int = 0
+    samples: tuple = (0, 0)
+    pattern: int = 0
 
     @property
     def output_cycle(self):
@@ -505,6 +815,7 @@ class OutputWord:
     data: int
     causes: tuple = ()
     rule: str = "normal"
+    raw: int = 0
 
 
 @dataclasses.dataclass
@@ -515,7 +826,6 @@ class Operation:
     copy: int
     memory: int
     new_entries: np.ndarray | None = None
-    old_entries: np.ndarray | None = None
 
 
 # =============================================================================
@@ -525,7 +835,9 @@ class Operation:
 
 class Model:
     """Cycle-driven model of eru_top. Feed one Cycle per step(), then call
-    finish(); words are decoded in batches at the end."""
+    finish(). Released words are decoded in batches when the first of them
+    reaches its output cycle, because the trainer, tracker and monitor need
+    their decisions there."""
 
     def __init__(self, bm_w=BM_W, pm_w=PM_W):
         self.bm_w = bm_w
@@ -553,10 +865,27 @@ class Model:
         self.active = 0
         self.locked = False
         self.operation = None
-        self.pending = {"l_change": False, "commit": False}
+        self.pending = dict.fromkeys(SERVE_ORDER, False)
+        self.last_serve = None
         self.staging = False
         self.staging_lost = False
         self.acquired = False
+
+        self.trainer = Trainer()
+        self.trainer_cutoff = None
+        self.retrain_kept = False
+        self.tracker = Tracker(self.banks[1].entries)
+        self.monitor = Monitor()
+        self.retrain_due = set()
+        self.snapshot_due = set()
+        self.track_request_due = set()
+        self.outputs = {}
+        self.tracker_due = {}
+        self.applied_due = {}
+        self.clipped_due = {}
+        self.undecoded = []
+        self.accepted_since_reset = 0
+        self.previous_raw = 0
 
         self.previous_last = 0
         self.stream_start = True
@@ -564,8 +893,9 @@ class Model:
         self.since_los = None
         self.last_los = False
         self.last_stuck = False
-        self.flag_change_cycle = None
-        self.irq_ingress_cycle = None
+        self.previous_flags = (False, False)
+        self.flags_due = {}
+        self.flag_events_due = {}
         self.held = None
         self.stamps = {}
 
@@ -579,27 +909,29 @@ class Model:
         value |= int(self.locked) << STATUS_BUSY
         value |= int(self.pending["commit"]) << STATUS_PEND_COMMIT
         value |= int(self.pending["l_change"]) << STATUS_PEND_L_CHANGE
+        value |= int(self.pending["load"]) << STATUS_PEND_LOAD
+        value |= int(self.pending["track"]) << STATUS_PEND_TRACK
         value |= int(self.staging) << STATUS_STAGING
         value |= int(self.staging_lost) << STATUS_STAGING_LOST
         value |= int(self.acquired) << STATUS_ACQUIRED
         value |= int(self.last_los) << STATUS_LOS
         value |= int(self.last_stuck) << STATUS_STUCK
+        value |= int(self.trainer.state in (TRAIN_ACCUMULATE, TRAIN_LOAD)) << STATUS_TRAIN_LOCKED
+        value |= int(self.monitor.checker.locked) << STATUS_MON_LOCKED
         return value
 
-    def _ingress_flags_settled(self):
-        change = self.flag_change_cycle
-        return change is None or self.cycle > change + INGRESS_FLAG_SLACK
-
-    def _shadow_entry_read(self, pattern):
-        shadow = self.banks[1 - self.active].entries[pattern]
-        operation = self.operation
-        if (operation is not None and operation.kind == "l_change"
-                and operation.serve + 2 <= self.cycle <= operation.serve + L_CHANGE_WRITES
-                and not np.array_equal(operation.new_entries[pattern],
-                                       operation.old_entries[pattern])):
-            # The order of the L-change writes is not specified.
-            return None
-        return table_word(shadow)
+    def _monitor_read(self, address):
+        registers = self.monitor.registers
+        if address == ADDR_MON_BITS_LO:
+            return registers["bits"] & 0xFFFFFFFF
+        if address == ADDR_MON_BITS_HI:
+            return registers["bits"] >> 32
+        if address == ADDR_MON_QUALITY:
+            return self.monitor.quality
+        name = {ADDR_MON_ERRORS: "errors", ADDR_MON_LOCK_LOSS: "losses",
+                ADDR_MON_CLIPPED: "clipped", ADDR_MON_SATURATED: "saturated",
+                ADDR_MON_SQUELCHED: "squelched"}[address]
+        return registers[name]
 
     def read_register(self, address):
         """(data, error) of a read in the current cycle; data None is unknown."""
@@ -609,7 +941,8 @@ class Model:
             pattern = (address - ADDR_ACTIVE_TABLE) >> 2
             return table_word(self.banks[self.active].entries[pattern]), False
         if ADDR_SHADOW_TABLE <= address < ADDR_SHADOW_TABLE + 4 * PATTERNS:
-            return self._shadow_entry_read((address - ADDR_SHADOW_TABLE) >> 2), False
+            pattern = (address - ADDR_SHADOW_TABLE) >> 2
+            return table_word(self.banks[1 - self.active].entries[pattern]), False
         if address == ADDR_ID:
             return ID_VALUE, False
         if address == ADDR_VERSION:
@@ -619,18 +952,18 @@ class Model:
         if address == ADDR_CTRL:
             return self.enable | (self.track_enable << CTRL_TRACK_ENABLE), False
         if address == ADDR_STATUS:
-            return (self._status() if self._ingress_flags_settled() else None), False
+            return self._status(), False
         if address in FIELDS:
             value = 0
             for name, field in FIELDS[address].items():
                 value |= (self.fields[name] & ((1 << field.width) - 1)) << field.lsb
             return value, False
-        if address == ADDR_TRAIN_STATUS or address in MONITOR_REGISTERS:
-            return 0, False
+        if address == ADDR_TRAIN_STATUS:
+            return self.trainer.status(), False
+        if address in MONITOR_REGISTERS:
+            return self._monitor_read(address), False
         if address == ADDR_IRQ_STATUS:
-            settled = (self.irq_ingress_cycle is None
-                       or self.cycle > self.irq_ingress_cycle + INGRESS_FLAG_SLACK)
-            return (self.irq_status if settled else None), False
+            return self.irq_status, False
         if address == ADDR_IRQ_ENABLE:
             return self.irq_enable, False
         if address in (ADDR_ACTIVE_INFO, ADDR_SHADOW_INFO):
@@ -675,7 +1008,9 @@ class Model:
             pattern = (address - ADDR_SHADOW_TABLE) >> 2
             shadow = self.banks[1 - self.active]
             shadow.entries[pattern] = (signed(data, REP_W), signed(data >> 16, REP_W))
+            self.tracker.set_entry(pattern, shadow.entries[pattern])
             self.staging = True
+            self.pending["track"] = False
         elif address == ADDR_CTRL:
             self._apply_ctrl(data)
         elif address == ADDR_IRQ_STATUS:
@@ -688,12 +1023,13 @@ class Model:
                 self.fields[name] = signed(value, 7) if name == "offset" else value
 
     def _apply_ctrl(self, data):
-        if data >> CTRL_TRACK_ENABLE & 1:
-            raise ModelError("tracking is not modelled yet")
+        self.track_enable = data >> CTRL_TRACK_ENABLE & 1
+        if not self.track_enable:
+            self.tracker.count = 0
         if data >> CTRL_RETRAIN & 1:
-            raise ModelError("training is not modelled yet")
+            self.retrain_due.add(self.cycle + REQUEST_DELAY)
         if data >> CTRL_SNAPSHOT & 1:
-            raise ModelError("monitor counters are not modelled yet")
+            self.snapshot_due.add(self.cycle + REQUEST_DELAY)
         enable = data >> CTRL_ENABLE & 1
         if self.enable and not enable:
             self._flush()
@@ -716,6 +1052,7 @@ class Model:
         word.release_cycle = cycle
         word.release_rule = rule
         self.stamps.setdefault(cycle - 1, []).append(word)
+        self.outputs[cycle + RELEASE_TO_OUT] = word
         if self.held is word:
             self.held = None
 
@@ -731,7 +1068,8 @@ class Model:
     def _accept(self, cycle):
         codes = np.zeros(SAMPLES, dtype=np.int64) if cycle.codes is None else cycle.codes
         fields = self.fields
-        samples, _ = correct_samples(codes, fields["polarity"], fields["offset"], fields["clip"])
+        samples, clipped = correct_samples(codes, fields["polarity"], fields["offset"], fields["clip"])
+        self.clipped_due[self.cycle + CLIP_DELAY] = clipped
         los = bool(cycle.los)
         self.railed_run = self.railed_run + 1 if is_railed(codes) else 0
         stuck = fields["stuck_words"] != 0 and self.railed_run >= fields["stuck_words"]
@@ -751,26 +1089,25 @@ class Model:
         self.previous_last = int(samples[-1])
 
         # ingress status and events
-        if (los, stuck) != (self.last_los, self.last_stuck):
-            self.flag_change_cycle = self.cycle
         events = 0
-        if los and not self.last_los:
+        if los and not self.previous_flags[0]:
             events |= 1 << IRQ_LOS
-        if stuck and not self.last_stuck:
+        if stuck and not self.previous_flags[1]:
             events |= 1 << IRQ_STUCK
-        if events:
-            self.irq_ingress_cycle = self.cycle
-        self.last_los, self.last_stuck = los, stuck
+        self.previous_flags = (los, stuck)
+        self.flags_due[self.cycle + FLAG_DELAY] = (los, stuck)
+        self.flag_events_due[self.cycle + FLAG_IRQ_DELAY] = events
 
         predecessor = None if self.stream_start else (self.words[-1] if self.words else None)
         word = Word(self.cycle, symbols, los, stuck, holdoff, predecessor)
+        word.tap_index = self.accepted_since_reset
+        self.accepted_since_reset += 1
         if self.held is not None:
             self.held.successor = word
             self._release(self.held, self.cycle + RELEASE_DELAY, "normal")
         self.held = word
         self.words.append(word)
         self.stream_start = False
-        return events
 
     # -------------------------------------------------------------------------
     # Sequencer
@@ -780,24 +1117,34 @@ class Model:
         cycle = self.cycle
         active = self.banks[self.active]
         events = 0
-        if kind == "commit":
+        self.last_serve = cycle
+        if kind in ("commit", "track"):
             operation = Operation(kind, cycle, cycle, cycle + D_DRAIN + 1, active.memory)
-            self.staging = False
         else:
-            memory = self.fields["l"]
-            swap = cycle + L_CHANGE_WRITES
-            operation = Operation(kind, cycle, swap, swap + D_DRAIN + 1, memory)
-            operation.new_entries = l_change_table(active.entries, active.memory, memory)
-            operation.old_entries = self.banks[1 - self.active].entries.copy()
+            if kind == "l_change":
+                memory = self.fields["l"]
+                swap = cycle + L_CHANGE_WRITES
+                new_entries = l_change_table(active.entries, active.memory, memory)
+            else:
+                memory = active.memory
+                swap = cycle + LOAD_SWAP
+                new_entries = training_table(self.trainer.sums, self.trainer.counts,
+                                             active.entries, memory)
+            operation = Operation(kind, cycle, swap, swap + D_DRAIN + 1, memory, new_entries)
             if self.staging:
                 self.staging_lost = True
                 self.pending["commit"] = False
                 events |= 1 << IRQ_STAGING_LOST
+        if kind in ("commit", "l_change", "load"):
             self.staging = False
         self.pending[kind] = False
         self.operation = operation
         self.locked = True
         return events
+
+    def _shadow_write(self, pattern, entry):
+        self.banks[1 - self.active].entries[pattern] = entry
+        self.tracker.set_entry(pattern, entry)
 
     def _sequencer_end_of_cycle(self):
         operation = self.operation
@@ -805,24 +1152,134 @@ class Model:
         if operation is None:
             return events
         cycle = self.cycle
+
+        # shadow writes
         if operation.kind == "l_change" and operation.serve < cycle <= operation.swap:
             pattern = cycle - operation.serve - 1
-            shadow = self.banks[1 - self.active]
-            shadow.entries[pattern] = operation.new_entries[pattern]
+            self._shadow_write(pattern, operation.new_entries[pattern])
+        elif operation.kind == "load":
+            offset = cycle - operation.serve - LOAD_FIRST
+            if 0 <= offset <= LOAD_SWAP - LOAD_FIRST and offset % LOAD_STEP == 0:
+                pattern = offset // LOAD_STEP
+                self._shadow_write(pattern, operation.new_entries[pattern])
+
+        # swap
         if cycle == operation.swap:
             old = self.banks[self.active]
             self.active = 1 - self.active
             new = self.banks[self.active]
             new.epoch = (old.epoch + 1) % EPOCHS
             new.memory = operation.memory
-            if operation.kind == "commit":
+            if operation.kind in ("commit", "load"):
                 self.acquired = True
+
+        # drain done, copy and unlock
         if cycle == operation.copy:
             self.banks[1 - self.active] = self.banks[self.active].copy()
             self.locked = False
             self.operation = None
-            events |= 1 << (IRQ_COMMIT_DONE if operation.kind == "commit" else IRQ_L_CHANGE_DONE)
+            events |= 1 << DONE_EVENT[operation.kind]
+            if operation.kind == "load":
+                self.trainer.state = TRAIN_IDLE
+                self.trainer.done = True
+                if self.retrain_kept:
+                    self._restart_trainer()
         return events
+
+    # -------------------------------------------------------------------------
+    # Trainer, tracker and monitor
+    # -------------------------------------------------------------------------
+
+    def _decode_released(self):
+        """Decode every word whose bank is stamped, squelched ones too,
+        because the trainer takes raw decisions."""
+        groups = {}
+        for word in self.undecoded:
+            word.squelch_causes = self._squelch_causes(word)
+            key = (word.bank.memory, word.bank.entries.tobytes())
+            groups.setdefault(key, (word.bank, []))[1].append(word)
+        self.undecoded = []
+        for bank, members in groups.values():
+            spans = np.zeros((len(members), WORD_SPAN, PHASES), dtype=np.int64)
+            for index, word in enumerate(members):
+                spans[index, HEAD:HEAD + SYMBOLS] = word.symbols
+                if word.predecessor is not None:
+                    spans[index, :HEAD] = word.predecessor.symbols[SYMBOLS - HEAD:]
+                if word.release_rule == "normal":
+                    spans[index, HEAD + SYMBOLS:] = word.successor.symbols[:HEAD]
+            bits = decode_spans(spans, bank.entries, bank.memory, self.bm_w, self.pm_w)
+            for word, row in zip(members, bits):
+                word.raw = bits_to_int(row)
+                word.data = 0 if word.squelch_causes else word.raw
+
+    def _output(self, word):
+        """Word N on the decision port in cycle o(N)."""
+        if word.raw is None:
+            self._decode_released()
+        word.position = word.tap_index % SYMBOLS
+        word.samples = tuple(int(x) for x in word.symbols[word.position])
+        word.pattern = window_pattern(word.raw, self.previous_raw, word.position)
+        self.previous_raw = word.raw
+
+        # tracker word count
+        if self.track_enable:
+            self.tracker.count += 1
+            if self.tracker.count >= self.fields["track_interval"]:
+                self.tracker.count = 0
+                self.track_request_due.add(self.cycle + APPLY_DELAY)
+            if not word.squelch_causes:
+                self.tracker_due[self.cycle + TRACK_DELAY] = word
+        self.applied_due[self.cycle + APPLY_DELAY] = word
+
+    def _tracker_offer(self, word, serve, host_shadow_write):
+        """Update of word N in cycle o(N) + 1, or None when it is not
+        applied."""
+        if word.bank.epoch != self.banks[self.active].epoch or self.trainer.state != TRAIN_IDLE:
+            return None
+        pattern = word.pattern >> (L_MAX - word.bank.memory)
+        copy = self.tracker.offer(pattern, word.samples, self.fields["track_shift"])
+        if self.locked or host_shadow_write or self.staging or serve is not None:
+            return None
+        return pattern, copy
+
+    def _restart_trainer(self):
+        self.trainer.restart()
+        self.trainer_cutoff = self.cycle
+        self.retrain_kept = False
+        self.pending["load"] = False
+
+    def _retrain(self):
+        if self.trainer.state == TRAIN_LOAD and not self.pending["load"]:
+            self.retrain_kept = True
+        else:
+            self._restart_trainer()
+
+    def _apply_word(self, word):
+        """Trainer and monitor effects of word N in cycle o(N) + 2."""
+        events = 0
+        trainer = self.trainer
+        used = self.trainer_cutoff is None or word.output_cycle > self.trainer_cutoff
+        if used and trainer.state in (TRAIN_LOCK, TRAIN_ACCUMULATE):
+            if trainer.word(word.raw, usable_for_training(word.squelch_causes), word.position,
+                            word.samples, self.fields):
+                events |= 1 << IRQ_TRAIN_FAIL
+            if trainer.state == TRAIN_LOAD:
+                self.pending["load"] = True
+
+        pattern = word.pattern >> (L_MAX - word.bank.memory)
+        saturation = 2 ** self.bm_w - 1
+        metric = tap_metric(word.samples, word.bank.entries[pattern], saturation)
+        if self.monitor.word(word.raw, bool(word.squelch_causes), metric, saturation, self.fields):
+            events |= 1 << IRQ_MON_LOCK_LOSS
+        return events
+
+    def _track_request(self):
+        """Tracker commit request presented in the next cycle."""
+        tracker = self.tracker
+        if (tracker.last_applied is not None
+                and (self.last_serve is None or tracker.last_applied > self.last_serve)
+                and not self.staging and self.trainer.state == TRAIN_IDLE):
+            self.pending["track"] = True
 
     # -------------------------------------------------------------------------
     # One cycle
@@ -834,6 +1291,7 @@ class Model:
             raise ModelError("stimulus already ended")
         if self.cycle == 0 and cycle.rst_n:
             raise ModelError("the stimulus must start in reset")
+        now = self.cycle
         in_reset = not self.previous_rst_n
         completed = None
         events = {"set": 0, "clear": 0}
@@ -841,10 +1299,10 @@ class Model:
         # APB
         if cycle.apb is not None:
             if self.apb_active is not None:
-                raise ModelError(f"APB schedule overrun in cycle {self.cycle}")
+                raise ModelError(f"APB schedule overrun in cycle {now}")
             if not cycle.rst_n:
                 raise ModelError("APB transfer set up in reset")
-            cycle.apb.setup_cycle = self.cycle
+            cycle.apb.setup_cycle = now
             self.transfers.append(cycle.apb)
         transfer = self.apb_active
         shadow_write_access = False
@@ -852,11 +1310,11 @@ class Model:
             if not cycle.rst_n:
                 raise ModelError("APB transfer in progress at reset")
             refused = transfer.write and self._write_refused(transfer)
-            shadow_write_access = transfer.write and self._is_shadow(transfer.address)
-            waits = shadow_write_access and self.locked and not refused
+            shadow_write_access = transfer.write and self._is_shadow(transfer.address) and not refused
+            waits = shadow_write_access and self.locked
             if not in_reset and not waits:
                 completed = transfer
-                transfer.complete_cycle = self.cycle
+                transfer.complete_cycle = now
                 if transfer.write:
                     transfer.error = refused
                     transfer.read_data = None
@@ -864,32 +1322,56 @@ class Model:
                     transfer.read_data, transfer.error = self.read_register(transfer.address)
                     if transfer.error:
                         transfer.read_data = 0
+        host_shadow_write = completed is not None and shadow_write_access
 
         # sequencer serve
         serve = None
         if not self.locked and not shadow_write_access and not in_reset:
-            for kind in ("l_change", "commit"):
-                if self.pending[kind]:
-                    serve = kind
-                    break
+            serve = next((kind for kind in SERVE_ORDER if self.pending[kind]), None)
 
         # window stamps for releases in the next cycle
-        for word in self.stamps.pop(self.cycle, []):
+        for word in self.stamps.pop(now, []):
             word.bank = self.banks[self.active].copy()
             word.acquired = self.acquired
+            self.undecoded.append(word)
 
         # hold limit
         held = self.held
-        if held is not None and self.cycle == held.accept_cycle + 2 + HOLD_MAX:
+        if held is not None and now == held.accept_cycle + 2 + HOLD_MAX:
             self._release(held, held.accept_cycle + FLUSH_DELAY + HOLD_MAX, "hold")
 
         # ingress
         if cycle.valid and cycle.rst_n and self.enable and not in_reset:
-            events["set"] |= self._accept(cycle)
+            self._accept(cycle)
+
+        # decision port, tracker offer
+        word = self.outputs.pop(now, None)
+        if word is not None:
+            self._output(word)
+        word = self.tracker_due.pop(now, None)
+        update = None if word is None else self._tracker_offer(word, serve, host_shadow_write)
 
         # end of cycle
         if serve is not None:
             events["set"] |= self._serve(serve)
+        if now in self.retrain_due:
+            self.retrain_due.discard(now)
+            self._retrain()
+        if now in self.snapshot_due:
+            self.snapshot_due.discard(now)
+            self.monitor.snapshot()
+        word = self.applied_due.pop(now, None)
+        if word is not None:
+            events["set"] |= self._apply_word(word)
+        self.monitor.add("clipped", self.clipped_due.pop(now, 0))
+        if now in self.flags_due:
+            self.last_los, self.last_stuck = self.flags_due.pop(now)
+        events["set"] |= self.flag_events_due.pop(now, 0)
+        if update is not None:
+            pattern, copy = update
+            self.banks[1 - self.active].entries[pattern] = [value >> TRACK_FRACTION for value in copy]
+            self.tracker.copy[pattern] = copy
+            self.tracker.last_applied = now
         events["set"] |= self._sequencer_end_of_cycle()
         if completed is not None:
             self.apb_active = None
@@ -897,12 +1379,15 @@ class Model:
                 self._apply_write(completed, events)
         if cycle.apb is not None:
             self.apb_active = cycle.apb
+        if now + 1 in self.track_request_due:
+            self.track_request_due.discard(now + 1)
+            self._track_request()
         self.irq_status = (self.irq_status & ~events["clear"]) | events["set"]
 
         # reset
         if not cycle.rst_n:
             for word in self.words:
-                if word.output_cycle is None or word.output_cycle > self.cycle:
+                if word.output_cycle is None or word.output_cycle > now:
                     word.dropped = True
             self._reset()
         self.previous_rst_n = cycle.rst_n
@@ -922,7 +1407,7 @@ class Model:
                    for word in self.words)
 
     def finish(self, idle_limit=200):
-        """Idle cycles after the end of the stimulus, then decode."""
+        """Idle cycles after the end of the stimulus, then decode the rest."""
         if self.apb_busy:
             raise ModelError("APB transfer in progress at the end of the stimulus")
         idle = 0
@@ -930,67 +1415,35 @@ class Model:
             self.step(Cycle())
             idle += 1
         self.ended = True
-        self._decode()
-        self._mask_monitor_status()
+        self._decode_released()
         return self.output_words()
 
-    def _mask_monitor_status(self):
-        # STATUS.MON_LOCKED and the lock-loss interrupt follow the monitor,
-        # which is not modelled, so reads from the first word that could
-        # lock its checker on are reported as unknown.
-        words = [word for word in self.output_words() if not word.squelch]
-        check_words = self.fields["check_words"]
-        first = monitor_lock_cycle(words, check_words, self.fields["err_max"],
-                                   self.fields["min_ones"])
-        if first is None:
-            return
-        for transfer in self.transfers:
-            if (not transfer.write and transfer.address in (ADDR_STATUS, ADDR_IRQ_STATUS)
-                    and transfer.complete_cycle is not None and transfer.complete_cycle >= first):
-                transfer.read_data = None
-
-    def _decode(self):
-        groups = {}
-        for word in self.words:
-            if word.dropped or word.release_cycle is None:
-                continue
-            causes = []
-            predecessor_present = word.predecessor is not None
-            successor_present = word.release_rule == "normal"
-            if not predecessor_present or not successor_present:
-                causes.append("absent")
-            neighbours = [word] + ([word.predecessor] if predecessor_present else []) \
-                + ([word.successor] if successor_present else [])
-            if any(other.los for other in neighbours):
-                causes.append("los")
-            if any(other.stuck for other in neighbours):
-                causes.append("stuck")
-            if word.holdoff:
-                causes.append("holdoff")
-            if not word.acquired:
-                causes.append("acquire")
-            word.squelch_causes = tuple(causes)
-            if causes:
-                word.data = 0
-                continue
-            key = (word.bank.memory, word.bank.entries.tobytes())
-            groups.setdefault(key, (word.bank, []))[1].append(word)
-        for bank, members in groups.values():
-            symbols = np.stack([word.symbols for word in members])
-            spans = word_spans(symbols, np.ones(len(members), bool), np.ones(len(members), bool))
-            for index, word in enumerate(members):
-                spans[index, :HEAD] = word.predecessor.symbols[SYMBOLS - HEAD:]
-                spans[index, HEAD + SYMBOLS:] = word.successor.symbols[:HEAD]
-            bits = decode_spans(spans, bank.entries, bank.memory, self.bm_w, self.pm_w)
-            for word, row in zip(members, bits):
-                word.data = bits_to_int(row)
+    @staticmethod
+    def _squelch_causes(word):
+        causes = []
+        predecessor_present = word.predecessor is not None
+        successor_present = word.release_rule == "normal"
+        if not predecessor_present or not successor_present:
+            causes.append("absent")
+        neighbours = [word] + ([word.predecessor] if predecessor_present else []) \
+            + ([word.successor] if successor_present else [])
+        if any(other.los for other in neighbours):
+            causes.append("los")
+        if any(other.stuck for other in neighbours):
+            causes.append("stuck")
+        if word.holdoff:
+            causes.append("holdoff")
+        if not word.acquired:
+            causes.append("acquire")
+        return tuple(causes)
 
     def output_words(self):
         """Output words in order: (cycle, accept_cycle, squelch, epoch, data)."""
         words = [word for word in self.words if not word.dropped and word.release_cycle is not None]
         words.sort(key=lambda word: word.output_cycle)
         return [OutputWord(word.output_cycle, word.accept_cycle, bool(word.squelch_causes),
-                           word.bank.epoch, word.data, word.squelch_causes, word.release_rule)
+                           word.bank.epoch, word.data, word.squelch_causes, word.release_rule,
+                           word.raw or 0)
                 for word in words]
 
 

@@ -9,9 +9,11 @@ import numpy as np
 import pytest
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import eru_model as m  # noqa: E402
 import gen_cases as g  # noqa: E402
+import line_stimulus as ls  # noqa: E402
 
 # =============================================================================
 # Helpers
@@ -343,6 +345,25 @@ def test_los_holdoff_span(holdoff, squelched):
     flags = [word.squelch for word in words if word.accept_cycle - first not in (0, 13)]
     assert [i + 1 for i, flag in enumerate(flags) if flag] == squelched
     assert [w.causes for w in words][6] == ("los", "holdoff") if holdoff else ("los",)
+
+
+def test_ingress_flags_and_events_timing():
+    _, codes = bit_words(12, 16)
+    rail = np.zeros(m.SAMPLES, dtype=np.uint8)
+    driver = ls.Driver([m.ADDR_STATUS, m.ADDR_IRQ_STATUS])
+    driver.start(newest_bit_table(), writes=[(m.ADDR_STUCK_WORDS, 2)])
+    words = [codes[0], codes[1], codes[2], rail, rail, codes[3], codes[4]]
+    driver.stream(words, los=[0, 1, 0, 0, 0, 0, 0])
+    driver.finish(until=driver.now + 10)
+    status = driver.trace[m.ADDR_STATUS]
+    irq = driver.trace[m.ADDR_IRQ_STATUS]
+    los, stuck = driver.accepts[1], driver.accepts[4]
+    for cycle, bit in ((los, m.STATUS_LOS), (stuck, m.STATUS_STUCK)):
+        # the next word, accepted in cycle + 1, is not flagged
+        assert status[cycle + 1] >> bit & 1 == 0 and status[cycle + 2] >> bit & 1 == 1
+        assert status[cycle + 3] >> bit & 1 == 0
+    for cycle, bit in ((los, m.IRQ_LOS), (stuck, m.IRQ_STUCK)):
+        assert irq[cycle + 2] >> bit & 1 == 0 and irq[cycle + 3] >> bit & 1 == 1
 
 
 def test_stuck_detection_counts_railed_words():
