@@ -4,6 +4,9 @@
 # =============================================================================
 
 import argparse
+import collections
+import copy
+import itertools
 import pathlib
 import sys
 
@@ -19,6 +22,8 @@ IDLE_LINE = "1 0 0 - -"
 DATA_DIGITS = m.SAMPLES * m.SAMPLE_W // 4
 TRAIN_SYMBOLS = 2 ** 15
 CYCLE_BUDGET = 60000
+
+TrainStatus = collections.namedtuple("TrainStatus", "state failed done count")
 
 # =============================================================================
 # Stimulus and expected-word files
@@ -144,13 +149,21 @@ class Case:
         self.queue = []
         self.scheduled = {}
         self.intended = []
+        self.line = None
+        self.origin = {}
+        self.tracking = 0
+        self.watch = False
+        self.train_last = None
+        self.lock_cycle = None
+        self.problems = []
+        self.summary = []
 
     @property
     def now(self):
         return len(self.cycles)
 
-    def note(self, text):
-        self.comments.setdefault(self.now, []).append(text)
+    def note(self, text, cycle=None):
+        self.comments.setdefault(self.now if cycle is None else cycle, []).append(text)
 
     def tick(self, rst_n=1, valid=0, los=0, codes=None):
         apb = self.scheduled.pop(self.now, None)
@@ -160,7 +173,18 @@ class Case:
         cycle = m.Cycle(rst_n, valid, los, None if codes is None else np.asarray(codes, np.uint8), apb)
         self.model.step(cycle)
         self.cycles.append(cycle)
+        if self.watch:
+            self.watch_trainer()
         return cycle
+
+    def watch_trainer(self):
+        # Trainer state is applied in o(N) + 2, so the word whose check
+        # group locked left the decision port three cycles before the
+        # first read of the accumulate state.
+        state = self.train_state()
+        if state == m.TRAIN_ACCUMULATE and self.train_last != m.TRAIN_ACCUMULATE:
+            self.lock_cycle = self.now - 3
+        self.train_last = state
 
     # -------------------------------------------------------------------------
     # APB
@@ -215,9 +239,12 @@ class Case:
             self.write(m.ADDR_SHADOW_TABLE + 4 * pattern, m.table_write_data(entry))
 
     @staticmethod
-    def ctrl_data(enable=1, commit=0, l_change=0, staging_clear=0):
+    def ctrl_data(enable=1, commit=0, l_change=0, staging_clear=0, track_enable=0,
+                  retrain=0, snapshot=0):
         return (enable << m.CTRL_ENABLE) | (commit << m.CTRL_COMMIT) \
-            | (l_change << m.CTRL_L_CHANGE) | (staging_clear << m.CTRL_STAGING_CLEAR)
+            | (l_change << m.CTRL_L_CHANGE) | (staging_clear << m.CTRL_STAGING_CLEAR) \
+            | (track_enable << m.CTRL_TRACK_ENABLE) | (retrain << m.CTRL_RETRAIN) \
+            | (snapshot << m.CTRL_SNAPSHOT)
 
     def ctrl(self, error=False, **fields):
         self.write(m.ADDR_CTRL, self.ctrl_data(**fields), error=error)
@@ -251,6 +278,134 @@ class Case:
         self.stream(rest[:-2])
         self.write_in(self.now + 1, m.ADDR_CTRL, 0)
         self.stream(rest[-2:])
+
+    # -------------------------------------------------------------------------
+    # Line words and control
+    # -------------------------------------------------------------------------
+
+    def pulse_data(self, **fields):
+        fields.setdefault("enable", 1)
+        fields.setdefault("track_enable", self.tracking)
+        return self.ctrl_data(**fields)
+
+    def pulse(self, error=False, **fields):
+        self.write(m.ADDR_CTRL, self.pulse_data(**fields), error=error)
+
+    def pulse_in(self, cycle, **fields):
+        self.write_in(cycle, m.ADDR_CTRL, self.pulse_data(**fields))
+
+    def line_word(self, los=0):
+        self.origin[self.now] = self.line.position
+        return self.word(next(self.line), los)
+
+    def feed(self, count, los=0, gaps=None):
+        for index in range(count):
+            for _ in range(0 if gaps is None else gaps[index]):
+                self.tick()
+            self.line_word(los)
+
+    def feed_while_apb(self, los=0):
+        count = 0
+        while self.queue or self.scheduled or self.model.apb_busy:
+            self.line_word(los)
+            count += 1
+        return count
+
+    def feed_until(self, predicate, limit, what):
+        """Line words until predicate(case) holds for a read in the next
+        cycle. Returns the number of words."""
+        for count in range(limit + 1):
+            if predicate(self):
+                return count
+            if count < limit:
+                self.line_word()
+        raise RuntimeError(f"{self.name}: no {what} within {limit} words")
+
+    def finish_line(self, count):
+        self.stop(self.line.take(count))
+
+    # -------------------------------------------------------------------------
+    # Model state, read without a bus transfer
+    # -------------------------------------------------------------------------
+
+    def peek(self, address):
+        return self.model.read_register(address)[0]
+
+    def status_bit(self, bit):
+        value = self.peek(m.ADDR_STATUS)
+        return None if value is None else value >> bit & 1
+
+    def train_status(self):
+        value = self.peek(m.ADDR_TRAIN_STATUS)
+        if value is None:
+            return None
+        return TrainStatus(value & 3, value >> m.TRAIN_STATUS_FAILED & 1,
+                           value >> m.TRAIN_STATUS_DONE & 1, value >> m.TRAIN_STATUS_COUNT & 0x7FFFF)
+
+    def train_state(self):
+        status = self.train_status()
+        return None if status is None else status.state
+
+    def active_table(self):
+        table = np.empty((m.PATTERNS, m.PHASES), dtype=np.int64)
+        for pattern in range(m.PATTERNS):
+            word = self.peek(m.ADDR_ACTIVE_TABLE + 4 * pattern)
+            table[pattern] = (m.signed(word, 16), m.signed(word >> 16, 16))
+        return table
+
+    def fork(self):
+        """A copy that replays this stimulus into a fresh model, so that
+        builders can look ahead without changing their own stimulus."""
+        def clone(transfer):
+            if transfer is None:
+                return None
+            return m.Transfer(transfer.write, transfer.address, transfer.data, transfer.strobe)
+
+        twin = Case(self.name)
+        for cycle in self.cycles:
+            copied = m.Cycle(cycle.rst_n, cycle.valid, cycle.los, cycle.codes, clone(cycle.apb))
+            twin.model.step(copied)
+            twin.cycles.append(copied)
+        twin.queue = [clone(transfer) for transfer in self.queue]
+        twin.scheduled = {setup: clone(transfer) for setup, transfer in self.scheduled.items()}
+        twin.line = None if self.line is None else self.line.copy()
+        twin.tracking = self.tracking
+        twin.watch = self.watch
+        twin.train_last = self.train_last
+        twin.lock_cycle = self.lock_cycle
+        return twin
+
+    def find(self, predicate, limit, what):
+        """First cycle from now in which a read sees predicate hold, with
+        line words and no other stimulus."""
+        twin = self.fork()
+        twin.feed_until(predicate, limit, what)
+        return twin.now
+
+    # -------------------------------------------------------------------------
+    # Reads and checks
+    # -------------------------------------------------------------------------
+
+    def read_active_table(self):
+        for pattern in range(m.PATTERNS):
+            self.read(m.ADDR_ACTIVE_TABLE + 4 * pattern)
+
+    def read_shadow_table(self):
+        for pattern in range(m.PATTERNS):
+            self.read(m.ADDR_SHADOW_TABLE + 4 * pattern)
+
+    def read_monitor(self):
+        for address in m.MONITOR_REGISTERS:
+            self.read(address)
+        self.read(m.ADDR_STATUS)
+
+    def read_training(self):
+        self.read(m.ADDR_TRAIN_STATUS)
+        self.read(m.ADDR_STATUS)
+
+    def check(self, condition, text):
+        if not condition:
+            self.problems.append(text)
 
     # -------------------------------------------------------------------------
     # Output
@@ -307,6 +462,65 @@ def learned_table(length_km, level, seed, memory=m.L_MAX, delay=2):
     full = m.reset_table()
     full[:len(table)] = table
     return full
+
+
+class Line:
+    """ADC codes of one continuous line, taken a word at a time. A slip moves
+    the word boundary against the line."""
+
+    def __init__(self, count, length_km, level, seed, source="prbs31", bits=None,
+                 pmd_period=None, margin=8):
+        config = channel.case_config(length_km, level, pmd=pmd_period is not None)
+        if pmd_period is not None:
+            config.dgd_period_symbols = pmd_period
+        symbols = (count + margin) * m.SYMBOLS
+        if bits is None:
+            config.source = source
+            self.bits, codes = channel.simulate(symbols, config, seed)
+        else:
+            bits = np.asarray(bits, dtype=np.uint8)[:symbols]
+            symbols = len(bits)
+            rng = np.random.default_rng(seed)
+            total, first = channel.record_layout(symbols)
+            extended = rng.integers(0, 2, size=total, dtype=np.uint8)
+            extended[first:first + symbols] = bits
+            clean = channel.noiseless_samples(extended, symbols, config)
+            noise = channel.unit_noise_samples(total, symbols, rng)
+            codes = channel.agc_adc(clean + channel.noise_sigma(config.snr_db) * noise)
+            self.bits = bits
+        self.codes = np.asarray(codes, dtype=np.uint8)
+        self.position = 0
+
+    def copy(self):
+        return copy.copy(self)
+
+    def __iter__(self):
+        return self
+
+    def __next__(self):
+        end = self.position + m.SAMPLES
+        if end > len(self.codes):
+            raise RuntimeError("line has no more samples")
+        word = self.codes[self.position:end]
+        self.position = end
+        return word
+
+    def take(self, count):
+        return [next(self) for _ in range(count)]
+
+    def slip(self, symbols):
+        self.position += m.PHASES * symbols
+
+    def table(self, words, memory=m.L_MAX, delay=2):
+        """Table learned from the first words of the line and its known bits,
+        reset-table entries where a pattern is never seen."""
+        symbols = words * m.SYMBOLS
+        default = m.reset_table()[:2 ** (memory + 1)]
+        learned = learn_table.learn_table(self.bits[:symbols], self.codes[:2 * symbols],
+                                          memory, delay, default)
+        full = m.reset_table()
+        full[:len(learned)] = learned
+        return full
 
 
 # =============================================================================
@@ -724,6 +938,941 @@ def ingress_case(folder):
 
 
 # =============================================================================
+# Training cases
+# =============================================================================
+
+TRAIN_SHORT   = 128          # tap symbols where the table's quality does not matter
+SLIP_WORDS    = 1000
+SLIP_SYMBOLS  = 3
+MON_WINDOW    = 64
+TRACK_PERIOD  = 2 ** 18      # PMD period in symbols, a quarter of the channel default
+
+
+def tap_count(case):
+    status = case.train_status()
+    return -1 if status is None else status.count
+
+
+def train_to_load(case, limit):
+    """Line words until the trainer asks for its load. Returns the output
+    cycle of the word that locked it last and the tap symbols taken."""
+    case.feed_until(lambda c: c.train_state() == m.TRAIN_LOAD, limit, "training load request")
+    return case.lock_cycle, case.train_status().count
+
+
+def serve_load(case, limit=2 * m.LOAD_BOUND):
+    """Line words until the load is served. Returns the serve cycle, the
+    active table and the active L, which are the ones the merge uses."""
+    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 1
+                    and c.status_bit(m.STATUS_PEND_LOAD) == 0, limit, "load serve")
+    memory = case.peek(m.ADDR_ACTIVE_INFO) >> 4 & 7
+    return case.now - 1, case.active_table(), memory
+
+
+def finish_load(case):
+    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 0, m.LOAD_BOUND + 8, "load unlock")
+    return case.active_table()
+
+
+def sample_value(code):
+    """Tap sample of a code with the ingress at its reset settings."""
+    return int(np.clip(int(code) - 64, -63, 63))
+
+
+def expected_load(case, words, lock, count, memory, active):
+    """Table a load writes, summed from the line's own bits and samples
+    over the count words output after the word that locked the trainer.
+    Returns the table and the number of L_MAX patterns never seen."""
+    line = case.line
+    order = {word.cycle: index for index, word in enumerate(words)}
+    used = [word for word in words if word.cycle > lock][:count]
+    sums = np.zeros((m.PATTERNS, m.PHASES), dtype=np.int64)
+    counts = np.zeros(m.PATTERNS, dtype=np.int64)
+    for word in used:
+        tap = order[word.cycle] % m.SYMBOLS
+        symbol = case.origin[word.accept_cycle] // m.PHASES + tap
+        pattern = 0
+        for age in range(m.L_MAX + 1):
+            pattern = pattern << 1 | int(line.bits[symbol + 2 - age])
+        sums[pattern] += [sample_value(line.codes[2 * symbol + phase]) for phase in range(m.PHASES)]
+        counts[pattern] += 1
+
+    shift = m.L_MAX - memory
+    used_patterns = 2 ** (memory + 1)
+    table = np.asarray(active, dtype=np.int64).copy()
+    for pattern in range(used_patterns):
+        members = slice(pattern << shift, (pattern + 1) << shift)
+        total = counts[members].sum()
+        if total:
+            entry = (8 * sums[members].sum(axis=0) + total) // (2 * total)
+            table[pattern] = np.clip(entry, m.REP_MIN, m.REP_MAX)
+    return table, int(np.count_nonzero(counts == 0))
+
+
+def check_load(case, words, load):
+    lock, count, memory, active, loaded = load
+    if lock is None:
+        case.check(False, "trainer never seen in the accumulate state")
+        return
+    expected, unseen = expected_load(case, words, lock, count, memory, active)
+    wrong = np.flatnonzero((expected != loaded).any(axis=1))
+    case.check(len(wrong) == 0, f"loaded table differs from the line's own sums at patterns "
+               f"{wrong[:8].tolist()}")
+    case.summary.append(f"load at L={memory}, {unseen} patterns unseen")
+
+
+def check_live_from(case, words, first_cycle, text):
+    """Every word before first_cycle squelched, every later one but the
+    last live."""
+    early = [word for word in words if word.cycle < first_cycle and not word.squelch]
+    late = [word for word in words[:-1] if word.cycle >= first_cycle and word.squelch]
+    case.check(not early and not late, f"{text}: {len(early)} live words before cycle "
+               f"{first_cycle}, {len(late)} squelched after")
+
+
+def check_los_recovery(case, words, last_los):
+    """At most 96 squelched words after the last LOS word, none later."""
+    after = [word for word in words if word.accept_cycle > last_los]
+    dark = 0
+    while dark < len(after) and after[dark].squelch:
+        dark += 1
+    late = [word for word in after[dark:-1] if word.squelch]
+    case.check(dark <= 96 and not late, f"{dark} words squelched after LOS, "
+               f"{len(late)} squelched later")
+    case.summary.append(f"{dark} words squelched after LOS")
+
+
+def train_cold_case(folder, length_km, count, seed):
+    case = Case(f"train_cold_{int(length_km)}km")
+    case.line = Line(count + 1500, length_km, "mid", seed)
+    case.watch = True
+    case.reset()
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.write(m.ADDR_TRAIN_COUNT, count)
+    case.write(m.ADDR_MON_CTRL, MON_WINDOW)
+    case.read_training()
+    case.note("RETRAIN with ENABLE from the reset table")
+    case.pulse(retrain=1)
+    case.read_training()
+    case.feed_while_apb()
+
+    # lock, accumulation, load
+    case.feed_until(lambda c: c.train_state() == m.TRAIN_ACCUMULATE, 1000, "lock")
+    case.read_training()
+    case.feed_until(lambda c: tap_count(c) >= count // 2, count, "half count")
+    case.read_training()
+    lock, taken = train_to_load(case, count + 200)
+    case.read_training()
+    serve, active, memory = serve_load(case)
+    case.read_training()
+    loaded = finish_load(case)
+
+    case.note("trained table read whole, then decisions with it")
+    case.read_training()
+    case.read(m.ADDR_IRQ_STATUS)
+    case.read(m.ADDR_ACTIVE_INFO)
+    case.read_active_table()
+    case.feed_while_apb()
+    case.feed(40)
+    case.finish_line(4)
+    words = case.finish(folder)
+    check_load(case, words, (lock, taken, memory, active, loaded))
+    check_live_from(case, words, serve + m.LOAD_SWAP + 2 + m.RELEASE_TO_OUT,
+                    "ACQUIRED from the load's swap")
+    return words, case
+
+
+def train_retrain_los_case(folder):
+    case = Case("train_retrain_los")
+    case.line = Line(1700, SHORT, "mid", 2110)
+    case.watch = True
+    bring_up(case, case.line.table(300))
+    case.write(m.ADDR_TRAIN_COUNT, TRAIN_SHORT)
+    case.write(m.ADDR_LOS_HOLDOFF, m.HOLDOFF_MAX)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.feed_while_apb()
+    case.feed(30)
+
+    case.note("LOS for 12 words with RETRAIN written during it, holdoff 64")
+    case.feed(4, los=1)
+    case.pulse(retrain=1)
+    case.read_training()
+    sent = 4 + case.feed_while_apb(los=1)
+    case.feed(max(0, 12 - sent), los=1)
+    last_los = case.now - 1
+    case.read_training()
+    case.feed_while_apb()
+
+    # relock after LOS, then load
+    lock, taken = train_to_load(case, 600)
+    _, active, memory = serve_load(case)
+    case.read_training()
+    loaded = finish_load(case)
+    case.read_training()
+    case.read(m.ADDR_IRQ_STATUS)
+    case.read_active_table()
+    case.feed_while_apb()
+    case.feed(40)
+    case.finish_line(4)
+    words = case.finish(folder)
+    check_load(case, words, (lock, taken, memory, active, loaded))
+
+    check_los_recovery(case, words, last_los)
+    return words, case
+
+
+def train_commit_retrain_case(folder):
+    case = Case("train_commit_retrain")
+    case.line = Line(1600, LONG, "mid", 2120)
+    case.watch = True
+    table = case.line.table(300)
+    staged = table.copy()
+    patterns = (2, 21, 33, 47, 58, 63)
+    for pattern in patterns:
+        staged[pattern] = np.clip(staged[pattern] + (6 if pattern % 2 else -6), m.REP_MIN, m.REP_MAX)
+    bring_up(case, table)
+    case.write(m.ADDR_TRAIN_COUNT, 4096)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.feed_while_apb()
+    case.feed(20)
+    case.note("host staging")
+    for pattern in patterns:
+        case.write(m.ADDR_SHADOW_TABLE + 4 * pattern, m.table_write_data(staged[pattern]))
+    case.read(m.ADDR_STATUS)
+    case.feed_while_apb()
+
+    case.note("COMMIT and RETRAIN in one CTRL write")
+    w = case.now + 2
+    case.pulse_in(w, commit=1, retrain=1)
+    case.read_in(w + 2, m.ADDR_STATUS)
+    case.read_in(w + 4, m.ADDR_TRAIN_STATUS)
+    case.read_in(w + 6, m.ADDR_ACTIVE_INFO)
+    case.feed_while_apb()
+    case.check(case.peek(m.ADDR_ACTIVE_TABLE + 4 * patterns[0]) == m.table_word(staged[patterns[0]]),
+               "staged table not active after the commit")
+
+    case.feed_until(lambda c: tap_count(c) >= 120, 600, "accumulation")
+    case.note("TRAIN_COUNT lowered below the running COUNT")
+    case.write(m.ADDR_TRAIN_COUNT, 100)
+    case.feed_while_apb()
+    lowered = tap_count(case)
+    lock, taken = train_to_load(case, 8)
+    case.check(taken <= lowered + 1, f"load after {taken} tap symbols, limit lowered at {lowered}")
+    _, active, memory = serve_load(case)
+    loaded = finish_load(case)
+    case.check(case.status_bit(m.STATUS_STAGING_LOST) == 0, "STAGING_LOST set by a load after a commit")
+    case.read(m.ADDR_STATUS)
+    case.read(m.ADDR_IRQ_STATUS)
+    case.read(m.ADDR_ACTIVE_INFO)
+    case.read_active_table()
+    case.feed_while_apb()
+    case.feed(30)
+    case.finish_line(4)
+    words = case.finish(folder)
+    check_load(case, words, (lock, taken, memory, active, loaded))
+    return words, case
+
+
+def train_l_change_case(folder, when, seed):
+    """L change to 3 during accumulation, in the cycle the load request is
+    raised or one cycle later, or during the load's divide."""
+    case = Case(f"train_l_change_{when}")
+    case.line = Line(1900, SHORT, "mid", seed)
+    case.watch = True
+    bring_up(case, case.line.table(300))
+    case.write(m.ADDR_TRAIN_COUNT, TRAIN_SHORT)
+    case.write(m.ADDR_L_NEXT, 3)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.feed_while_apb()
+    case.feed(10)
+    case.pulse(retrain=1)
+    case.feed_while_apb()
+    case.feed_until(lambda c: tap_count(c) >= 40, 600, "accumulation")
+
+    if when == "accumulate":
+        case.note("L change to 3 during accumulation")
+        case.pulse(l_change=1)
+        case.read(m.ADDR_STATUS)
+        case.feed_while_apb()
+        case.feed(m.L_CHANGE_BOUND)
+        case.read(m.ADDR_ACTIVE_INFO)
+        case.read_training()
+        case.feed_while_apb()
+        expected_memory = 3
+    elif when in ("request", "after_request"):
+        case.feed_until(lambda c: tap_count(c) >= TRAIN_SHORT - 16, TRAIN_SHORT, "accumulation")
+        request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load request")
+        offset = 0 if when == "request" else 1
+        case.note(f"L change request {'in the cycle of' if offset == 0 else 'one cycle after'} "
+                  f"the load request of cycle {request}", request - 2 + offset)
+        case.pulse_in(request - 1 + offset, l_change=1)
+        case.read_in(request + 2 + offset, m.ADDR_STATUS)
+        case.feed_while_apb()
+        expected_memory = 3 if offset == 0 else 5
+    # load, and the divide case
+    lock, taken = train_to_load(case, 200)
+    serve, active, memory = serve_load(case)
+
+    if when == "divide":
+        case.note("L change and RETRAIN requested between the load's serve and its swap",
+                  serve + 389)
+        case.pulse_in(serve + 390, l_change=1)
+        case.read_in(serve + 392, m.ADDR_STATUS)
+        case.pulse_in(serve + 600, retrain=1)
+        case.read_in(serve + 602, m.ADDR_TRAIN_STATUS)
+        case.feed_while_apb()
+        case.write(m.ADDR_TRAIN_COUNT, 262144)
+        case.feed_while_apb()
+        expected_memory = 5
+    loaded = finish_load(case)
+    case.check(memory == expected_memory, f"load merged at L={memory}, expected {expected_memory}")
+
+    case.read(m.ADDR_STATUS)
+    case.read(m.ADDR_IRQ_STATUS)
+    case.feed_while_apb()
+    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 0
+                    and c.status_bit(m.STATUS_PEND_L_CHANGE) == 0, 2 * m.L_CHANGE_BOUND,
+                    "idle sequencer")
+    case.note("tables read after the load and the L change")
+    case.read_training()
+    case.read(m.ADDR_ACTIVE_INFO)
+    case.read_active_table()
+    case.feed_while_apb()
+    case.feed(20)
+    case.finish_line(4)
+    words = case.finish(folder)
+    check_load(case, words, (lock, taken, memory, active, loaded))
+    return words, case
+
+
+def train_retrain_at_load_case(folder):
+    """RETRAIN while the load request waits behind a host commit, then a
+    RETRAIN that reaches the trainer in the load's serve cycle."""
+    case = Case("train_retrain_at_load")
+    case.line = Line(1800, LONG, "mid", 2180)
+    case.watch = True
+    bring_up(case, case.line.table(300))
+    case.write(m.ADDR_TRAIN_COUNT, TRAIN_SHORT)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.feed_while_apb()
+    case.feed(10)
+    case.pulse(retrain=1)
+    case.feed_while_apb()
+
+    # request withdrawn
+    case.feed_until(lambda c: tap_count(c) >= TRAIN_SHORT - 24, 600, "accumulation")
+    request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load request")
+    case.note("host commit served ten cycles before the load request", request - 11)
+    case.pulse_in(request - 10, commit=1)
+    case.read_in(request + 2, m.ADDR_STATUS)
+    case.note("RETRAIN while the load request waits", request + 3)
+    case.pulse_in(request + 4, retrain=1)
+    case.read_in(request + 6, m.ADDR_TRAIN_STATUS)
+    case.read_in(request + 8, m.ADDR_STATUS)
+    case.feed_while_apb()
+    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 0, m.COMMIT_BOUND, "commit unlock")
+    case.feed(4)
+    case.check(case.status_bit(m.STATUS_BUSY) == 0 and case.status_bit(m.STATUS_PEND_LOAD) == 0
+               and case.train_state() in (m.TRAIN_LOCK, m.TRAIN_ACCUMULATE),
+               "load request not withdrawn by RETRAIN")
+
+    # kept until the load's last busy cycle
+    case.feed_until(lambda c: tap_count(c) >= TRAIN_SHORT - 24, 600, "accumulation")
+    request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load request")
+    case.note("RETRAIN reaching the trainer in the load's serve cycle", request - 2)
+    case.pulse_in(request - 1, retrain=1)
+    case.read_in(request + 2, m.ADDR_STATUS)
+    case.read_in(request + 4, m.ADDR_TRAIN_STATUS)
+    lock, taken = train_to_load(case, 64)
+    serve, active, memory = serve_load(case)
+    case.check(serve == request, f"load served in cycle {serve}, requested in {request}")
+    case.write(m.ADDR_TRAIN_COUNT, 262144)
+    case.feed_while_apb()
+    loaded = finish_load(case)
+    status = case.train_status()
+    case.check(status.state == m.TRAIN_LOCK and status.done == 0
+               and case.peek(m.ADDR_IRQ_STATUS) >> m.IRQ_TRAIN_DONE & 1,
+               "RETRAIN kept through the load did not restart the trainer at its end")
+    case.read_training()
+    case.read(m.ADDR_IRQ_STATUS)
+    case.read_active_table()
+    case.feed_while_apb()
+    case.feed(30)
+    case.read_training()
+    case.feed_while_apb()
+    case.finish_line(4)
+    words = case.finish(folder)
+    check_load(case, words, (lock, taken, memory, active, loaded))
+    return words, case
+
+
+def railed_word(code):
+    return np.full(m.SAMPLES, code, dtype=np.uint8)
+
+
+def run_bits(seed):
+    """Line bits with runs of eight words of zeros and of ones."""
+    runs = [np.zeros(8 * m.SYMBOLS), np.ones(8 * m.SYMBOLS)] * 2
+    rng = np.random.default_rng(seed)
+    padding = rng.integers(0, 2, size=8 * m.SYMBOLS)
+    return np.concatenate(runs + [padding]).astype(np.uint8)
+
+
+def stuck_training_case(folder, name, acquired, seed):
+    """ADC stuck at each rail with each polarity, with and without the
+    stuck detector, then long runs of zeros and ones, all during training.
+    Random-bit words separate the blocks, so that each railed run starts
+    afresh and nothing in the pipeline can lock a checker."""
+    case = Case(name)
+    case.line = Line(500, SHORT, "mid", seed)
+    runs = Line(32, SHORT, "mid", seed + 1, bits=run_bits(seed + 2))
+    filler = Line(200, SHORT, "mid", seed + 3, source="random")
+    case.reset()
+    if acquired:
+        bring_up(case, case.line.table(300))
+        case.write(m.ADDR_MON_CTRL, MON_WINDOW)
+        case.feed_while_apb()
+        case.feed_until(lambda c: c.status_bit(m.STATUS_MON_LOCKED) == 1, 100, "monitor lock")
+        case.feed(10)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.note("random bits until the PRBS31 words have left the pipeline")
+    case.stream_while_apb(filler)
+    case.stream(filler.take(m.LATENCY + 4))
+    case.note("RETRAIN, then only railed, run and random-bit words")
+    case.pulse(retrain=1)
+    case.stream_while_apb(filler)
+
+    # rails, polarities, detector on and off
+    for stuck_words in (8, 0):
+        case.write(m.ADDR_STUCK_WORDS, stuck_words)
+        for polarity in (0, 1):
+            for code in (0, 127):
+                case.write(m.ADDR_IN_CTRL, polarity)
+                case.stream_while_apb(filler)
+                case.note(f"ADC stuck at code {code}, polarity {polarity}, "
+                          f"stuck detector at {stuck_words} words")
+                case.stream([railed_word(code)] * 12)
+                case.read_training()
+                case.stream_while_apb(filler)
+
+    case.write(m.ADDR_IN_CTRL, 0)
+    case.write(m.ADDR_STUCK_WORDS, 8)
+    case.stream_while_apb(filler)
+    case.note("long runs of zeros and of ones")
+    case.stream(runs.take(32))
+    case.read_training()
+    case.stream_while_apb(filler)
+    # nothing locked, nothing loaded
+    for bit, text in ((m.STATUS_TRAIN_LOCKED, "trainer locked"), (m.STATUS_MON_LOCKED, "monitor locked"),
+                      (m.STATUS_BUSY, "load served"), (m.STATUS_PEND_LOAD, "load requested")):
+        case.check(case.status_bit(bit) == 0, f"{text} on railed or run input")
+    case.check(case.status_bit(m.STATUS_ACQUIRED) == int(acquired), "ACQUIRED changed")
+    case.check(case.train_state() == m.TRAIN_LOCK, "trainer left the lock state")
+
+    case.note("PRBS31 line again, the trainer locks")
+    case.feed_until(lambda c: c.status_bit(m.STATUS_TRAIN_LOCKED) == 1, 400, "trainer lock")
+    case.read_training()
+    if acquired:
+        case.feed_until(lambda c: c.status_bit(m.STATUS_MON_LOCKED) == 1, 100, "monitor lock")
+        case.note("snapshot and monitor registers")
+        case.pulse(snapshot=1)
+        case.read_monitor()
+    else:
+        case.note("host commit of the reset table sets ACQUIRED")
+        case.pulse(commit=1)
+        case.read(m.ADDR_STATUS)
+        commit = case.intended[-2][0]
+    case.feed_while_apb()
+    case.feed(60)
+    case.finish_line(4)
+    words = case.finish(folder)
+    if not acquired:
+        serve = commit.complete_cycle + 1
+        check_live_from(case, words, serve + 2 + m.RELEASE_TO_OUT, "ACQUIRED from the commit")
+    return words, case
+
+
+def train_slip_case(folder, kind, seed):
+    """LOS or a disable of SLIP_WORDS words halfway through accumulation,
+    the line slipped by three symbols on return."""
+    case = Case(f"train_{kind}_slip")
+    case.line = Line(TRAIN_SHORT + SLIP_WORDS + 1500, SHORT, "mid", seed)
+    case.watch = True
+    bring_up(case, case.line.table(300))
+    case.write(m.ADDR_TRAIN_COUNT, TRAIN_SHORT)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.feed_while_apb()
+    case.feed(10)
+    case.pulse(retrain=1)
+    case.feed_while_apb()
+    case.feed_until(lambda c: tap_count(c) >= TRAIN_SHORT // 2, 600, "half count")
+    case.read_training()
+    case.feed_while_apb()
+
+    if kind == "los":
+        case.note(f"LOS for {SLIP_WORDS} words halfway through accumulation")
+        case.feed(100, los=1)
+        case.read_training()
+        case.feed(SLIP_WORDS - 100, los=1)
+        last_los = case.now - 1
+        case.line.slip(SLIP_SYMBOLS)
+        case.note(f"line slipped by {SLIP_SYMBOLS} symbols")
+    else:
+        case.note(f"ENABLE cleared for {SLIP_WORDS} words halfway through accumulation, "
+                  f"words still presented")
+        case.pulse(enable=0)
+        case.feed_while_apb()
+        case.feed(100)
+        case.read_training()
+        case.feed(SLIP_WORDS - 100)
+        case.line.slip(SLIP_SYMBOLS)
+        case.note(f"line slipped by {SLIP_SYMBOLS} symbols, ENABLE set again")
+        case.pulse()
+        case.feed_while_apb()
+    back = case.now
+    case.check(tap_count(case) == 0 and case.train_state() == m.TRAIN_LOCK,
+               "sums not discarded after the interruption")
+    case.feed(8)
+    case.read_training()
+
+    # new lock and load
+    lock, taken = train_to_load(case, 800)
+    case.check(lock is not None and lock > back, "trainer did not lock again after the slip")
+    _, active, memory = serve_load(case)
+    loaded = finish_load(case)
+    case.read_training()
+    case.read_active_table()
+    case.feed_while_apb()
+    case.feed(30)
+    case.finish_line(4)
+    words = case.finish(folder)
+    check_load(case, words, (lock, taken, memory, active, loaded))
+    if kind == "los":
+        check_los_recovery(case, words, last_los)
+    return words, case
+
+
+def train_staging_case(folder):
+    case = Case("train_staging_lost")
+    case.line = Line(1700, LONG, "mid", 2140)
+    case.watch = True
+    table = case.line.table(300)
+    bring_up(case, table)
+    case.write(m.ADDR_TRAIN_COUNT, TRAIN_SHORT)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.feed_while_apb()
+    case.feed(10)
+    case.pulse(retrain=1)
+    case.feed_while_apb()
+    case.feed_until(lambda c: c.train_state() == m.TRAIN_ACCUMULATE, 600, "lock")
+
+    case.note("host staging during accumulation")
+    patterns = (3, 17, 40, 62)
+    for pattern in patterns:
+        case.write(m.ADDR_SHADOW_TABLE + 4 * pattern, m.table_write_data(-table[pattern]))
+    case.read(m.ADDR_STATUS)
+    case.feed_while_apb()
+
+    case.note("training load served during staging")
+    lock, taken = train_to_load(case, 300)
+    _, active, memory = serve_load(case)
+    case.check(case.status_bit(m.STATUS_STAGING_LOST) == 1 and case.status_bit(m.STATUS_STAGING) == 0,
+               "load during staging did not set STAGING_LOST")
+    case.read(m.ADDR_STATUS)
+    case.read(m.ADDR_IRQ_STATUS)
+    case.note("shadow write and COMMIT refused during the load")
+    case.write(m.ADDR_SHADOW_TABLE + 4 * patterns[0], m.table_write_data(table[patterns[0]]), error=True)
+    case.pulse(commit=1, error=True)
+    case.read(m.ADDR_SHADOW_TABLE + 4 * patterns[1])
+    case.read(m.ADDR_STATUS)
+    case.feed_while_apb()
+    loaded = finish_load(case)
+    case.read(m.ADDR_STATUS)
+    case.read_active_table()
+    case.feed_while_apb()
+
+    case.note("refused after the load, accepted after STAGING_CLEAR")
+    case.write(m.ADDR_SHADOW_TABLE + 4 * patterns[1], m.table_write_data(table[patterns[1]]), error=True)
+    case.pulse(staging_clear=1)
+    case.write(m.ADDR_SHADOW_TABLE + 4 * patterns[1], m.table_write_data(table[patterns[1]] + 2))
+    case.pulse(commit=1)
+    case.read(m.ADDR_STATUS)
+    case.feed_while_apb()
+    case.feed(m.COMMIT_BOUND + 4)
+    case.read(m.ADDR_STATUS)
+    case.read(m.ADDR_IRQ_STATUS)
+    case.read(m.ADDR_ACTIVE_TABLE + 4 * patterns[1])
+    case.feed_while_apb()
+    case.finish_line(4)
+    words = case.finish(folder)
+    check_load(case, words, (lock, taken, memory, active, loaded))
+    return words, case
+
+
+def train_timeout_case(folder):
+    case = Case("train_timeout")
+    timeout = 40
+    case.line = Line(300, SHORT, "mid", 2150, source="random")
+    prbs = Line(600, SHORT, "mid", 2151)
+    bring_up(case, case.line.table(200))
+    case.write(m.ADDR_TRAIN_TIMEOUT, timeout)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.feed_while_apb()
+    case.feed(m.LATENCY + 10)
+
+    case.note(f"RETRAIN on random bits, timeout {timeout} words, LOS words counted too")
+    w = case.now + 2
+    case.pulse_in(w, retrain=1)
+    case.feed_while_apb()
+    case.feed(12)
+    case.read_training()
+    case.feed(4, los=1)
+    case.feed_while_apb()
+    case.feed_until(lambda c: c.train_status() is not None and c.train_status().failed == 1,
+                    2 * timeout, "timeout")
+    failed = case.now
+    case.check(failed == w + 1 + timeout + 3, f"FAILED read from cycle {failed}, "
+               f"expected {w + 1 + timeout + 3}")
+    case.read_training()
+    case.read(m.ADDR_IRQ_STATUS)
+    case.write(m.ADDR_IRQ_STATUS, 1 << m.IRQ_TRAIN_FAIL)
+    case.feed_while_apb()
+
+    case.note("timeout lowered below the running lock-word count")
+    case.write(m.ADDR_TRAIN_TIMEOUT, 4 * timeout)
+    case.pulse(retrain=1)
+    case.feed_while_apb()
+    case.feed(30)
+    v = case.now + 2
+    case.write_in(v, m.ADDR_TRAIN_TIMEOUT, timeout // 2)
+    case.feed_while_apb()
+    case.feed_until(lambda c: c.train_status().failed == 1, 4, "timeout")
+    case.check(case.now == v + 2, f"FAILED read from cycle {case.now}, expected {v + 2}")
+    case.read_training()
+    case.read(m.ADDR_IRQ_STATUS)
+    case.feed_while_apb()
+    case.feed(20)
+
+    case.note("PRBS31 line, then RETRAIN clears FAILED and the trainer locks")
+    case.line = prbs
+    case.write(m.ADDR_TRAIN_TIMEOUT, 4096)
+    case.feed_while_apb()
+    case.feed(m.LATENCY + 10)
+    case.pulse(retrain=1)
+    case.read_training()
+    case.feed_while_apb()
+    case.feed_until(lambda c: c.status_bit(m.STATUS_TRAIN_LOCKED) == 1, 400, "trainer lock")
+    case.read_training()
+    case.feed_while_apb()
+    case.finish_line(4)
+    return case.finish(folder), case
+
+
+# =============================================================================
+# Tracking cases
+# =============================================================================
+
+
+def track_ctrl(shift, interval):
+    return shift | interval << 16
+
+
+def gap_list(rng, count):
+    gaps = np.where(rng.random(count) < 0.12, rng.integers(1, 4, size=count), 0)
+    gaps[rng.random(count) < 0.015] = m.HOLD_MAX + 1
+    return gaps.tolist()
+
+
+def next_tracker_request(case, earliest):
+    """Cycle of the next tracker commit request at or after earliest, with
+    no host traffic."""
+    twin = case.fork()
+    while True:
+        twin.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 0
+                        and c.status_bit(m.STATUS_PEND_TRACK) == 0, 400, "idle sequencer")
+        twin.feed_until(lambda c: c.status_bit(m.STATUS_PEND_TRACK) == 1, 400, "tracker commit")
+        if twin.now >= earliest:
+            return twin.now
+
+
+def track_races_case(folder):
+    case = Case("track_drift_races")
+    case.line = Line(3000, SHORT, "mid", 2210, pmd_period=TRACK_PERIOD)
+    start = case.line.table(256)
+    rng = np.random.default_rng(2211)
+    bring_up(case, start)
+    case.write(m.ADDR_TRACK_CTRL, track_ctrl(5, 48))
+    case.write(m.ADDR_MON_CTRL, MON_WINDOW)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.note("tracking on, PMD period 2^18 symbols, INTERVAL 48, SHIFT 5")
+    case.tracking = 1
+    case.pulse()
+    case.feed_while_apb()
+    case.feed(150)
+
+    # host staging against tracker commits
+    for offset in (0, -1, 1, 0, None, -1, 1, None):
+        patterns = rng.choice(m.PATTERNS, size=4, replace=False)
+        entries = [np.clip(start[p] + rng.integers(-3, 4, size=2), m.REP_MIN, m.REP_MAX)
+                   for p in patterns]
+        if offset is None:
+            case.feed(int(rng.integers(10, 60)))
+            first = case.now + 2
+            case.note("host staging at a random time")
+        else:
+            request = next_tracker_request(case, case.now + 3)
+            first = request + offset
+            label = {0: "in the cycle of", -1: "one cycle before", 1: "one cycle after"}[offset]
+            case.note(f"host's first shadow write {label} the tracker commit request "
+                      f"of cycle {request}", first - 1)
+        case.write_in(first, m.ADDR_SHADOW_TABLE + 4 * int(patterns[0]), m.table_write_data(entries[0]))
+        transfer = case.intended[-1][0]
+        case.feed_while_apb()
+        if offset is not None:
+            case.feed_until(lambda c: c.now > request + 1, 4, "request cycle")
+            if offset < 1:
+                case.check(case.status_bit(m.STATUS_STAGING) == 1
+                           and case.status_bit(m.STATUS_BUSY) == 0
+                           and case.status_bit(m.STATUS_PEND_TRACK) == 0,
+                           f"tracker commit not cancelled, host write {offset} from its request")
+            else:
+                case.check(transfer.complete_cycle >= request + m.COMMIT_BOUND,
+                           "host write did not wait for the tracker commit")
+        # rest of the staging and the host commit
+        for pattern, entry in zip(patterns[1:], entries[1:]):
+            case.write(m.ADDR_SHADOW_TABLE + 4 * int(pattern), m.table_write_data(entry))
+        case.read(m.ADDR_STATUS)
+        case.pulse(commit=1)
+        case.feed_while_apb()
+        case.feed(int(rng.integers(100, 180)))
+
+    case.note("tables read with tracking on, then off")
+    case.read_active_table()
+    case.feed_while_apb()
+    case.tracking = 0
+    case.pulse()
+    case.read(m.ADDR_STATUS)
+    case.read(m.ADDR_ACTIVE_INFO)
+    case.feed_while_apb()
+    case.finish_line(4)
+    words = case.finish(folder)
+    commits = sum(1 for before, after in zip(words, words[1:]) if before.epoch != after.epoch)
+    case.check(commits >= 20, f"only {commits} epoch changes in the output")
+    case.summary.append(f"{commits} epoch changes")
+    return words, case
+
+
+def track_fractions_case(folder):
+    case = Case("track_fractions")
+    case.line = Line(2700, SHORT, "mid", 2220, pmd_period=TRACK_PERIOD)
+    learned = case.line.table(256)
+    pattern = np.arange(m.PATTERNS)
+    # Entries start 64 LSB off, so the error is steady and SHIFT 9 keeps
+    # every step below one LSB.
+    bias = np.where(pattern % 2 == 0, 64, -64)[:, None]
+    start = np.clip(learned + bias, m.REP_MIN, m.REP_MAX)
+    bring_up(case, start)
+    case.write(m.ADDR_TRACK_CTRL, track_ctrl(9, 64))
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.note("tracking on, SHIFT 9, every update below one LSB")
+    case.tracking = 1
+    case.pulse()
+    case.feed_while_apb()
+    case.feed(1300)
+    case.read_active_table()
+    case.feed_while_apb()
+    case.feed(1000)
+
+    case.note("tracking off, both tables read")
+    case.tracking = 0
+    case.pulse()
+    case.feed_while_apb()
+    moved = int(np.count_nonzero((case.active_table() != start).any(axis=1)))
+    case.check(moved >= 32, f"only {moved} patterns moved")
+    case.summary.append(f"{moved} patterns moved")
+    case.read_active_table()
+    case.read_shadow_table()
+    case.read(m.ADDR_SHADOW_INFO)
+    case.feed_while_apb()
+    case.finish_line(4)
+    return case.finish(folder), case
+
+
+def track_l_steps_case(folder):
+    case = Case("track_l_steps")
+    case.line = Line(1900, LONG, "mid", 2230, pmd_period=TRACK_PERIOD)
+    rng = np.random.default_rng(2231)
+    bring_up(case, case.line.table(256))
+    case.write(m.ADDR_TRACK_CTRL, track_ctrl(5, 40))
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.tracking = 1
+    case.pulse()
+    case.feed_while_apb()
+    case.note("tracking on, gaps in i_adc_valid")
+    case.feed(200, gaps=gap_list(rng, 200))
+
+    for memory in (3, 5):
+        case.note(f"L change to {memory} with tracking on")
+        case.write(m.ADDR_L_NEXT, memory)
+        case.pulse(l_change=1)
+        while case.queue or case.scheduled or case.model.apb_busy:
+            case.feed(1, gaps=gap_list(rng, 1))
+        count = m.L_CHANGE_BOUND + 20
+        case.feed(count, gaps=gap_list(rng, count))
+        case.read(m.ADDR_STATUS)
+        case.read(m.ADDR_ACTIVE_INFO)
+        case.read(m.ADDR_SHADOW_INFO)
+        case.read_active_table()
+        case.feed_while_apb()
+        case.check(case.peek(m.ADDR_ACTIVE_INFO) >> 4 & 7 == memory, f"L is not {memory}")
+        case.feed(300, gaps=gap_list(rng, 300))
+
+    case.note("INTERVAL lowered while the tracker counts")
+    case.write(m.ADDR_TRACK_CTRL, track_ctrl(5, 400))
+    case.feed_while_apb()
+    case.feed(150)
+    case.write(m.ADDR_TRACK_CTRL, track_ctrl(5, 16))
+    case.read(m.ADDR_STATUS)
+    case.feed_while_apb()
+    case.feed(60)
+    case.finish_line(4)
+    return case.finish(folder), case
+
+
+# =============================================================================
+# Monitor cases
+# =============================================================================
+
+
+def monitor_value(case, address):
+    value = case.peek(address)
+    return -1 if value is None else value
+
+
+def mon_noisy_case(folder):
+    case = Case("mon_noisy")
+    case.line = Line(1100, SHORT, "dirty", 2310)
+    table = case.line.table(300)
+    bring_up(case, table)
+    case.write(m.ADDR_MON_CTRL, 100)
+    case.write(m.ADDR_IN_CLIP, 56)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.feed_while_apb()
+    case.feed_until(lambda c: c.status_bit(m.STATUS_MON_LOCKED) == 1, 60, "monitor lock")
+    case.feed(250)
+
+    case.note("snapshot, every monitor register read")
+    case.pulse(snapshot=1)
+    case.read_monitor()
+    case.feed_while_apb()
+    for address, text in ((m.ADDR_MON_BITS_LO, "bits"), (m.ADDR_MON_ERRORS, "errors"),
+                          (m.ADDR_MON_QUALITY, "quality"), (m.ADDR_MON_CLIPPED, "clipped")):
+        case.check(monitor_value(case, address) > 0, f"no {text} counted")
+    case.summary.append(f"errors {monitor_value(case, m.ADDR_MON_ERRORS)} in "
+                        f"{monitor_value(case, m.ADDR_MON_BITS_LO)} bits")
+    case.feed(60)
+    case.note("WINDOW lowered while the quality sum runs")
+    case.write(m.ADDR_MON_CTRL, 30)
+    case.read(m.ADDR_MON_QUALITY)
+    case.feed_while_apb()
+    case.feed(90)
+
+    case.note("flat table at +255, so tap metrics of low samples saturate")
+    case.load_table(np.full((m.PATTERNS, m.PHASES), m.REP_MAX))
+    case.pulse(commit=1)
+    case.feed_while_apb()
+    case.feed(60)
+    case.note("learned table back")
+    case.load_table(table)
+    case.pulse(commit=1)
+    case.feed_while_apb()
+    case.feed(80)
+    case.pulse(snapshot=1)
+    case.read_monitor()
+    case.feed_while_apb()
+    case.check(monitor_value(case, m.ADDR_MON_SATURATED) > 0, "no saturated words counted")
+    case.check(monitor_value(case, m.ADDR_MON_LOCK_LOSS) > 0, "flat table did not break the lock")
+    case.feed(20)
+    case.finish_line(4)
+    return case.finish(folder), case
+
+
+def mirrored(word, symbols):
+    word = np.array(word, dtype=np.uint8)
+    for symbol in symbols:
+        word[2 * symbol:2 * symbol + 2] = 127 - word[2 * symbol:2 * symbol + 2]
+    return word
+
+
+def lock_loss_cycle(case):
+    """Cycle in which the next monitor lock loss is applied."""
+    return case.find(lambda c: c.status_bit(m.STATUS_MON_LOCKED) == 0, 100, "lock loss") - 1
+
+
+def mon_injected_case(folder):
+    case = Case("mon_injected")
+    rng = np.random.default_rng(2320)
+    count = 1000
+    bits = channel.prbs31((count + 8) * m.SYMBOLS, channel.prbs31_state(rng))
+    flips = []
+    for word in range(150, 350, 3):
+        position = word * m.SYMBOLS + int(rng.integers(0, m.SYMBOLS))
+        bits[position] ^= 1
+        flips.append(position)
+    case.line = Line(count, SHORT, "clean", 2321, bits=bits)
+    bring_up(case, case.line.table(120))
+    case.write(m.ADDR_MON_CTRL, MON_WINDOW)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.feed_while_apb()
+    case.feed_until(lambda c: c.status_bit(m.STATUS_MON_LOCKED) == 1, 60, "monitor lock")
+    case.pulse(snapshot=1)
+    case.feed_while_apb()
+
+    case.note(f"{len(flips)} line bits flipped, one in every third word")
+    case.feed_until(lambda c: c.line.position >= 400 * m.SAMPLES, 450, "end of flips")
+    case.pulse(snapshot=1)
+    case.read_monitor()
+    case.feed_while_apb()
+    case.summary.append(f"{len(flips)} line bits flipped, "
+                        f"{monitor_value(case, m.ADDR_MON_ERRORS)} errors counted")
+    case.check(monitor_value(case, m.ADDR_MON_ERRORS) >= len(flips), "flipped bits not all counted")
+
+    case.note("samples of three symbols mirrored in every fourth word")
+    for index in range(24):
+        word = next(case.line)
+        if index % 4 == 0:
+            word = mirrored(word, rng.choice(m.SYMBOLS, size=3, replace=False))
+        case.word(word)
+    case.feed(m.LATENCY + 4)
+    case.pulse(snapshot=1)
+    case.read_monitor()
+    case.feed_while_apb()
+    case.check(monitor_value(case, m.ADDR_MON_ERRORS) > 0, "mirrored samples gave no errors")
+    case.summary.append(f"{monitor_value(case, m.ADDR_MON_ERRORS)} errors from mirrored samples")
+    case.feed(10)
+
+    for offset, label in ((0, "in the cycle of"), (1, "one cycle after")):
+        case.note(f"line slipped by {SLIP_SYMBOLS} symbols, SNAPSHOT request {label} the lock loss")
+        case.line.slip(SLIP_SYMBOLS)
+        loss = lock_loss_cycle(case)
+        case.note(f"lock loss applied in cycle {loss}", loss - 2 + offset)
+        case.pulse_in(loss - 1 + offset, snapshot=1)
+        case.feed_while_apb()
+        case.read_monitor()
+        case.read(m.ADDR_IRQ_STATUS)
+        case.feed_while_apb()
+        losses = monitor_value(case, m.ADDR_MON_LOCK_LOSS)
+        case.check(losses == offset * 2, f"MON_LOCK_LOSS {losses} after a snapshot {label} a loss")
+        case.feed_until(lambda c: c.status_bit(m.STATUS_MON_LOCKED) == 1, 100, "monitor lock")
+        case.feed(20)
+    case.pulse(snapshot=1)
+    case.read_monitor()
+    case.feed_while_apb()
+    case.finish_line(4)
+    return case.finish(folder), case
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -744,20 +1893,46 @@ def generate(folder):
                  lambda f: commit_idle_case(f, "commit_valid_low", 1, 1),
                  gaps_case, enable_case, reenable_case, los_case, stuck_case,
                  reset_case, l_change_case, staging_case, ingress_case]
+    builders += [lambda f: train_cold_case(f, SHORT, 192, 2100),
+                 lambda f: train_cold_case(f, LONG, 256, 2101),
+                 train_retrain_los_case, train_commit_retrain_case,
+                 lambda f: train_l_change_case(f, "accumulate", 2130),
+                 lambda f: train_l_change_case(f, "request", 2131),
+                 lambda f: train_l_change_case(f, "after_request", 2132),
+                 lambda f: train_l_change_case(f, "divide", 2133),
+                 lambda f: stuck_training_case(f, "train_stuck_cold", False, 2160),
+                 lambda f: train_slip_case(f, "los", 2170),
+                 lambda f: train_slip_case(f, "disable", 2171),
+                 train_staging_case, train_timeout_case, train_retrain_at_load_case,
+                 track_races_case, track_fractions_case, track_l_steps_case,
+                 mon_noisy_case, mon_injected_case,
+                 lambda f: stuck_training_case(f, "mon_stuck_runs", True, 2330)]
     names = []
+    problems = []
     total = 0
     for build in builders:
-        words, case = build(folder)
+        try:
+            words, case = build(folder)
+        except (RuntimeError, m.ModelError) as error:
+            problems.append(f"not generated: {error}")
+            print(f"NOT GENERATED {error}")
+            continue
         names.append(case.name)
         total += case.now
         latency = [word.cycle - word.accept_cycle for word in words]
         squelched = sum(word.squelch for word in words)
-        print(f"{case.name:24s} {case.now:6d} cycles {len(words):5d} words "
-              f"{squelched:4d} squelched latency {min(latency)}..{max(latency)}")
+        notes = "" if not case.summary else "  " + ", ".join(case.summary)
+        print(f"{case.name:28s} {case.now:6d} cycles {len(words):5d} words "
+              f"{squelched:4d} squelched latency {min(latency)}..{max(latency)}{notes}")
+        for problem in case.problems:
+            problems.append(f"{case.name}: {problem}")
+            print(f"  CHECK {problem}")
     (folder / "tests.txt").write_text("\n".join(names) + "\n")
     print(f"{len(names)} cases, {total} cycles")
     if total > CYCLE_BUDGET:
         raise SystemExit(f"cases take {total} cycles, above the budget of {CYCLE_BUDGET}")
+    if problems:
+        raise SystemExit(f"{len(problems)} case checks failed")
     return names
 
 

@@ -1,0 +1,43 @@
+# =============================================================================
+# test_studies.py : acquisition and tracking studies on short runs
+# =============================================================================
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+
+import acquisition  # noqa: E402
+import eru_model as m  # noqa: E402
+import tracking_ber  # noqa: E402
+
+CHECK_WORDS = 4
+
+
+def test_lock_takes_a_seed_and_a_check_group_and_load_follows_the_count():
+    count = 64
+    first, last, load, locks = acquisition.acquire(12.0, "clean", 5, count, 200)
+    assert first is not None and first >= 1 + CHECK_WORDS
+    assert locks >= 1 and last >= first
+    assert load == last + count
+
+
+def test_error_count_is_aligned_with_the_line():
+    words = 160
+    line = acquisition.g.Line(words, 12.0, "clean", 7)
+    table = line.table(120)
+    output, case = tracking_ber.run(line, table, words, False, tracking_ber.SHIFT,
+                                    tracking_ber.INTERVAL)
+    errors, bits = tracking_ber.segment_errors(output, case, words)
+    assert bits.sum() >= (words - 4) * m.SYMBOLS
+    assert errors.sum() < 0.01 * bits.sum()
+
+    # flip three decisions that were right
+    word = next(word for word in output if not word.squelch)
+    start = case.origin[word.accept_cycle] // m.PHASES + tracking_ber.DELAY
+    wrong = m.bits_to_int(line.bits[start:start + m.SYMBOLS]) ^ word.data
+    right = [k for k in range(m.SYMBOLS) if not wrong >> k & 1][:3]
+    for k in right:
+        word.data ^= 1 << k
+    flipped, _ = tracking_ber.segment_errors(output, case, words)
+    assert flipped.sum() == errors.sum() + 3
