@@ -1,0 +1,895 @@
+// =============================================================================
+// tb_train.sv : trainer against its reference model
+// =============================================================================
+
+module tb_train;
+  import eru_pkg::*;
+  import train_model_pkg::*;
+  import train_stimulus_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int CYCLE_LIMIT = 1_200_000;
+  localparam int FULL_COUNT = 262_144;
+  localparam int SOAK_ROUNDS = 60;
+
+  // Lock rule at this build's word size: 4 words of SYMBOLS bits, as the
+  // register defaults are at the shipped size
+  localparam int CHECK_DEFAULT = 4;
+  localparam int ERR_DEFAULT = SYMBOLS;
+  localparam int ONES_DEFAULT = SYMBOLS;
+  localparam int ERRORS_LOW = SYMBOLS / 64;
+  localparam int ERRORS_HIGH = SYMBOLS / 2;
+
+  typedef enum int {
+    AT_IDLE,
+    AT_LOCK,
+    AT_GROUP,
+    AT_ACCUMULATE,
+    AT_WAITING,
+    AT_GRANT,
+    AT_WRITES,
+    AT_DRAIN,
+    AT_DONE,
+    AT_COUNT
+  } moment_t;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                clk;
+  logic                rst_n;
+  cfg_t                cfg;
+  logic                retrain;
+  tap_t                tap;
+  table_info_t         table_info;
+  table_t        [1:0] banks;
+  logic                load_request;
+  logic                load_grant;
+  logic                load_done;
+  table_write_t        table_write;
+  train_status_t       status;
+  logic                idle;
+  irq_t                events;
+
+  eru_train u_train (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_retrain     (retrain),
+      .i_tap         (tap),
+      .i_table_info  (table_info),
+      .i_banks       (banks),
+      .o_load_request(load_request),
+      .i_load_grant  (load_grant),
+      .i_load_done   (load_done),
+      .o_table_write (table_write),
+      .o_status      (status),
+      .o_idle        (idle),
+      .o_events      (events)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int unsigned seed = 1;
+  word_source  source;
+
+  // ===========================================================================
+  // Stimulus knobs
+  // ===========================================================================
+
+  settings_t   settings;
+  stimulus_t   queued              [$];
+
+  int          grant_low;
+  int          grant_high;
+  bit          grant_hold;
+  bit          retrain_with_grant;
+  int          retrain_after_grant;
+  bit          retrain_at_done;
+  bit          retrain_request;
+  int          reset_left;
+
+  function automatic void default_knobs();
+    settings.count       = 300;
+    settings.check_words = CHECK_DEFAULT;
+    settings.err_max     = ERR_DEFAULT;
+    settings.min_ones    = ONES_DEFAULT;
+    settings.timeout     = 4096;
+    source.defaults();
+    grant_low           = 0;
+    grant_high          = 20;
+    grant_hold          = 1'b0;
+    retrain_with_grant  = 1'b0;
+    retrain_after_grant = -1;
+    retrain_at_done     = 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Line and words
+  // ===========================================================================
+
+  bit [SYMBOLS-1:0] last_bits;
+  int               words_since_reset;
+
+  function automatic pattern_t decided_pattern(bit [SYMBOLS-1:0] bits, int position);
+    pattern_t pattern = '0;
+    for (int j = 0; j <= L_MAX; j++) begin
+      int k = position - j;
+      pattern[L_MAX-j] = (k >= 0) ? bits[k] : last_bits[SYMBOLS+k];
+    end
+    return pattern;
+  endfunction
+
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+
+  table_t tables      [2];
+  bit     active_bank;
+  l_t     active_l;
+
+  function automatic void new_tables(int l);
+    tables[0]   = source.random_table();
+    tables[1]   = source.random_table();
+    active_bank = source.pick(0, 1) != 0;
+    active_l    = l_t'(l);
+  endfunction
+
+  // ===========================================================================
+  // Cycle
+  // ===========================================================================
+
+  train_model model;
+  int         cycle;
+  bit         checking;
+  int         request_cycles;
+  int         grant_delay;
+  bit         load_running;
+  int         load_start;
+  word_t      presented;
+  bit         present_now;
+
+  // coverage
+  int         retrains_at          [AT_COUNT];
+  int         resets_in            [AT_COUNT];
+  int         back_to_back;
+  int         gaps;
+  int         grants_at_once;
+  int         full_runs;
+  int         writes_seen;
+  int         tap_last_cycle = -10;
+
+  function automatic moment_t moment(bit grant);
+    case (model.state)
+      TRAIN_IDLE: return AT_IDLE;
+      TRAIN_LOCK: return model.seeded ? AT_GROUP : AT_LOCK;
+      TRAIN_ACCUMULATE: return AT_ACCUMULATE;
+      default: begin
+        if (!model.served) return grant ? AT_GRANT : AT_WAITING;
+        if (load_done) return AT_DONE;
+        if (cycle - load_start <= WRITE_LAST) return AT_WRITES;
+        return AT_DRAIN;
+      end
+    endcase
+  endfunction
+
+  function automatic void drive();
+    stimulus_t word;
+    bit        have = 1'b0;
+
+    rst_n = reset_left == 0;
+    if (reset_left > 0) reset_left--;
+
+    cfg                   = '0;
+    cfg.train_count       = 19'(settings.count);
+    cfg.train_check_words = 8'(settings.check_words);
+    cfg.train_err_max     = 8'(settings.err_max);
+    cfg.train_min_ones    = 16'(settings.min_ones);
+    cfg.train_timeout     = 16'(settings.timeout);
+    cfg.next_l            = l_t'(source.pick(0, 7));
+    cfg.track_shift       = 4'(source.next_random());
+
+    retrain               = retrain_request;
+    retrain_request       = 1'b0;
+
+    // word
+    tap                   = '0;
+    present_now           = 1'b0;
+    if (source.chance(source.word_rate)) begin
+      if (queued.size() > 0) begin
+        word = queued.pop_front();
+        have = 1'b1;
+      end else if (source.stream) begin
+        word = source.stream_word();
+        have = 1'b1;
+      end
+    end
+    if (have) begin
+      int position = words_since_reset % SYMBOLS;
+      tap.valid               = 1'b1;
+      tap.tag.valid           = 1'b1;
+      tap.tag.bank            = active_bank;
+      tap.tag.epoch           = epoch_t'(source.next_random());
+      tap.tag.l               = active_l;
+      tap.tag.squelch         = word.squelch;
+      tap.tag.squelch.holdoff = source.chance(20);
+      tap.tag.squelch.acquire = source.chance(20);
+      tap.tag.tap_pos         = SYMBOL_W'(position);
+      tap.tag.seq             = seq_t'(words_since_reset);
+      tap.decisions           = word.bits;
+      tap.previous            = last_bits[SYMBOLS-1-:L_MAX];
+      tap.pattern             = decided_pattern(word.bits, position);
+      for (int phase = 0; phase < PHASES; phase++) begin
+        tap.tag.tap_samples[phase] = sample_t'(word.samples[phase]);
+      end
+      presented.cycle    = cycle;
+      presented.usable   = !(word.squelch.absent || word.squelch.los || word.squelch.stuck);
+      presented.squelch  = word.squelch;
+      presented.bits     = word.bits;
+      presented.position = position;
+      presented.samples  = word.samples;
+      present_now        = 1'b1;
+      last_bits          = word.bits;
+      words_since_reset++;
+    end
+
+    // sequencer
+    load_grant = 1'b0;
+    load_done  = 1'b0;
+    if (rst_n) begin
+      if (model.request()) begin
+        if (request_cycles == 0) grant_delay = source.pick(grant_low, grant_high);
+        if (!grant_hold && request_cycles >= grant_delay) load_grant = 1'b1;
+        request_cycles++;
+      end else begin
+        request_cycles = 0;
+      end
+      if (load_running && cycle == load_start + LOAD_CYCLES - 1) load_done = 1'b1;
+    end
+    if (load_grant) begin
+      if (request_cycles == 1) grants_at_once++;
+      load_running = 1'b1;
+      load_start   = cycle;
+      if (retrain_with_grant) begin
+        retrain            = 1'b1;
+        retrain_with_grant = 1'b0;
+      end
+    end
+    if (load_running && retrain_after_grant >= 0 && cycle == load_start + retrain_after_grant) begin
+      retrain             = 1'b1;
+      retrain_after_grant = -1;
+    end
+    if (load_done && retrain_at_done) begin
+      retrain         = 1'b1;
+      retrain_at_done = 1'b0;
+    end
+
+    table_info              = '0;
+    table_info.bank         = active_bank;
+    table_info.active_l     = active_l;
+    table_info.active_epoch = epoch_t'(cycle);
+    banks[0]                = tables[0];
+    banks[1]                = tables[1];
+
+    if (rst_n && retrain) retrains_at[moment(load_grant)]++;
+    if (!rst_n) resets_in[moment(1'b0)]++;
+  endfunction
+
+  function automatic void fail(string message);
+    $fatal(1, "tb_train: seed %0d, cycle %0d: %s", seed, cycle, message);
+  endfunction
+
+  function automatic void check_and_step();
+    write_t expected_write;
+    bit     write_expected;
+    bit     fail_event;
+
+    write_expected = model.write_due(cycle, expected_write);
+    if (checking) begin
+      if (status.state !== model.state || status.failed !== model.failed ||
+          status.done !== model.done || status.count !== 19'(model.count) ||
+          status.locked !== model.locked()) begin
+        fail($sformatf(
+             "status state %0d failed %0d done %0d count %0d locked %0d, expected %0d %0d %0d %0d %0d",
+             status.state,
+             status.failed,
+             status.done,
+             status.count,
+             status.locked,
+             model.state,
+             model.failed,
+             model.done,
+             model.count,
+             model.locked()
+             ));
+      end
+      if (idle !== (model.state == TRAIN_IDLE)) fail("idle output");
+      if (load_request !== model.request()) begin
+        fail($sformatf("load request %0d, expected %0d", load_request, model.request()));
+      end
+      if (table_write.valid !== write_expected) begin
+        fail($sformatf("table write valid %0d, expected %0d", table_write.valid, write_expected));
+      end
+      if (write_expected) begin
+        if (table_write.src !== SRC_TRAIN || table_write.pattern !== pattern_t'(expected_write.pattern))
+          fail($sformatf(
+               "write of pattern %0d, expected %0d", table_write.pattern, expected_write.pattern));
+        for (int phase = 0; phase < PHASES; phase++) begin
+          if (table_write.entry[phase] !== rep_t'(expected_write.entry[phase])) begin
+            fail($sformatf(
+                 "pattern %0d phase %0d entry %0d, expected %0d",
+                 expected_write.pattern,
+                 phase,
+                 int'(table_write.entry[phase]),
+                 expected_write.entry[phase]
+                 ));
+          end
+        end
+        writes_seen++;
+      end
+    end
+
+    fail_event = model.step(cycle, settings, retrain, load_grant, load_done, int'(active_l),
+                            tables[active_bank]);
+    if (checking) begin
+      if (events[IRQ_TRAIN_FAIL] !== (fail_event && rst_n)) begin
+        fail($sformatf("TRAIN_FAIL event %0d, expected %0d", events[IRQ_TRAIN_FAIL], fail_event));
+      end
+      if ((events & ~(irq_t'(1) << IRQ_TRAIN_FAIL)) !== '0) fail("event other than TRAIN_FAIL");
+    end
+
+    if (present_now) begin
+      model.present(presented);
+      if (model.state == TRAIN_ACCUMULATE) begin
+        if (tap_last_cycle == cycle - 1) back_to_back++;
+        else gaps++;
+      end
+      tap_last_cycle = cycle;
+    end
+
+    // The table as the sequencer keeps it: trainer writes go to the shadow,
+    // the swap is in the cycle of the last write and the copy follows the
+    // drain.
+    if (table_write.valid && rst_n) tables[!active_bank][table_write.pattern] = table_write.entry;
+    if (load_running && cycle == load_start + WRITE_LAST) active_bank = !active_bank;
+    if (load_running && cycle == load_start + WRITE_LAST + DRAIN_CYCLES + 1) begin
+      tables[!active_bank] = tables[active_bank];
+    end
+    if (load_done) load_running = 1'b0;
+
+    if (!rst_n) begin
+      model.reset(cycle);
+      checking          = 1'b1;
+      load_running      = 1'b0;
+      request_cycles    = 0;
+      words_since_reset = 0;
+      last_bits         = '0;
+    end
+  endfunction
+
+  // Inputs are driven at the falling edge and outputs are checked just
+  // before the rising edge. Scenarios wake after the check and set the knobs
+  // of the next cycle.
+  event cycle_done;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > CYCLE_LIMIT) fail("watchdog");
+    drive();
+    #3;
+    check_and_step();
+    ->cycle_done;
+  end
+
+  task automatic tick();
+    @(cycle_done);
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic wait_state(train_state_t state, int limit, string what);
+    int waited = 0;
+    while (model.state != state) begin
+      tick();
+      waited++;
+      if (waited > limit) fail($sformatf("%s: state %0d not reached", what, state));
+    end
+  endtask
+
+  // Runs until the load has finished and the trainer is idle
+  task automatic finish_load(string what);
+    wait_state(TRAIN_LOAD, 400_000, what);
+    wait_state(TRAIN_IDLE, LOAD_CYCLES + 200, what);
+    if (!model.done) fail($sformatf("%s: DONE not set", what));
+  endtask
+
+  task automatic do_reset(int cycles);
+    reset_left = cycles;
+    run(cycles);
+  endtask
+
+  task automatic do_retrain();
+    retrain_request = 1'b1;
+    tick();
+  endtask
+
+  task automatic drain_queue();
+    while (queued.size() > 0) tick();
+    run(APPLY_DELAY + 1);
+  endtask
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  // Lock, then a load at memory l with the words of the current knobs
+  task automatic train_at(int l, string what);
+    new_tables(l);
+    do_retrain();
+    finish_load(what);
+  endtask
+
+  task automatic cold_lock();
+    default_knobs();
+    settings.count = 300;
+    grant_high     = 0;
+    train_at(L_MAX, "cold lock");
+    grant_high = 20;
+    if (model.locks == 0) fail("cold lock: never locked");
+
+    // errors below the limit on every word, with gaps
+    source.word_rate   = 60;
+    source.errors_high = ERRORS_LOW * 4;
+    train_at(L_MAX, "cold lock with gaps");
+  endtask
+
+  task automatic loads_at_every_l();
+    default_knobs();
+    for (int l = L_MIN; l <= L_MAX; l++) begin
+      settings.count   = source.pick(40, 400);
+      source.word_rate = source.pick(50, 100);
+      train_at(l, "load at every L");
+    end
+    // Few samples, so that many patterns keep the active entry
+    settings.count = 20;
+    train_at(L_MAX, "few samples");
+    settings.count = 1;
+    train_at(source.pick(L_MIN, L_MAX), "one sample");
+  endtask
+
+  task automatic errors_above_limit();
+    default_knobs();
+    source.errors_low  = ERRORS_HIGH / 2;
+    source.errors_high = ERRORS_HIGH;
+    settings.timeout   = 60;
+    new_tables(L_MAX);
+    do_retrain();
+    wait_state(TRAIN_IDLE, 200, "errors above limit");
+    if (!model.failed) fail("errors above limit: FAILED not set");
+    if (model.refusals[REFUSE_ERRORS] == 0) fail("errors above limit: no refused group");
+    run(20);
+
+    // timeout of one word
+    settings.timeout = 1;
+    do_retrain();
+    wait_state(TRAIN_IDLE, 20, "timeout of one word");
+
+    // a later RETRAIN with a clean line locks and clears FAILED
+    default_knobs();
+    settings.count = 100;
+    train_at(L_MAX, "lock after failure");
+  endtask
+
+  task automatic refused_seeds();
+    default_knobs();
+    source.stream = 1'b0;
+    do_retrain();
+    repeat (6) queued.push_back(source.constant_word(1'b0));
+    // a word whose first 31 bits are 0 but whose others are not
+    begin
+      stimulus_t word = source.clean_word();
+      word.bits[PRBS_W-1:0] = '0;
+      queued.push_back(word);
+    end
+    drain_queue();
+    if (model.seeded || model.refusals[REFUSE_ZERO_SEED] < 7) fail("zero seeds taken");
+
+    // a seed whose only one among bits 0 to 30 is bit 30, then its group
+    settings.err_max  = 0;
+    settings.min_ones = 0;
+    source.start_line(PRBS_W'(1) << (PRBS_W - 1));
+    repeat (CHECK_DEFAULT + 1) queued.push_back(source.clean_word());
+    expect_lock(1'b1, "seed with bit 30 alone");
+
+    default_knobs();
+    do_retrain();
+    source.stream  = 1'b1;
+    settings.count = 64;
+    finish_load("lock after zero seeds");
+  endtask
+
+  // A seed and one check group of the line, with given errors per word
+  task automatic queue_group(int errors[]);
+    queued.push_back(source.clean_word());
+    foreach (errors[i]) begin
+      stimulus_t word = source.clean_word();
+      word.bits = source.flip(word.bits, errors[i]);
+      queued.push_back(word);
+    end
+  endtask
+
+  task automatic expect_lock(bit locked, string what);
+    drain_queue();
+    if ((model.state == TRAIN_ACCUMULATE) != locked) begin
+      fail($sformatf("%s: lock %0d expected", what, locked));
+    end
+  endtask
+
+  task automatic limits();
+    int errors[] = new[CHECK_DEFAULT];
+    int total;
+    int ones;
+    stimulus_t word;
+
+    default_knobs();
+    source.stream = 1'b0;
+
+    // errors at ERR_MAX lock, one more refuses
+    total = 0;
+    foreach (errors[i]) begin
+      errors[i] = source.pick(1, ERRORS_LOW * 2 + 1);
+      total += errors[i];
+    end
+    settings.err_max  = total;
+    settings.min_ones = 0;
+    do_retrain();
+    queue_group(errors);
+    expect_lock(1'b1, "errors at ERR_MAX");
+    settings.err_max = total - 1;
+    do_retrain();
+    queue_group(errors);
+    expect_lock(1'b0, "errors above ERR_MAX");
+
+    // ones at MIN_ONES lock, one fewer refuses. The line starts from a state
+    // with a single one, so the ones are few and the errors none.
+    settings.err_max = 0;
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      source.sparse_line();
+      do_retrain();
+      queued.push_back(source.clean_word());
+      ones = 0;
+      repeat (CHECK_DEFAULT) begin
+        word = source.clean_word();
+        ones += $countones(word.bits);
+        queued.push_back(word);
+      end
+      settings.min_ones = ones + attempt;
+      expect_lock(attempt == 0, "ones at MIN_ONES");
+    end
+
+    // all-zero words after a good seed: errors pass, ones refuse
+    settings.err_max     = 255;
+    settings.min_ones    = ONES_DEFAULT;
+    settings.check_words = 1;
+    do_retrain();
+    queued.push_back(source.clean_word());
+    queued.push_back(source.constant_word(1'b0));
+    expect_lock(1'b0, "all-zero check word");
+
+    // all-one words as seed and check words
+    do_retrain();
+    repeat (3) queued.push_back(source.constant_word(1'b1));
+    drain_queue();
+
+    // CHECK_WORDS of 255
+    default_knobs();
+    settings.check_words = 255;
+    settings.err_max     = 255;
+    settings.min_ones    = 1;
+    settings.count       = 600;
+    source.errors_high   = 0;
+    train_at(L_MAX, "groups of 255 words");
+  endtask
+
+  task automatic unusable_words();
+    int errors[] = new[CHECK_DEFAULT];
+    foreach (errors[i]) errors[i] = 0;
+    default_knobs();
+
+    // each cause inside a check group
+    for (int cause = 0; cause < 3; cause++) begin
+      stimulus_t word;
+      source.stream = 1'b0;
+      do_retrain();
+      queued.push_back(source.clean_word());
+      queued.push_back(source.clean_word());
+      word = source.clean_word();
+      word.squelch = '0;
+      case (cause)
+        0: word.squelch.absent = 1'b1;
+        1: word.squelch.los = 1'b1;
+        default: word.squelch.stuck = 1'b1;
+      endcase
+      queued.push_back(word);
+      expect_lock(1'b0, "unusable word in a check group");
+
+      // and after lock
+      queue_group(errors);
+      expect_lock(1'b1, "lock before an unusable word");
+      repeat (source.pick(1, 5)) queued.push_back(source.clean_word());
+      queued.push_back(word);
+      drain_queue();
+      if (model.state != TRAIN_LOCK || model.count != 0) fail("unusable word kept the sums");
+    end
+
+    // unusable words scattered through a training
+    source.stream        = 1'b1;
+    source.unusable_rate = 2;
+    settings.count       = 30;
+    train_at(L_MAX, "scattered unusable words");
+  endtask
+
+  task automatic failed_groups();
+    int clean[] = new[CHECK_DEFAULT];
+    int dirty[] = new[CHECK_DEFAULT];
+    default_knobs();
+    foreach (clean[i]) begin
+      clean[i] = 0;
+      dirty[i] = ERRORS_HIGH;
+    end
+
+    // a failed group in mid-accumulation
+    source.stream = 1'b0;
+    do_retrain();
+    queue_group(clean);
+    expect_lock(1'b1, "lock before a failed group");
+    foreach (clean[i]) queued.push_back(source.clean_word());
+    foreach (dirty[i]) queued.push_back(source.dirty_word(dirty[i]));
+    drain_queue();
+    if (model.state != TRAIN_LOCK) fail("failed group kept the lock");
+
+    // the failed group completes on the word that reaches TRAIN_COUNT
+    settings.count = 2 * CHECK_DEFAULT;
+    do_retrain();
+    queue_group(clean);
+    expect_lock(1'b1, "lock before the counting group");
+    foreach (clean[i]) queued.push_back(source.clean_word());
+    foreach (dirty[i]) queued.push_back(source.dirty_word(dirty[i]));
+    drain_queue();
+    if (model.state != TRAIN_LOCK || model.drops[DROP_FAILED_AT_COUNT] == 0) begin
+      fail("failed group at TRAIN_COUNT went to load");
+    end
+
+    // bursts of errors through a training
+    source.stream      = 1'b1;
+    settings.count     = 800;
+    source.errors_high = ERRORS_HIGH / 8;
+    train_at(source.pick(L_MIN, L_MAX), "bursty errors");
+  endtask
+
+  task automatic retrain_everywhere();
+    default_knobs();
+    settings.count = 200;
+
+    // idle after reset, after DONE and after FAILED
+    do_reset(3);
+    run(5);
+    do_retrain();
+    run(3);
+
+    // lock, unseeded and inside a group
+    do_retrain();
+    run(1);
+    do_retrain();
+    run(CHECK_DEFAULT / 2 + 1);
+    do_retrain();
+    wait_state(TRAIN_ACCUMULATE, 500, "retrain in lock");
+    run(source.pick(3, 50));
+    do_retrain();
+
+    // load before the grant: the request is withdrawn
+    grant_hold = 1'b1;
+    wait_state(TRAIN_LOAD, 5000, "load to withdraw");
+    run(source.pick(1, 30));
+    do_retrain();
+    if (model.state != TRAIN_LOCK) fail("retrain before grant did not restart");
+    grant_hold = 1'b0;
+    finish_load("load after withdrawal");
+
+    // in the grant cycle, in the writes, in the drain and at done
+    retrain_with_grant = 1'b1;
+    do_retrain();
+    wait_state(TRAIN_LOAD, 5000, "retrain at grant");
+    wait_state(TRAIN_LOCK, LOAD_CYCLES + 100, "retrain at grant");
+    if (model.done) fail("retrain at grant left DONE");
+    retrain_after_grant = source.pick(1, WRITE_LAST);
+    wait_state(TRAIN_LOAD, 5000, "retrain in writes");
+    wait_state(TRAIN_LOCK, LOAD_CYCLES + 100, "retrain in writes");
+    retrain_after_grant = source.pick(WRITE_LAST + 1, LOAD_CYCLES - 2);
+    wait_state(TRAIN_LOAD, 5000, "retrain in drain");
+    wait_state(TRAIN_LOCK, LOAD_CYCLES + 100, "retrain in drain");
+    retrain_at_done = 1'b1;
+    wait_state(TRAIN_LOAD, 5000, "retrain at done");
+    wait_state(TRAIN_LOCK, LOAD_CYCLES + 100, "retrain at done");
+    finish_load("load after retrains");
+    do_retrain();
+
+    // back to back, twice in a row
+    do_retrain();
+    finish_load("load after two retrains");
+  endtask
+
+  task automatic wait_served(string what);
+    wait_state(TRAIN_LOAD, 5000, what);
+    while (!model.served) tick();
+  endtask
+
+  task automatic resets_in_training();
+    default_knobs();
+    settings.count = 400;
+
+    // in lock
+    do_retrain();
+    run(source.pick(1, 3));
+    do_reset(source.pick(1, 3));
+    if (model.state != TRAIN_IDLE) fail("reset left the trainer busy");
+
+    // in accumulation
+    do_retrain();
+    wait_state(TRAIN_ACCUMULATE, 500, "reset in accumulation");
+    run(source.pick(10, 100));
+    do_reset(1);
+
+    // in the writes of a load, and RETRAIN in the first cycle after it
+    do_retrain();
+    wait_served("reset in writes");
+    run(source.pick(1, WRITE_LAST));
+    do_reset(2);
+    do_retrain();
+    finish_load("load after reset");
+
+    // in the drain
+    do_retrain();
+    wait_served("reset in drain");
+    run(source.pick(WRITE_LAST + 1, LOAD_CYCLES - 3));
+    do_reset(1);
+    run(10);
+  endtask
+
+  task automatic saturation();
+    default_knobs();
+    settings.count = 150;
+    source.sample_mode    = SAMPLES_LOW;
+    train_at(source.pick(L_MIN, L_MAX), "lowest samples");
+    source.sample_mode = SAMPLES_HIGH;
+    train_at(source.pick(L_MIN, L_MAX), "highest samples");
+    source.sample_mode = SAMPLES_LEVEL;
+    train_at(L_MAX, "channel levels");
+  endtask
+
+  task automatic full_count();
+    default_knobs();
+    settings.count = FULL_COUNT;
+    source.errors_high    = ERRORS_LOW;
+    source.sample_mode    = SAMPLES_LEVEL;
+    train_at(L_MAX, "full count");
+    if (model.largest_count != FULL_COUNT) fail("full count not reached");
+    full_runs++;
+  endtask
+
+  task automatic soak();
+    for (int round = 0; round < SOAK_ROUNDS; round++) begin
+      default_knobs();
+      settings.count       = source.pick(1, 2000);
+      settings.check_words = source.pick(1, 8);
+      settings.err_max     = source.pick(ERRORS_LOW * 8, 255);
+      settings.min_ones    = source.pick(0, settings.check_words * SYMBOLS / 2);
+      settings.timeout     = source.pick(20, 3000);
+      source.word_rate     = source.pick(30, 100);
+      source.errors_high   = source.pick(0, ERRORS_HIGH / 4);
+      source.unusable_rate = source.chance(30) ? 1 : 0;
+      source.zero_rate     = source.pick(0, 1);
+      source.ones_rate     = source.pick(0, 1);
+      source.garbage_rate  = source.pick(0, 1);
+      source.jump_rate     = source.pick(0, 1);
+      source.sample_mode   = sample_mode_t'(source.pick(0, 3));
+      grant_low            = source.pick(0, 5);
+      grant_high           = grant_low + source.pick(0, 100);
+      if (!load_running) new_tables(source.pick(L_MIN, L_MAX));
+      if (source.chance(30)) retrain_with_grant = 1'b1;
+      else if (source.chance(30)) retrain_after_grant = source.pick(1, LOAD_CYCLES - 1);
+      else if (source.chance(30)) retrain_at_done = 1'b1;
+      do_retrain();
+      for (int step = source.pick(200, 3000); step > 0; step--) begin
+        tick();
+        if (source.chance(1) && source.chance(10)) retrain_request = 1'b1;
+        if (source.chance(1) && source.chance(3)) reset_left = source.pick(1, 3);
+        if (source.chance(1) && source.chance(5)) settings.err_max = source.pick(0, 255);
+        if (source.chance(1) && source.chance(5)) settings.min_ones = source.pick(0, SYMBOLS * 4);
+        if (!load_running && source.chance(1) && source.chance(5))
+          new_tables(source.pick(L_MIN, L_MAX));
+      end
+      run(LOAD_CYCLES);
+    end
+  endtask
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  function automatic void require(bit condition, string what);
+    if (!condition) fail($sformatf("not covered: %s", what));
+  endfunction
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    source = new(seed);
+    model  = new();
+    default_knobs();
+    new_tables(L_MAX);
+    rst_n           = 1'b0;
+    retrain_request = 1'b0;
+    reset_left      = 0;
+
+    do_reset(4);
+    run(50);
+    cold_lock();
+    loads_at_every_l();
+    errors_above_limit();
+    refused_seeds();
+    limits();
+    unusable_words();
+    failed_groups();
+    retrain_everywhere();
+    resets_in_training();
+    saturation();
+    full_count();
+    soak();
+
+    require(model.locks > 0, "lock");
+    require(model.refusals[REFUSE_ERRORS] > 0, "group refused for errors");
+    require(model.refusals[REFUSE_ONES] > 0, "group refused for ones");
+    require(model.refusals[REFUSE_ZERO_SEED] > 0, "zero seed refused");
+    require(model.errors_at_limit_pass > 0 && model.errors_at_limit_fail > 0, "errors at ERR_MAX");
+    require(model.ones_at_limit_pass > 0 && model.ones_at_limit_fail > 0, "ones at MIN_ONES");
+    require(model.timeouts > 1, "timeout");
+    require(model.drops[DROP_UNUSABLE] > 0, "unusable word after lock");
+    require(model.drops[DROP_FAILED_GROUP] > 0, "failed group");
+    require(model.drops[DROP_FAILED_AT_COUNT] > 0, "failed group at TRAIN_COUNT");
+    for (int cause = 0; cause < 3; cause++) begin
+      require(model.unusable_in_lock[cause] > 0, "unusable cause in lock");
+      require(model.unusable_in_accumulate[cause] > 0, "unusable cause in accumulation");
+    end
+    require(model.unusable_in_group > 0, "unusable word in a check group");
+    for (int l = L_MIN; l <= L_MAX; l++) require(model.loads_at_l[l] > 0, "load at every L");
+    require(model.empty_writes > 0, "pattern without samples");
+    require(model.unused_writes > 0, "pattern above the load's L");
+    require(model.low_entries > 0 && model.high_entries > 0, "entries at the range ends");
+    for (int at = 0; at < AT_COUNT; at++) require(retrains_at[at] > 0, "retrain in every state");
+    require(resets_in[AT_LOCK] + resets_in[AT_GROUP] > 0, "reset in lock");
+    require(resets_in[AT_ACCUMULATE] > 0, "reset in accumulation");
+    require(resets_in[AT_WRITES] + resets_in[AT_DRAIN] > 0, "reset in a load");
+    require(back_to_back > 0 && gaps > 0, "words back to back and with gaps");
+    require(grants_at_once > 0, "grant in the first request cycle");
+    require(full_runs > 0, "full TRAIN_COUNT");
+
+    $display("PASS tb_train seed=%0d cycles=%0d loads=%0d writes=%0d locks=%0d", seed, cycle,
+             model.loads, writes_seen, model.locks,
+             " refused=%0d/%0d/%0d drops=%0d/%0d/%0d timeouts=%0d", model.refusals[REFUSE_ERRORS],
+             model.refusals[REFUSE_ONES], model.refusals[REFUSE_ZERO_SEED],
+             model.drops[DROP_UNUSABLE], model.drops[DROP_FAILED_GROUP],
+             model.drops[DROP_FAILED_AT_COUNT], model.timeouts, " largest_count=%0d empty=%0d",
+             model.largest_count, model.empty_writes);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,422 @@
+// =============================================================================
+// train_model_pkg.sv : trainer reference model
+// =============================================================================
+
+package train_model_pkg;
+  import eru_pkg::*;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  // Word timing and training load schedule as the interface specification
+  // gives them
+  localparam int APPLY_DELAY = 2;
+  localparam int WRITE_FIRST = 24;
+  localparam int WRITE_SLOT = 12;
+  localparam int WRITE_LAST = WRITE_FIRST + WRITE_SLOT * (PATTERNS - 1);
+  localparam int LOAD_CYCLES = (SYMBOLS == 128) ? 822 : 242;
+  localparam int DRAIN_CYCLES = (SYMBOLS == 128) ? 40 : 36;
+  localparam int SEQUENCE_TAP = 3;
+  localparam int ENTRY_MIN = -256;
+  localparam int ENTRY_MAX = 255;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+
+  typedef struct {
+    int               cycle;
+    bit               usable;
+    squelch_t         squelch;
+    bit [SYMBOLS-1:0] bits;
+    int               position;
+    int               samples[PHASES];
+  } word_t;
+
+  typedef struct {
+    int cycle;
+    int pattern;
+    int entry[PHASES];
+  } write_t;
+
+  typedef struct {
+    int count;
+    int check_words;
+    int err_max;
+    int min_ones;
+    int timeout;
+  } settings_t;
+
+  // Causes of a refused check group, and what ended an accumulation
+  typedef enum int {
+    REFUSE_ERRORS,
+    REFUSE_ONES,
+    REFUSE_ZERO_SEED,
+    REFUSE_COUNT
+  } refuse_t;
+
+  typedef enum int {
+    DROP_UNUSABLE,
+    DROP_FAILED_GROUP,
+    DROP_FAILED_AT_COUNT,
+    DROP_COUNT
+  } drop_t;
+
+  // ===========================================================================
+  // Model
+  // ===========================================================================
+
+  class train_model;
+
+    // trainer
+    train_state_t state;
+    bit failed;
+    bit done;
+    int count;
+    int lock_words;
+    bit served;
+    bit retrain_pending;
+    int dropped_through;
+
+    // checker
+    bit seeded;
+    int group_words;
+    int group_errors;
+    int group_ones;
+    bit [PRBS_W-1:0] history;
+
+    // per-pattern sums at L_MAX
+    longint sums[PATTERNS][PHASES];
+    int counts[PATTERNS];
+
+    word_t words[$];
+    write_t writes[$];
+
+    // coverage
+    int locks;
+    int refusals[REFUSE_COUNT];
+    int drops[DROP_COUNT];
+    int errors_at_limit_pass;
+    int errors_at_limit_fail;
+    int ones_at_limit_pass;
+    int ones_at_limit_fail;
+    int timeouts;
+    int loads;
+    int loads_at_l[L_MAX+1];
+    int empty_writes;
+    int unused_writes;
+    int low_entries;
+    int high_entries;
+    int largest_count;
+    int unusable_in_lock[3];
+    int unusable_in_group;
+    int unusable_in_accumulate[3];
+
+    function new();
+      reset(0);
+    endfunction
+
+    // Synchronous reset at the end of cycle c
+    function void reset(int c);
+      state           = TRAIN_IDLE;
+      failed          = 1'b0;
+      done            = 1'b0;
+      served          = 1'b0;
+      retrain_pending = 1'b0;
+      clear_training();
+      dropped_through = c;
+      words.delete();
+      while (writes.size() > 0 && writes[$].cycle > c) void'(writes.pop_back());
+    endfunction
+
+    function void clear_training();
+      count      = 0;
+      lock_words = 0;
+      unseed();
+      foreach (sums[p, phase]) sums[p][phase] = 0;
+      foreach (counts[p]) counts[p] = 0;
+    endfunction
+
+    function void unseed();
+      seeded       = 1'b0;
+      group_words  = 0;
+      group_errors = 0;
+      group_ones   = 0;
+    endfunction
+
+    function void restart(int c);
+      state           = TRAIN_LOCK;
+      failed          = 1'b0;
+      done            = 1'b0;
+      served          = 1'b0;
+      retrain_pending = 1'b0;
+      clear_training();
+      dropped_through = c;
+    endfunction
+
+    // =========================================================================
+    // PRBS31
+    // =========================================================================
+
+    // history[i] is t(n - 31 + i), so bit 0 is the oldest
+    function bit next_bit();
+      bit t = history[0] ^ history[SEQUENCE_TAP];
+      history = {t, history[PRBS_W-1:1]};
+      return t;
+    endfunction
+
+    function void take_seed(bit [SYMBOLS-1:0] bits);
+      history = bits[PRBS_W-1:0];
+      for (int k = PRBS_W; k < SYMBOLS; k++) void'(next_bit());
+    endfunction
+
+    // Errors and ones of a word, and its tap pattern built from the
+    // predicted sequence
+    function void check_word(word_t w, output int errors, output int ones, output int pattern);
+      bit [ PRBS_W-1:0] earlier = history;
+      bit [SYMBOLS-1:0] predicted;
+      errors = 0;
+      ones   = 0;
+      for (int k = 0; k < SYMBOLS; k++) begin
+        predicted[k] = next_bit();
+        if (predicted[k] != w.bits[k]) errors++;
+        if (w.bits[k]) ones++;
+      end
+      pattern = 0;
+      for (int j = 0; j <= L_MAX; j++) begin
+        int position = w.position - j;
+        bit b = (position >= 0) ? predicted[position] : earlier[PRBS_W+position];
+        pattern = pattern | (int'(b) << (L_MAX - j));
+      end
+    endfunction
+
+    // =========================================================================
+    // Words
+    // =========================================================================
+
+    function void present(word_t w);
+      words.push_back(w);
+    endfunction
+
+    static function void count_causes(squelch_t squelch, ref int counters[3]);
+      if (squelch.absent) counters[0]++;
+      if (squelch.los) counters[1]++;
+      if (squelch.stuck) counters[2]++;
+    endfunction
+
+    // Returns 1 when the word raises TRAIN_FAIL
+    function bit apply(word_t w, settings_t settings);
+      int errors;
+      int ones;
+      int pattern;
+
+      if (state == TRAIN_LOCK) begin
+        bit locked_now = 1'b0;
+        lock_words++;
+        if (!w.usable) begin
+          count_causes(w.squelch, unusable_in_lock);
+          if (seeded) unusable_in_group++;
+          unseed();
+        end else if (!seeded) begin
+          if (w.bits[PRBS_W-1:0] != '0) begin
+            take_seed(w.bits);
+            seeded       = 1'b1;
+            group_words  = 0;
+            group_errors = 0;
+            group_ones   = 0;
+          end else begin
+            refusals[REFUSE_ZERO_SEED]++;
+          end
+        end else begin
+          check_word(w, errors, ones, pattern);
+          group_words++;
+          group_errors += errors;
+          group_ones += ones;
+          if (group_words >= settings.check_words) begin
+            bit errors_ok = group_errors <= settings.err_max;
+            bit ones_ok = group_ones >= settings.min_ones;
+            if (group_errors == settings.err_max && ones_ok) errors_at_limit_pass++;
+            if (group_errors == settings.err_max + 1 && ones_ok) errors_at_limit_fail++;
+            if (group_ones == settings.min_ones && errors_ok) ones_at_limit_pass++;
+            if (group_ones == settings.min_ones - 1 && errors_ok) ones_at_limit_fail++;
+            if (errors_ok && ones_ok) begin
+              locked_now   = 1'b1;
+              group_words  = 0;
+              group_errors = 0;
+              group_ones   = 0;
+            end else begin
+              if (!errors_ok) refusals[REFUSE_ERRORS]++;
+              else refusals[REFUSE_ONES]++;
+              unseed();
+            end
+          end
+        end
+
+        if (locked_now) begin
+          locks++;
+          state      = TRAIN_ACCUMULATE;
+          lock_words = 0;
+        end else if (lock_words >= settings.timeout) begin
+          timeouts++;
+          state = TRAIN_IDLE;
+          failed = 1'b1;
+          lock_words = 0;
+          unseed();
+          return 1'b1;
+        end
+        return 1'b0;
+      end
+
+      // accumulate
+      if (!w.usable) begin
+        count_causes(w.squelch, unusable_in_accumulate);
+        drops[DROP_UNUSABLE]++;
+        state = TRAIN_LOCK;
+        clear_training();
+        return 1'b0;
+      end
+
+      check_word(w, errors, ones, pattern);
+      for (int phase = 0; phase < PHASES; phase++) sums[pattern][phase] += w.samples[phase];
+      counts[pattern]++;
+      count++;
+      group_words++;
+      group_errors += errors;
+      if (group_words >= settings.check_words) begin
+        bit group_failed = group_errors > settings.err_max;
+        group_words  = 0;
+        group_errors = 0;
+        if (group_failed) begin
+          drops[count>=settings.count?DROP_FAILED_AT_COUNT : DROP_FAILED_GROUP]++;
+          state = TRAIN_LOCK;
+          clear_training();
+          return 1'b0;
+        end
+      end
+      if (count >= settings.count) begin
+        if (count > largest_count) largest_count = count;
+        state  = TRAIN_LOAD;
+        served = 1'b0;
+      end
+      return 1'b0;
+    endfunction
+
+    // =========================================================================
+    // Training load
+    // =========================================================================
+
+    static function int floor_divide(longint numerator, longint denominator);
+      longint quotient = numerator / denominator;
+      if (numerator % denominator != 0 && numerator < 0) quotient--;
+      if (quotient < ENTRY_MIN) return ENTRY_MIN;
+      if (quotient > ENTRY_MAX) return ENTRY_MAX;
+      return int'(quotient);
+    endfunction
+
+    function void schedule_load(int s, int l, table_t active);
+      int fan = 1 << (L_MAX - l);
+      loads++;
+      loads_at_l[l]++;
+      for (int q = 0; q < PATTERNS; q++) begin
+        write_t w;
+        longint total[PHASES];
+        longint samples = 0;
+        w.cycle   = s + WRITE_FIRST + WRITE_SLOT * q;
+        w.pattern = q;
+        for (int phase = 0; phase < PHASES; phase++) begin
+          w.entry[phase] = int'(active[q][phase]);
+          total[phase]   = 0;
+        end
+        if (q < (2 << l)) begin
+          for (int j = 0; j < fan; j++) begin
+            samples += counts[q*fan+j];
+            for (int phase = 0; phase < PHASES; phase++) total[phase] += sums[q*fan+j][phase];
+          end
+          if (samples > 0) begin
+            for (int phase = 0; phase < PHASES; phase++) begin
+              w.entry[phase] = floor_divide(8 * total[phase] + samples, 2 * samples);
+              if (w.entry[phase] == ENTRY_MIN) low_entries++;
+              if (w.entry[phase] >= ENTRY_MAX - 4) high_entries++;
+            end
+          end else begin
+            empty_writes++;
+          end
+        end else begin
+          unused_writes++;
+        end
+        writes.push_back(w);
+      end
+    endfunction
+
+    // =========================================================================
+    // One cycle
+    // =========================================================================
+
+    // Everything applied at the end of cycle c. Returns the TRAIN_FAIL event
+    // of the cycle.
+    function bit step(int c, settings_t settings, bit retrain, bit grant, bit load_done, int l,
+                      table_t active);
+      bit kept = 1'b0;
+      bit now = 1'b0;
+      bit have = 1'b0;
+      word_t w;
+
+      while (words.size() > 0 && words[0].cycle + APPLY_DELAY <= c) begin
+        w = words.pop_front();
+        have = w.cycle + APPLY_DELAY == c && w.cycle > dropped_through;
+      end
+
+      if (retrain) begin
+        if (state == TRAIN_LOAD && (served || grant)) kept = 1'b1;
+        else now = 1'b1;
+      end
+      if (load_done && served && (retrain_pending || retrain)) now = 1'b1;
+      if (now) begin
+        restart(c);
+        return 1'b0;
+      end
+      if (kept) retrain_pending = 1'b1;
+
+      if (state == TRAIN_LOAD) begin
+        if (grant && !served) begin
+          served = 1'b1;
+          schedule_load(c, l, active);
+        end else if (load_done && served) begin
+          state           = TRAIN_IDLE;
+          done            = 1'b1;
+          served          = 1'b0;
+          retrain_pending = 1'b0;
+        end
+        return 1'b0;
+      end
+
+      if (have && (state == TRAIN_LOCK || state == TRAIN_ACCUMULATE)) return apply(w, settings);
+      return 1'b0;
+    endfunction
+
+    // =========================================================================
+    // Expected outputs of the current cycle
+    // =========================================================================
+
+    function bit request();
+      return state == TRAIN_LOAD && !served;
+    endfunction
+
+    function bit locked();
+      return state == TRAIN_ACCUMULATE || state == TRAIN_LOAD;
+    endfunction
+
+    // The write due in cycle c, if any
+    function bit write_due(int c, output write_t w);
+      while (writes.size() > 0 && writes[0].cycle < c) void'(writes.pop_front());
+      if (writes.size() > 0 && writes[0].cycle == c) begin
+        w = writes.pop_front();
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,734 @@
+// =============================================================================
+// eru_train.sv : PRBS31-locked table trainer and training load
+// =============================================================================
+
+module eru_train
+  import eru_pkg::*;
+(
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    // Only the trainer's fields of the configuration, the tap's squelch
+    // causes, decisions, position and samples, and the active bank's index
+    // and L are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  cfg_t                i_cfg,
+    input  tap_t                i_tap,
+    input  table_info_t         i_table_info,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                i_retrain,
+    input  table_t        [1:0] i_banks,
+    output logic                o_load_request,
+    input  logic                i_load_grant,
+    input  logic                i_load_done,
+    output table_write_t        o_table_write,
+    output train_status_t       o_status,
+    output logic                o_idle,
+    output irq_t                o_events
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int WORD_COUNT_W = $clog2(SYMBOLS + 1);
+  localparam int CHECK_W = $bits(i_cfg.train_check_words);
+  localparam int TIMEOUT_W = $bits(i_cfg.train_timeout);
+  localparam int MIN_ONES_W = $bits(i_cfg.train_min_ones);
+  localparam int GROUP_W = $clog2((2 ** CHECK_W - 1) * SYMBOLS + 1) + 1;
+  localparam int SEQUENCE_W = SYMBOLS + L_MAX;
+  localparam int SEED_W = SYMBOLS - PRBS_W;
+  localparam int SEQUENCE_INDEX_W = $clog2(SEQUENCE_W);
+
+  localparam int SPAN_MAX = L_MAX - L_MIN;
+  localparam int SLOT_W = PATTERN_W + 1;
+  localparam int POSITION_W = $clog2(LOAD_SLOT);
+  localparam int MERGE_FIRST = 1;
+  localparam int DIVIDE_START = LOAD_SLOT - 1;
+
+  localparam logic [POSITION_W-1:0] POSITION_FIRST = POSITION_W'(MERGE_FIRST);
+  localparam logic [POSITION_W-1:0] POSITION_DIVIDE = POSITION_W'(DIVIDE_START);
+  localparam logic [POSITION_W-1:0] POSITION_LAST = POSITION_W'(LOAD_SLOT - 1);
+  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(PATTERNS);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  train_state_t                                                         state_r;
+  train_state_t                                                         state_nxt;
+  logic                                                                 failed_r;
+  logic                                                                 failed_nxt;
+  logic                                                                 done_r;
+  logic                                                                 done_nxt;
+  logic         [TRAIN_COUNT_W-1:0]                                     count_r;
+  logic         [TRAIN_COUNT_W-1:0]                                     count_nxt;
+  logic         [    TIMEOUT_W-1:0]                                     lock_words_r;
+  logic         [    TIMEOUT_W-1:0]                                     lock_words_nxt;
+  logic                                                                 served_r;
+  logic                                                                 served_nxt;
+  logic                                                                 retrain_pending_r;
+  logic                                                                 retrain_pending_nxt;
+
+  // PRBS checker
+  logic                                                                 seeded_r;
+  logic                                                                 seeded_nxt;
+  logic         [      CHECK_W-1:0]                                     group_words_r;
+  logic         [      CHECK_W-1:0]                                     group_words_nxt;
+  logic         [      GROUP_W-1:0]                                     group_errors_r;
+  logic         [      GROUP_W-1:0]                                     group_errors_nxt;
+  logic         [      GROUP_W-1:0]                                     group_ones_r;
+  logic         [      GROUP_W-1:0]                                     group_ones_nxt;
+
+  // Per-pattern sums at L_MAX
+  logic signed  [     PATTERNS-1:0][       PHASES-1:0][TRAIN_SUM_W-1:0] sums_r;
+  logic signed  [     PATTERNS-1:0][       PHASES-1:0][TRAIN_SUM_W-1:0] sums_nxt;
+  logic         [     PATTERNS-1:0][TRAIN_COUNT_W-1:0]                  counts_r;
+  logic         [     PATTERNS-1:0][TRAIN_COUNT_W-1:0]                  counts_nxt;
+
+  // ===========================================================================
+  // Restart and load handshake
+  // ===========================================================================
+
+  // A RETRAIN that meets a served load, or its grant, waits for the load's
+  // done event, because the sequencer has already locked the shadow for it.
+  logic                                                                 load_state;
+  logic                                                                 grant;
+  logic                                                                 retrain_kept;
+  logic                                                                 restart;
+  logic                                                                 finish;
+
+  assign load_state = state_r == TRAIN_LOAD;
+  assign grant = load_state && !served_r && i_load_grant;
+  assign retrain_kept = i_retrain && load_state && (served_r || i_load_grant);
+  assign restart = (i_retrain && !retrain_kept)
+      || (i_load_done && served_r && (retrain_pending_r || i_retrain));
+  assign finish = i_load_done && served_r && !restart;
+
+  // ===========================================================================
+  // Stage one: tap capture
+  // ===========================================================================
+
+  // A word that arrives while the trainer is idle or loading can never be
+  // used, because only a restart leaves those states and it drops every word
+  // up to its own cycle.
+  logic                           tap_valid_r;
+  logic                           tap_valid_nxt;
+  logic                           tap_usable;
+  logic                           tap_usable_r;
+  logic            [ SYMBOLS-1:0] tap_bits_r;
+  logic            [SYMBOL_W-1:0] tap_position_r;
+  symbol_samples_t                tap_samples_r;
+
+  assign tap_valid_nxt = i_tap.valid && !restart
+      && (state_r == TRAIN_LOCK || state_r == TRAIN_ACCUMULATE);
+  assign tap_usable = !(i_tap.tag.squelch.absent || i_tap.tag.squelch.los
+      || i_tap.tag.squelch.stuck);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_valid_r <= 1'b0;
+    end else begin
+      tap_valid_r <= tap_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tap_valid_nxt) begin
+      tap_usable_r   <= tap_usable;
+      tap_bits_r     <= i_tap.decisions;
+      tap_position_r <= i_tap.tag.tap_pos;
+      tap_samples_r  <= i_tap.tag.tap_samples;
+    end
+  end
+
+  // ===========================================================================
+  // Stage two: prediction, errors and predicted pattern
+  // ===========================================================================
+
+  logic                               word_valid_r;
+  logic                               word_usable_r;
+  logic                               word_seedable_r;
+  logic            [WORD_COUNT_W-1:0] word_errors_r;
+  logic            [WORD_COUNT_W-1:0] word_ones_r;
+  logic            [    PATTERNS-1:0] word_select_r;
+  symbol_samples_t                    word_samples_r;
+  logic            [      PRBS_W-1:0] word_history_r;
+  logic            [      PRBS_W-1:0] word_seed_history_r;
+
+  // The history for this word is the one left by the last word that entered
+  // stage three, and whether that word was a seed is settled as it enters,
+  // so the select comes straight from a register.
+  logic                               history_select_r;
+  logic                               history_select_nxt;
+  logic            [      PRBS_W-1:0] history_in;
+  logic            [     SYMBOLS-1:0] predicted;
+  logic            [      PRBS_W-1:0] predicted_history;
+  logic            [WORD_COUNT_W-1:0] errors;
+  logic            [WORD_COUNT_W-1:0] ones;
+  logic            [      PRBS_W-1:0] seed_history;
+  logic            [  SEQUENCE_W-1:0] sequence_bits;
+
+  assign history_in = history_select_r ? word_seed_history_r : word_history_r;
+
+  eru_prbs31 u_predict (
+      .i_history  (history_in),
+      .i_bits     (tap_bits_r),
+      .o_predicted(predicted),
+      .o_history  (predicted_history),
+      .o_errors   (errors),
+      .o_ones     (ones)
+  );
+
+  // Only the history after a seed word is needed from this predictor
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SEED_W-1:0] seed_predicted;
+  logic [$clog2(SEED_W+1)-1:0] seed_errors;
+  logic [$clog2(SEED_W+1)-1:0] seed_ones;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  eru_prbs31 #(
+      .WIDTH(SEED_W)
+  ) u_seed (
+      .i_history  (tap_bits_r[PRBS_W-1:0]),
+      .i_bits     (tap_bits_r[SYMBOLS-1:PRBS_W]),
+      .o_predicted(seed_predicted),
+      .o_history  (seed_history),
+      .o_errors   (seed_errors),
+      .o_ones     (seed_ones)
+  );
+
+  // Positions below 0 are the last predicted bits of the word before, which
+  // are the newest bits of the history. The pattern leaves this stage
+  // decoded, so that the sums are read and written by single registers.
+  pattern_t predicted_pattern;
+  logic     tap_seedable;
+
+  assign tap_seedable = |tap_bits_r[PRBS_W-1:0];
+  assign sequence_bits = {predicted, history_in[PRBS_W-1-:L_MAX]};
+  assign predicted_pattern = sequence_bits[SEQUENCE_INDEX_W'(tap_position_r)+:PATTERN_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_valid_r     <= 1'b0;
+      history_select_r <= 1'b0;
+    end else begin
+      word_valid_r     <= tap_valid_r && !restart;
+      history_select_r <= history_select_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tap_valid_r) begin
+      word_usable_r       <= tap_usable_r;
+      word_seedable_r     <= tap_seedable;
+      word_errors_r       <= errors;
+      word_ones_r         <= ones;
+      word_select_r       <= PATTERNS'(1) << predicted_pattern;
+      word_samples_r      <= tap_samples_r;
+      word_history_r      <= predicted_history;
+      word_seed_history_r <= seed_history;
+    end
+  end
+
+  // ===========================================================================
+  // Stage three: checker and trainer state
+  // ===========================================================================
+
+  logic                     taken;
+  logic                     locking;
+  logic [        CHECK_W:0] group_words_next;
+  logic [      GROUP_W-1:0] group_errors_next;
+  logic [      GROUP_W-1:0] group_ones_next;
+  logic                     group_end;
+  logic                     errors_ok;
+  logic                     ones_ok;
+  logic                     lock;
+  logic [      TIMEOUT_W:0] lock_words_next;
+  logic                     timeout;
+  logic                     accumulate;
+  logic                     group_failed;
+  logic                     drop;
+  logic [TRAIN_COUNT_W-1:0] count_next;
+  logic                     count_full;
+  logic                     clear;
+
+  assign taken = word_valid_r && (state_r == TRAIN_LOCK || state_r == TRAIN_ACCUMULATE);
+  assign locking = taken && state_r == TRAIN_LOCK;
+
+  assign group_words_next = {1'b0, group_words_r} + 1'b1;
+  assign group_errors_next = group_errors_r + GROUP_W'(word_errors_r);
+  assign group_ones_next = group_ones_r + GROUP_W'(word_ones_r);
+  assign group_end = group_words_next >= {1'b0, i_cfg.train_check_words};
+  assign errors_ok = group_errors_next <= GROUP_W'(i_cfg.train_err_max);
+  assign ones_ok = {{(MIN_ONES_W + 1 - GROUP_W) {1'b0}}, group_ones_next}
+      >= {1'b0, i_cfg.train_min_ones};
+
+  assign lock = locking && seeded_r && word_usable_r && group_end && errors_ok && ones_ok;
+  assign lock_words_next = {1'b0, lock_words_r} + 1'b1;
+  assign timeout = locking && !lock && lock_words_next >= {1'b0, i_cfg.train_timeout};
+
+  assign accumulate = taken && state_r == TRAIN_ACCUMULATE && word_usable_r;
+  assign group_failed = accumulate && group_end && !errors_ok;
+  assign drop = taken && state_r == TRAIN_ACCUMULATE && (!word_usable_r || group_failed);
+  assign count_next = count_r + 1'b1;
+  assign count_full = accumulate && !group_failed && count_next >= i_cfg.train_count;
+  assign clear = restart || drop;
+
+  assign history_select_nxt = tap_valid_r ? tap_usable_r && tap_seedable
+      && state_nxt == TRAIN_LOCK && !seeded_nxt : history_select_r;
+
+  always_comb begin
+    state_nxt           = state_r;
+    failed_nxt          = failed_r;
+    done_nxt            = done_r;
+    count_nxt           = count_r;
+    lock_words_nxt      = lock_words_r;
+    served_nxt          = served_r || grant;
+    retrain_pending_nxt = retrain_pending_r || retrain_kept;
+    seeded_nxt          = seeded_r;
+    group_words_nxt     = group_words_r;
+    group_errors_nxt    = group_errors_r;
+    group_ones_nxt      = group_ones_r;
+
+    // lock state
+    if (locking) begin
+      lock_words_nxt = lock_words_next[TIMEOUT_W-1:0];
+      if (!word_usable_r) begin
+        seeded_nxt = 1'b0;
+      end else if (!seeded_r) begin
+        seeded_nxt       = word_seedable_r;
+        group_words_nxt  = '0;
+        group_errors_nxt = '0;
+        group_ones_nxt   = '0;
+      end else if (group_end) begin
+        seeded_nxt       = lock;
+        group_words_nxt  = '0;
+        group_errors_nxt = '0;
+        group_ones_nxt   = '0;
+      end else begin
+        group_words_nxt  = group_words_next[CHECK_W-1:0];
+        group_errors_nxt = group_errors_next;
+        group_ones_nxt   = group_ones_next;
+      end
+
+      if (lock) begin
+        state_nxt      = TRAIN_ACCUMULATE;
+        lock_words_nxt = '0;
+      end else if (timeout) begin
+        state_nxt      = TRAIN_IDLE;
+        failed_nxt     = 1'b1;
+        lock_words_nxt = '0;
+        seeded_nxt     = 1'b0;
+      end
+    end
+
+    // accumulate state
+    if (accumulate) begin
+      count_nxt = count_next;
+      if (group_end) begin
+        group_words_nxt  = '0;
+        group_errors_nxt = '0;
+        group_ones_nxt   = '0;
+      end else begin
+        group_words_nxt  = group_words_next[CHECK_W-1:0];
+        group_errors_nxt = group_errors_next;
+      end
+      if (count_full) begin
+        state_nxt  = TRAIN_LOAD;
+        seeded_nxt = 1'b0;
+      end
+    end
+
+    if (drop) begin
+      state_nxt        = TRAIN_LOCK;
+      count_nxt        = '0;
+      seeded_nxt       = 1'b0;
+      group_words_nxt  = '0;
+      group_errors_nxt = '0;
+      group_ones_nxt   = '0;
+    end
+
+    // load state
+    if (finish) begin
+      state_nxt           = TRAIN_IDLE;
+      done_nxt            = 1'b1;
+      served_nxt          = 1'b0;
+      retrain_pending_nxt = 1'b0;
+    end
+
+    if (restart) begin
+      state_nxt           = TRAIN_LOCK;
+      failed_nxt          = 1'b0;
+      done_nxt            = 1'b0;
+      count_nxt           = '0;
+      lock_words_nxt      = '0;
+      served_nxt          = 1'b0;
+      retrain_pending_nxt = 1'b0;
+      seeded_nxt          = 1'b0;
+      group_words_nxt     = '0;
+      group_errors_nxt    = '0;
+      group_ones_nxt      = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Accumulation
+  // ===========================================================================
+
+  logic signed [       PHASES-1:0][TRAIN_SUM_W-1:0] selected_sums;
+  logic        [TRAIN_COUNT_W-1:0]                  selected_count;
+
+  // one-hot read of the word's pattern
+  always_comb begin
+    selected_sums  = '0;
+    selected_count = '0;
+    for (int p = 0; p < PATTERNS; p++) begin
+      if (word_select_r[p]) begin
+        selected_sums  = selected_sums | sums_r[p];
+        selected_count = selected_count | counts_r[p];
+      end
+    end
+  end
+
+  always_comb begin
+    sums_nxt   = sums_r;
+    counts_nxt = counts_r;
+    if (clear) begin
+      sums_nxt   = '0;
+      counts_nxt = '0;
+    end else if (accumulate) begin
+      for (int p = 0; p < PATTERNS; p++) begin
+        if (word_select_r[p]) begin
+          for (int phase = 0; phase < PHASES; phase++) begin
+            sums_nxt[p][phase] = selected_sums[phase] + TRAIN_SUM_W'(word_samples_r[phase]);
+          end
+          counts_nxt[p] = selected_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Training load: merge
+  // ===========================================================================
+
+  // Slot q (12 cycles from s + 12q) merges pattern q, the next slot divides
+  // it, and the write follows at the start of slot q + 2. Position 0 of slot
+  // 0 is the grant cycle itself. Each merge read is planned a cycle ahead and
+  // added a cycle after, so the table mux runs from register to register.
+  logic                                             loading_r;
+  logic                                             loading_nxt;
+  l_t                                               load_l_r;
+  l_t                                               load_l_nxt;
+  logic        [       SLOT_W-1:0]                  slot_r;
+  logic        [       SLOT_W-1:0]                  slot_nxt;
+  logic        [   POSITION_W-1:0]                  position_r;
+  logic        [   POSITION_W-1:0]                  position_nxt;
+  logic                                             merge_read_r;
+  logic                                             merge_read_nxt;
+  logic                                             merge_first_r;
+  logic                                             merge_first_nxt;
+  pattern_t                                         merge_pattern_r;
+  pattern_t                                         merge_pattern_nxt;
+  logic                                             merge_add_r;
+  logic                                             merge_add_first_r;
+  logic signed [       PHASES-1:0][TRAIN_SUM_W-1:0] merge_read_sums_r;
+  logic        [TRAIN_COUNT_W-1:0]                  merge_read_count_r;
+  logic signed [       PHASES-1:0][TRAIN_SUM_W-1:0] merge_sums_r;
+  logic signed [       PHASES-1:0][TRAIN_SUM_W-1:0] merge_sums_nxt;
+  logic        [TRAIN_COUNT_W-1:0]                  merge_count_r;
+  logic        [TRAIN_COUNT_W-1:0]                  merge_count_nxt;
+
+  l_t                                               span;
+  logic        [   POSITION_W-1:0]                  merge_offset;
+  logic                                             slot_end;
+
+  assign span = l_t'(L_MAX) - load_l_r;
+  assign merge_offset = position_r - POSITION_FIRST;
+  assign merge_read_nxt = loading_r && slot_r < SLOT_LAST && position_r >= POSITION_FIRST
+      && {{(SPAN_MAX + 1) {1'b0}}, merge_offset} < (POSITION_W + SPAN_MAX + 1)'(1) << span;
+  assign merge_first_nxt = position_r == POSITION_FIRST;
+  assign merge_pattern_nxt = PATTERN_W'(slot_r << span) | PATTERN_W'(merge_offset);
+  assign slot_end = position_r == POSITION_LAST;
+
+  always_comb begin
+    loading_nxt     = loading_r;
+    load_l_nxt      = load_l_r;
+    slot_nxt        = slot_r;
+    position_nxt    = position_r;
+    merge_sums_nxt  = merge_sums_r;
+    merge_count_nxt = merge_count_r;
+
+    if (grant) begin
+      loading_nxt  = 1'b1;
+      load_l_nxt   = i_table_info.active_l;
+      slot_nxt     = '0;
+      position_nxt = POSITION_FIRST;
+    end else if (loading_r) begin
+      position_nxt = slot_end ? '0 : position_r + 1'b1;
+      slot_nxt     = slot_end ? slot_r + 1'b1 : slot_r;
+      if (slot_end && slot_r == SLOT_LAST) loading_nxt = 1'b0;
+    end
+
+    if (merge_add_r) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        merge_sums_nxt[phase] = merge_read_sums_r[phase]
+            + (merge_add_first_r ? '0 : merge_sums_r[phase]);
+      end
+      merge_count_nxt = merge_read_count_r + (merge_add_first_r ? '0 : merge_count_r);
+    end
+
+    if (restart) loading_nxt = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (merge_read_r) begin
+      merge_read_sums_r  <= sums_r[merge_pattern_r];
+      merge_read_count_r <= counts_r[merge_pattern_r];
+    end
+  end
+
+  // ===========================================================================
+  // Training load: divide and write
+  // ===========================================================================
+
+  logic                      divide_start;
+  pattern_t                  divide_pattern_r;
+  logic                      divide_keep_r;
+  rep_t         [PHASES-1:0] divide_entry;
+  logic         [PHASES-1:0] divide_valid;
+  logic                      write_load;
+  table_write_t              write_r;
+  table_write_t              write_nxt;
+  entry_t                    active_entry_r;
+
+  assign divide_start = loading_r && position_r == POSITION_DIVIDE && slot_r < SLOT_LAST;
+
+  for (genvar phase = 0; phase < PHASES; phase++) begin : g_divide
+    eru_train_divide u_divide (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_start(divide_start),
+        .i_sum  (merge_sums_r[phase]),
+        .i_count(merge_count_r),
+        .o_entry(divide_entry[phase]),
+        .o_valid(divide_valid[phase])
+    );
+  end
+
+  // Patterns without samples, and those unused at the load's L, keep the
+  // active bank's entry. It is read a cycle before the write, which is safe
+  // because the active bank cannot change during the load, and it keeps the
+  // bank select off the path into the write register.
+  always_ff @(posedge i_clk) begin
+    if (divide_start) begin
+      divide_pattern_r <= slot_r[PATTERN_W-1:0];
+      divide_keep_r <= merge_count_r == '0 || (slot_r >> (load_l_r + 1'b1)) != '0;
+    end
+    active_entry_r <= i_banks[i_table_info.bank][divide_pattern_r];
+  end
+
+  assign write_load = loading_r && position_r == POSITION_DIVIDE && slot_r != '0;
+
+  always_comb begin
+    write_nxt = '0;
+    if (write_load) begin
+      write_nxt.valid   = 1'b1;
+      write_nxt.src     = SRC_TRAIN;
+      write_nxt.pattern = divide_pattern_r;
+      write_nxt.entry   = divide_keep_r ? active_entry_r : divide_entry;
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r           <= TRAIN_IDLE;
+      failed_r          <= 1'b0;
+      done_r            <= 1'b0;
+      count_r           <= '0;
+      lock_words_r      <= '0;
+      served_r          <= 1'b0;
+      retrain_pending_r <= 1'b0;
+      seeded_r          <= 1'b0;
+      group_words_r     <= '0;
+      group_errors_r    <= '0;
+      group_ones_r      <= '0;
+      sums_r            <= '0;
+      counts_r          <= '0;
+      loading_r         <= 1'b0;
+      load_l_r          <= l_t'(L_MAX);
+      slot_r            <= '0;
+      position_r        <= '0;
+      merge_read_r      <= 1'b0;
+      merge_first_r     <= 1'b0;
+      merge_add_r       <= 1'b0;
+      merge_add_first_r <= 1'b0;
+      merge_pattern_r   <= '0;
+      merge_sums_r      <= '0;
+      merge_count_r     <= '0;
+      write_r           <= '0;
+    end else begin
+      state_r           <= state_nxt;
+      failed_r          <= failed_nxt;
+      done_r            <= done_nxt;
+      count_r           <= count_nxt;
+      lock_words_r      <= lock_words_nxt;
+      served_r          <= served_nxt;
+      retrain_pending_r <= retrain_pending_nxt;
+      seeded_r          <= seeded_nxt;
+      group_words_r     <= group_words_nxt;
+      group_errors_r    <= group_errors_nxt;
+      group_ones_r      <= group_ones_nxt;
+      sums_r            <= sums_nxt;
+      counts_r          <= counts_nxt;
+      loading_r         <= loading_nxt;
+      load_l_r          <= load_l_nxt;
+      slot_r            <= slot_nxt;
+      position_r        <= position_nxt;
+      merge_read_r      <= merge_read_nxt;
+      merge_first_r     <= merge_first_nxt;
+      merge_add_r       <= merge_read_r;
+      merge_add_first_r <= merge_first_r;
+      merge_pattern_r   <= merge_pattern_nxt;
+      merge_sums_r      <= merge_sums_nxt;
+      merge_count_r     <= merge_count_nxt;
+      write_r           <= write_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign o_load_request  = load_state && !served_r;
+  assign o_table_write   = write_r;
+  assign o_idle          = state_r == TRAIN_IDLE;
+
+  assign o_status.state  = state_r;
+  assign o_status.failed = failed_r;
+  assign o_status.done   = done_r;
+  assign o_status.count  = count_r;
+  assign o_status.locked = state_r == TRAIN_ACCUMULATE || state_r == TRAIN_LOAD;
+
+  always_comb begin
+    o_events                 = '0;
+    o_events[IRQ_TRAIN_FAIL] = timeout && !restart && i_rst_n;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  localparam int AGE_W = $clog2(LOAD_BOUND + 1);
+  localparam int TRAIN_COUNT_MAX = 2 ** (TRAIN_COUNT_W - 1);
+
+  logic [AGE_W-1:0] load_age_r;
+  logic [SLOT_W-1:0] writes_r;
+  logic [TRAIN_COUNT_W+PATTERN_W-1:0] counts_total;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_age_r <= '0;
+      writes_r   <= '0;
+    end else if (grant) begin
+      load_age_r <= AGE_W'(1);
+      writes_r   <= '0;
+    end else if (served_r) begin
+      load_age_r <= load_age_r + 1'b1;
+      writes_r   <= writes_r + SLOT_W'(o_table_write.valid);
+    end
+  end
+
+  always_comb begin
+    counts_total = '0;
+    for (int p = 0; p < PATTERNS; p++)
+    counts_total = counts_total + (TRAIN_COUNT_W + PATTERN_W)'(counts_r[p]);
+  end
+
+  initial begin
+    a_schedule_fits :
+    assert (LOAD_FIRST_WRITE == 2 * LOAD_SLOT && MERGE_FIRST + 2 ** SPAN_MAX + 1 < DIVIDE_START);
+  end
+
+  a_write_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_table_write.valid |-> load_state && served_r);
+
+  a_write_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_table_write.valid |-> load_age_r == AGE_W'(
+      LOAD_FIRST_WRITE + LOAD_SLOT * int'(o_table_write.pattern)
+  ));
+
+  a_write_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_table_write.valid |-> SLOT_W'(o_table_write.pattern) == writes_r);
+
+  a_writes_before_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      served_r && load_age_r == AGE_W'(LOAD_SWAP + 1) |-> writes_r == SLOT_LAST);
+
+  a_divide_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_load |-> &divide_valid);
+
+  a_grant_on_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_grant |-> o_load_request);
+
+  a_request_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |=> !o_load_request);
+
+  a_grant_l :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant |-> i_table_info.active_l >= l_t'(L_MIN) && i_table_info.active_l <= l_t'(L_MAX));
+
+  a_done_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_done |-> served_r && !loading_r && load_age_r > AGE_W'(LOAD_SWAP));
+
+  a_served_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (served_r || loading_r || retrain_pending_r) |-> load_state && served_r);
+
+  a_checker_by_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == TRAIN_ACCUMULATE |-> seeded_r)
+      and (state_r == TRAIN_IDLE || state_r == TRAIN_LOAD |-> !seeded_r));
+
+  a_lock_words_in_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != TRAIN_LOCK |-> lock_words_r == '0);
+
+  a_no_sums_in_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == TRAIN_LOCK |-> count_r == '0);
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r <= TRAIN_COUNT_W'(TRAIN_COUNT_MAX));
+
+  a_counts_add_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      counts_total == (TRAIN_COUNT_W + PATTERN_W)'(count_r));
+
+  a_load_at_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_full && !restart |=> state_r == TRAIN_LOAD && count_r <= $past(
+      i_cfg.train_count
+  ));
+
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accumulate |-> $onehot(word_select_r));
+
+  a_history_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_valid_r |-> history_select_r == (
+      locking && !seeded_r && word_usable_r && word_seedable_r));
+
+  a_fail_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_events[IRQ_TRAIN_FAIL] |=> state_r == TRAIN_IDLE && failed_r);
+`endif
+
+endmodule
