@@ -14,7 +14,7 @@ They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan added cases C1 to C3, and the
 acquisition study of the channel model added C4. The following table
 gives each finding with its severity, its fix and the test or run that covers
-it. "Not yet covered" marks a finding whose unit or test is not built.
+it.
 
 .. list-table::
    :header-rows: 1
@@ -55,16 +55,19 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
        served first, and L = 5 entries are loaded into an L = 3 table.
      - high
      - The trainer merges and divides only after its load is granted.
-     - not yet covered, trainer not built (planned test in the verification
-       README)
+     - top-level cases with an L change during accumulation, in the cycle
+       of the load request, after it and during the divide
+       (``train_l_change_*``, ``make test``)
    * - R5
      - An ADC stuck at a rail or a long run of zeros seeds the PRBS checker
        with zeros, a fixed point, so training locks on a dead link.
      - high
      - An all-zero seed is refused, lock needs a minimum number of ones,
        stuck-flagged words are excluded, and the monitor has the same guard.
-     - stuck-ADC and long-run cases cover the squelch (``make test``);
-       training and monitor not built
+     - top-level cases with the ADC stuck at each rail with each polarity
+       and with long runs of zeros and ones during training and monitoring
+       (``train_stuck_cold``, ``mon_stuck_runs``), and the trainer and
+       monitor unit testbenches (``make test``)
    * - R6
      - The tracker's commit timer fires in the cycle of the host's first
        table write, so a table with one new entry goes live.
@@ -72,21 +75,25 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
      - The first host write cancels a pending tracker commit and suspends
        the tracker until the next commit that is not the tracker's, and the
        sequencer serves nothing in a cycle with a host shadow write.
-     - not yet covered, tracker not built
+     - top-level drift case with host writes in the cycle of a tracker
+       commit request and one cycle apart (``track_drift_races``,
+       ``make test``)
    * - R7
      - The copy after each drain rewrote every entry and cleared the
        tracker's fractions, so small errors never moved an entry.
      - medium
      - The copy and the tracker's own writes keep fractions. Host writes,
        L changes and training loads clear them.
-     - not yet covered, tracker not built
+     - top-level case whose error per update is below one LSB after the
+       shift, with the tables read back (``track_fractions``, ``make test``)
    * - R8
      - During an L change from 3 to 5, L = 3 words update shadow entries
        that name other patterns at L = 5.
      - medium
      - The shadow is locked from serve to unlock, and a tracker update is
        applied only for a word of the active epoch.
-     - not yet covered, tracker not built
+     - top-level case stepping L 5, 3, 5 with tracking on and gaps in the
+       input (``track_l_steps``, ``make test``)
    * - R9
      - A word followed by a gap of 24 cycles or more leaves later than 64
        cycles, and never leaves if input stops.
@@ -124,8 +131,9 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
      - The trainer keeps checking after lock, and any absent, LOS or stuck
        word or a failed check group discards the sums and starts a new lock
        (interface Section 8.2).
-     - not yet covered, trainer not built (planned test in the verification
-       README)
+     - top-level cases with LOS and with a disable of 1,000 words halfway
+       through accumulation, each returning with a three-symbol slip
+       (``train_los_slip``, ``train_disable_slip``, ``make test``)
    * - C3
      - A training load or L change during host staging commits a table mixed
        from two sources.
@@ -133,7 +141,8 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
      - An L change or training load writes every pattern from the active
        bank, sets STAGING_LOST and refuses host table writes and commits
        until it is cleared (interface Section 7.5).
-     - top-level staging-lost case (``make test``); training load not built
+     - top-level staging-lost cases for an L change and a training load
+       (``staging_lost``, ``train_staging_lost``, ``make test``)
    * - C4
      - With the reset table keyed by b(k-2) alone, about 25 % of the raw
        decisions are wrong at 12 and 15 km whatever the noise, fewer than
@@ -147,4 +156,4 @@ it. "Not yet covered" marks a finding whose unit or test is not built.
        and ERR_MAX resets to 128 of 512 checked bits, well above that rate
        and far below the 50 % of a wrong seed.
      - acquisition study (``make acquire``), cold acquisition cases at 12
-       and 15 km (``make test``)
+       and 15 km (``train_cold_12km``, ``train_cold_15km``, ``make test``)

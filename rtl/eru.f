@@ -10,5 +10,11 @@ rtl/eru_acs4.sv
 rtl/eru_trellis.sv
 rtl/eru_merge.sv
 rtl/eru_egress.sv
+rtl/eru_prbs31.sv
+rtl/eru_train_divide.sv
+rtl/eru_train.sv
+rtl/eru_track.sv
+rtl/eru_mon_counter.sv
+rtl/eru_mon.sv
 rtl/eru_reconf.sv
 rtl/eru_top.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// eru_reconf.sv : commit and L change sequencer, shadow write arbiter
+// eru_reconf.sv : reconfiguration sequencer and shadow write arbiter
 // =============================================================================
 
 module eru_reconf
@@ -16,10 +16,20 @@ module eru_reconf
     // verilator lint_on UNUSEDSIGNAL
     input  table_write_t         i_host_write,
     output logic                 o_host_write_ready,
+    // trainer
+    input  logic                 i_load_request,
+    output logic                 o_load_grant,
+    input  table_write_t         i_train_write,
+    // tracker
+    input  logic                 i_track_request,
+    input  table_write_t         i_track_write,
+    output logic                 o_track_applied,
+    // banks
     input  table_t         [1:0] i_banks,
     output table_write_t         o_table_write,
     output table_ctrl_t          o_table_ctrl,
     output reconf_status_t       o_status,
+    output logic                 o_serve,
     output irq_t                 o_events
 );
 
@@ -33,12 +43,14 @@ module eru_reconf
   localparam int PAIR_W = REP_W + 1;
   localparam int SUM_W = REP_W + SPAN_MAX + 1;
   localparam int COPY_COUNT = D_DRAIN + 1;
-  localparam int COUNT_MAX = (PATTERNS > COPY_COUNT) ? PATTERNS : COPY_COUNT;
-  localparam int COUNT_W = $clog2(COUNT_MAX + 1);
+  localparam int COUNT_MAX = (LOAD_SWAP > PATTERNS) ? LOAD_SWAP : PATTERNS;
+  localparam int COUNT_W = $clog2(((COUNT_MAX > COPY_COUNT) ? COUNT_MAX : COPY_COUNT) + 1);
+  localparam int BOUND_MAX = (LOAD_BOUND > L_CHANGE_BOUND) ? LOAD_BOUND : L_CHANGE_BOUND;
 
   localparam logic [1:0] PHASE_IDLE = 2'd0;
   localparam logic [1:0] PHASE_WRITE = 2'd1;
   localparam logic [1:0] PHASE_DRAIN = 2'd2;
+  localparam logic [1:0] PHASE_LOAD = 2'd3;
 
   localparam logic [1:0] KIND_COMMIT = 2'd0;
   localparam logic [1:0] KIND_L_CHANGE = 2'd1;
@@ -89,14 +101,15 @@ module eru_reconf
   entry_t                                           seq_entry_nxt;
 
   logic                                             locked;
+  logic                                             loading;
 
-  assign locked = phase_r != PHASE_IDLE;
+  assign locked  = phase_r != PHASE_IDLE;
+  assign loading = phase_r == PHASE_LOAD;
 
   // ===========================================================================
   // Requests and service order
   // ===========================================================================
 
-  logic request_load;
   logic request_track;
   logic want_commit;
   logic want_l_change;
@@ -110,15 +123,16 @@ module eru_reconf
   logic serve;
   logic host_write_done;
   logic lose_staging;
+  logic swap;
 
-  // No trainer or tracker is connected yet.
-  assign request_load    = 1'b0;
-  assign request_track   = 1'b0;
-
+  assign request_track   = i_track_request && !staging_r;
   assign want_commit     = pend_commit_r || i_host_req.commit;
   assign want_l_change   = pend_l_change_r || i_host_req.l_change;
-  assign want_load       = pend_load_r || request_load;
-  assign want_track      = pend_track_r || (request_track && !staging_r);
+  assign want_track      = pend_track_r || request_track;
+
+  // The trainer holds its request up to the serve cycle and withdraws it on
+  // a RETRAIN, so only the live request is served, never PEND_LOAD.
+  assign want_load       = i_load_request;
 
   assign may_serve       = !locked && !i_host_write.valid;
   assign serve_l_change  = may_serve && want_l_change;
@@ -137,7 +151,7 @@ module eru_reconf
     if (lose_staging) pend_commit_nxt = 1'b0;
 
     pend_l_change_nxt = serve_l_change ? pend_l_change_r && i_host_req.l_change : want_l_change;
-    pend_load_nxt = serve_load ? pend_load_r && request_load : want_load;
+    pend_load_nxt = i_load_request && !serve_load;
     pend_track_nxt = serve_track ? pend_track_r && request_track : want_track;
     if (staging_nxt) pend_track_nxt = 1'b0;
   end
@@ -153,7 +167,9 @@ module eru_reconf
     staging_lost_nxt = staging_lost_r && !i_host_req.staging_clear;
     if (lose_staging) staging_lost_nxt = 1'b1;
 
-    acquired_nxt = acquired_r || serve_commit || serve_load;
+    // A training load acquires at its swap, so that no word decoded with the
+    // old table leaves unsquelched.
+    acquired_nxt = acquired_r || serve_commit || (loading && swap);
   end
 
   // ===========================================================================
@@ -246,13 +262,13 @@ module eru_reconf
   // Operation phases
   // ===========================================================================
 
-  logic swap;
   logic copy;
   logic writes_left;
 
-  assign writes_left = phase_r == PHASE_WRITE && count_r < COUNT_W'(PATTERNS);
-  assign swap = serve_commit || serve_load || serve_track
-      || (phase_r == PHASE_WRITE && count_r == COUNT_W'(PATTERNS));
+  assign writes_left = writing && count_r < COUNT_W'(PATTERNS);
+  assign swap = serve_commit || serve_track
+      || (writing && count_r == COUNT_W'(PATTERNS))
+      || (loading && count_r == COUNT_W'(LOAD_SWAP));
   assign copy = phase_r == PHASE_DRAIN && count_r == COUNT_W'(COPY_COUNT);
   assign seq_valid_nxt = serve_l_change || writes_left;
 
@@ -274,9 +290,12 @@ module eru_reconf
         shrink_nxt   = shrink_now;
         grow_nxt     = grow_now;
         span_nxt     = span_now;
+      end else if (serve_load) begin
+        phase_nxt = PHASE_LOAD;
+        kind_nxt  = KIND_LOAD;
       end else begin
         phase_nxt = PHASE_DRAIN;
-        kind_nxt  = serve_commit ? KIND_COMMIT : serve_load ? KIND_LOAD : KIND_TRACK;
+        kind_nxt  = serve_commit ? KIND_COMMIT : KIND_TRACK;
       end
     end else if (swap) begin
       phase_nxt = PHASE_DRAIN;
@@ -342,7 +361,11 @@ module eru_reconf
   // ===========================================================================
 
   assign o_host_write_ready = !locked;
+  assign o_load_grant = serve_load;
+  assign o_serve = serve;
+  assign o_track_applied = i_track_write.valid && !locked && !host_write_done && !staging_r && !serve;
 
+  // shadow port, sequencer first
   always_comb begin
     o_table_write = '0;
     if (seq_valid_r) begin
@@ -350,14 +373,18 @@ module eru_reconf
       o_table_write.src     = SRC_SEQUENCER;
       o_table_write.pattern = seq_pattern_r;
       o_table_write.entry   = seq_entry_r;
+    end else if (i_train_write.valid && loading) begin
+      o_table_write = i_train_write;
     end else if (host_write_done) begin
       o_table_write = i_host_write;
+    end else if (o_track_applied) begin
+      o_table_write = i_track_write;
     end
   end
 
   assign o_table_ctrl.swap      = swap;
   assign o_table_ctrl.epoch     = i_table_info.active_epoch + 1'b1;
-  assign o_table_ctrl.l         = (phase_r == PHASE_WRITE) ? l_target_r : i_table_info.active_l;
+  assign o_table_ctrl.l         = writing ? l_target_r : i_table_info.active_l;
   assign o_table_ctrl.copy      = copy;
 
   assign o_status.busy          = locked;
@@ -384,7 +411,7 @@ module eru_reconf
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [$clog2(L_CHANGE_BOUND+1)-1:0] busy_cycles_r;
+  logic [$clog2(BOUND_MAX+1)-1:0] busy_cycles_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -417,7 +444,7 @@ module eru_reconf
   a_busy_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cycles_r < $bits(
       busy_cycles_r
-  )'(L_CHANGE_BOUND));
+  )'(BOUND_MAX));
 
   a_commit_unlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -432,6 +459,20 @@ module eru_reconf
 
   a_unlock_by_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked && !copy |=> locked);
+
+  a_load_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_load |-> ##LOAD_SWAP swap);
+
+  a_load_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_load |-> ##(LOAD_BOUND - 1) locked ##1 !locked);
+
+  a_train_writes_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_train_write.valid |-> loading);
+
+  a_track_writes_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_table_write.valid && o_table_write.src == SRC_TRACK |-> !locked && !staging_r && !serve);
 `endif
 
 endmodule

@@ -31,6 +31,9 @@ module eru_regs
     input  table_t         [             1:0] i_banks,
     input  table_info_t                       i_table_info,
     input  reconf_status_t                    i_reconf_status,
+    input  train_status_t                     i_train_status,
+    input  mon_counters_t                     i_mon_counters,
+    input  logic                              i_mon_locked,
     input  logic                              i_ingress_los,
     input  logic                              i_ingress_stuck,
     input  irq_t                              i_events
@@ -45,6 +48,9 @@ module eru_regs
   localparam int PAGE_INDEX_W = 6;
   localparam int ENTRY_READ_W = 16;
   localparam int PHASE1_LSB = 16;
+  localparam int TRAIN_FAILED = 4;
+  localparam int TRAIN_DONE = 5;
+  localparam int TRAIN_COUNT_LSB = 12;
 
   localparam int LOS_HOLDOFF_MAX = 64;
   localparam int TRAIN_COUNT_MAX = 2 ** 18;
@@ -137,6 +143,7 @@ module eru_regs
   logic                  value_ok;
   logic [APB_DATA_W-1:0] read_value;
   logic [APB_DATA_W-1:0] status_value;
+  logic [APB_DATA_W-1:0] train_value;
 
   always_comb begin
     status_value                            = '0;
@@ -152,6 +159,16 @@ module eru_regs
     status_value[STATUS_ACQUIRED]           = i_reconf_status.acquired;
     status_value[STATUS_LOS]                = i_ingress_los;
     status_value[STATUS_STUCK]              = i_ingress_stuck;
+    status_value[STATUS_TRAIN_LOCKED]       = i_train_status.locked;
+    status_value[STATUS_MON_LOCKED]         = i_mon_locked;
+  end
+
+  always_comb begin
+    train_value                                 = '0;
+    train_value[1:0]                            = i_train_status.state;
+    train_value[TRAIN_FAILED]                   = i_train_status.failed;
+    train_value[TRAIN_DONE]                     = i_train_status.done;
+    train_value[TRAIN_COUNT_LSB+:TRAIN_COUNT_W] = i_train_status.count;
   end
 
   always_comb begin
@@ -168,16 +185,16 @@ module eru_regs
       value_ok   = !i_reconf_status.staging_lost;
     end else begin
       case (register_addr)
-        ADDR_ID: read_value = ID_VALUE;
-        ADDR_VERSION: read_value = VERSION_VALUE;
-        ADDR_CONFIG: read_value = CONFIG_VALUE;
+        ADDR_ID:            read_value = ID_VALUE;
+        ADDR_VERSION:       read_value = VERSION_VALUE;
+        ADDR_CONFIG:        read_value = CONFIG_VALUE;
         ADDR_CTRL: begin
           read_value[CTRL_ENABLE]       = cfg_r.enable;
           read_value[CTRL_TRACK_ENABLE] = cfg_r.track_enable;
           writable                      = 1'b1;
           value_ok                      = !(i_pwdata[CTRL_COMMIT] && i_reconf_status.staging_lost);
         end
-        ADDR_STATUS: read_value = status_value;
+        ADDR_STATUS:        read_value = status_value;
         ADDR_L_NEXT: begin
           read_value[L_W-1:0] = cfg_r.next_l;
           writable = 1'b1;
@@ -219,7 +236,7 @@ module eru_regs
           writable         = 1'b1;
           value_ok         = i_pwdata[15:0] != '0;
         end
-        ADDR_TRAIN_STATUS: read_value = '0;
+        ADDR_TRAIN_STATUS:  read_value = train_value;
         ADDR_TRACK_CTRL: begin
           read_value[3:0] = cfg_r.track_shift;
           read_value[31:16] = cfg_r.track_interval;
@@ -232,9 +249,14 @@ module eru_regs
           writable         = 1'b1;
           value_ok         = i_pwdata[15:0] != '0;
         end
-        ADDR_MON_BITS_LO, ADDR_MON_BITS_HI, ADDR_MON_ERRORS, ADDR_MON_LOCK_LOSS,
-        ADDR_MON_QUALITY, ADDR_MON_CLIPPED, ADDR_MON_SATURATED, ADDR_MON_SQUELCHED:
-        read_value = '0;
+        ADDR_MON_BITS_LO:   read_value = i_mon_counters.bits[COUNTER_W-1:0];
+        ADDR_MON_BITS_HI:   read_value = APB_DATA_W'(i_mon_counters.bits[MON_BITS_W-1:COUNTER_W]);
+        ADDR_MON_ERRORS:    read_value = i_mon_counters.errors;
+        ADDR_MON_LOCK_LOSS: read_value = APB_DATA_W'(i_mon_counters.losses);
+        ADDR_MON_QUALITY:   read_value = i_mon_counters.quality;
+        ADDR_MON_CLIPPED:   read_value = i_mon_counters.clipped;
+        ADDR_MON_SATURATED: read_value = i_mon_counters.saturated;
+        ADDR_MON_SQUELCHED: read_value = i_mon_counters.squelched;
         ADDR_IRQ_STATUS: begin
           read_value[IRQ_W-1:0] = irq_status_r;
           writable              = 1'b1;
@@ -254,7 +276,7 @@ module eru_regs
           read_value[8]   = ~i_table_info.bank;
           read_value[9]   = i_reconf_status.locked;
         end
-        default: mapped = 1'b0;
+        default:            mapped = 1'b0;
       endcase
     end
   end

@@ -39,17 +39,15 @@ module eru_top
   host_req_t                                                                      host_req;
   irq_t                                                                           ingress_events;
   irq_t                                                                           reconf_events;
+  irq_t                                                                           train_events;
+  irq_t                                                                           mon_events;
   logic                                                                           ingress_los;
   logic                                                                           ingress_stuck;
 
   logic                                                                           word_valid;
   sample_t         [     SAMPLES-1:0]                                             word_samples;
   word_flags_t                                                                    word_flags;
-  // The clip count and the tap feed the monitor, trainer and tracker, which
-  // are not in this build yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [CLIP_COUNT_W-1:0]                                             word_clip_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                           word_flush;
 
   symbol_samples_t [      BLOCKS-1:0][   BLOCK_SPAN-1:0]                          block_samples;
@@ -75,13 +73,25 @@ module eru_top
   word_tag_t       [      BLOCKS-1:0]                                             merge_tags;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off UNUSEDSIGNAL */
   tap_t                                                                           tap;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   table_write_t                                                                   host_write;
   logic                                                                           host_write_ready;
   reconf_status_t                                                                 reconf_status;
+  logic                                                                           serve;
+
+  logic                                                                           load_request;
+  logic                                                                           load_grant;
+  table_write_t                                                                   train_write;
+  train_status_t                                                                  train_status;
+  logic                                                                           train_idle;
+
+  logic                                                                           track_request;
+  table_write_t                                                                   track_write;
+  logic                                                                           track_applied;
+
+  mon_counters_t                                                                  mon_counters;
+  logic                                                                           mon_locked;
 
   // ===========================================================================
   // Registers
@@ -108,9 +118,12 @@ module eru_top
       .i_banks           (banks),
       .i_table_info      (table_info),
       .i_reconf_status   (reconf_status),
+      .i_train_status    (train_status),
+      .i_mon_counters    (mon_counters),
+      .i_mon_locked      (mon_locked),
       .i_ingress_los     (ingress_los),
       .i_ingress_stuck   (ingress_stuck),
-      .i_events          (ingress_events | reconf_events)
+      .i_events          (ingress_events | reconf_events | train_events | mon_events)
   );
 
   // ===========================================================================
@@ -231,12 +244,77 @@ module eru_top
       .i_host_req        (host_req),
       .i_host_write      (host_write),
       .o_host_write_ready(host_write_ready),
+      .i_load_request    (load_request),
+      .o_load_grant      (load_grant),
+      .i_train_write     (train_write),
+      .i_track_request   (track_request),
+      .i_track_write     (track_write),
+      .o_track_applied   (track_applied),
       .i_banks           (banks),
       .i_table_info      (table_info),
       .o_table_write     (table_write),
       .o_table_ctrl      (table_ctrl),
       .o_status          (reconf_status),
+      .o_serve           (serve),
       .o_events          (reconf_events)
+  );
+
+  // ===========================================================================
+  // Trainer
+  // ===========================================================================
+
+  eru_train u_train (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cfg),
+      .i_retrain     (host_req.retrain),
+      .i_tap         (tap),
+      .i_table_info  (table_info),
+      .i_banks       (banks),
+      .o_load_request(load_request),
+      .i_load_grant  (load_grant),
+      .i_load_done   (reconf_events[IRQ_TRAIN_DONE]),
+      .o_table_write (train_write),
+      .o_status      (train_status),
+      .o_idle        (train_idle),
+      .o_events      (train_events)
+  );
+
+  // ===========================================================================
+  // Tracker
+  // ===========================================================================
+
+  eru_track u_track (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_tap           (tap),
+      .i_table_info    (table_info),
+      .i_trainer_idle  (train_idle),
+      .i_staging       (reconf_status.staging),
+      .i_serve         (serve),
+      .i_table_write   (table_write),
+      .o_write         (track_write),
+      .i_applied       (track_applied),
+      .o_commit_request(track_request)
+  );
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+
+  eru_mon u_mon (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (cfg),
+      .i_snapshot  (host_req.snapshot),
+      .i_tap       (tap),
+      .i_banks     (banks),
+      .i_clip_valid(word_valid),
+      .i_clip_count(word_clip_count),
+      .o_counters  (mon_counters),
+      .o_locked    (mon_locked),
+      .o_events    (mon_events)
   );
 
 endmodule

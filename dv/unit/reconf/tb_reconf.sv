@@ -11,7 +11,7 @@ module tb_reconf;
 
   localparam int CYCLE_LIMIT = 400_000;
   localparam int WAIT_LIMIT = 900;
-  localparam int IDLE_LIMIT = 400;
+  localparam int IDLE_LIMIT = 2500;
 
   // Operation timing as the interface specification gives it. The reduced
   // build has two radix-4 steps fewer, so its drain is four cycles shorter.
@@ -20,12 +20,21 @@ module tb_reconf;
   localparam int L_CHANGE_CYCLES = PATTERNS + DRAIN + 2;
   localparam int HOST_WAIT_MAX = 822;
 
+  // Training load: pattern q is written in cycle s + 24 + 12q and the swap is
+  // in the cycle of the last write.
+  localparam int TRAIN_FIRST_WRITE = 24;
+  localparam int TRAIN_WRITE_SLOT = 12;
+  localparam int LOAD_SWAP_AT = TRAIN_FIRST_WRITE + TRAIN_WRITE_SLOT * (PATTERNS - 1);
+  localparam int LOAD_CYCLES = (SYMBOLS == 128) ? 822 : 242;
+
   localparam logic [31:0] BIT_COMMIT = 32'h0000_0100;
   localparam logic [31:0] BIT_L_CHANGE = 32'h0000_0200;
   localparam logic [31:0] BIT_STAGING_CLEAR = 32'h0000_1000;
 
   localparam int KIND_COMMIT = 0;
   localparam int KIND_L_CHANGE = 1;
+  localparam int KIND_LOAD = 2;
+  localparam int KIND_TRACK = 3;
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -74,6 +83,17 @@ module tb_reconf;
   irq_t                  tb_events;
   logic                  ingress_los;
   logic                  ingress_stuck;
+  train_status_t         train_status;
+  mon_counters_t         mon_counters;
+  logic                  mon_locked;
+
+  logic                  load_request;
+  logic                  load_grant;
+  table_write_t          train_write;
+  logic                  track_request;
+  table_write_t          track_write;
+  logic                  track_applied;
+  logic                  reconf_serve;
 
   eru_regs u_regs (
       .i_clk             (clk),
@@ -96,6 +116,9 @@ module tb_reconf;
       .i_banks           (banks),
       .i_table_info      (table_info),
       .i_reconf_status   (status),
+      .i_train_status    (train_status),
+      .i_mon_counters    (mon_counters),
+      .i_mon_locked      (mon_locked),
       .i_ingress_los     (ingress_los),
       .i_ingress_stuck   (ingress_stuck),
       .i_events          (tb_events | reconf_events)
@@ -108,11 +131,18 @@ module tb_reconf;
       .i_host_req        (host_req),
       .i_host_write      (host_write),
       .o_host_write_ready(host_write_ready),
+      .i_load_request    (load_request),
+      .o_load_grant      (load_grant),
+      .i_train_write     (train_write),
+      .i_track_request   (track_request),
+      .i_track_write     (track_write),
+      .o_track_applied   (track_applied),
       .i_banks           (banks),
       .i_table_info      (table_info),
       .o_table_write     (table_write),
       .o_table_ctrl      (table_ctrl),
       .o_status          (status),
+      .o_serve           (reconf_serve),
       .o_events          (reconf_events)
   );
 
@@ -143,21 +173,28 @@ module tb_reconf;
   // ===========================================================================
 
   // Every entry is the cycle in which the event was seen at the unit ports.
-  int unsigned swap_cycles [            $];
-  int          swap_epochs [            $];
-  int          swap_ls     [            $];
-  int unsigned copy_cycles [            $];
-  int unsigned busy_rises  [            $];
-  int unsigned busy_falls  [            $];
-  int unsigned done_cycles [            $];
-  irq_t        done_bits   [            $];
-  int unsigned lost_cycles [            $];
-  int unsigned seq_cycles  [            $];
-  int          seq_patterns[            $];
-  entry_t      seq_entries [            $];
-  int unsigned host_cycles [            $];
+  int unsigned swap_cycles   [            $];
+  int          swap_epochs   [            $];
+  int          swap_ls       [            $];
+  int unsigned copy_cycles   [            $];
+  int unsigned busy_rises    [            $];
+  int unsigned busy_falls    [            $];
+  int unsigned done_cycles   [            $];
+  irq_t        done_bits     [            $];
+  int unsigned lost_cycles   [            $];
+  int unsigned seq_cycles    [            $];
+  int          seq_patterns  [            $];
+  entry_t      seq_entries   [            $];
+  int unsigned host_cycles   [            $];
+  int unsigned serve_cycles  [            $];
+  int unsigned grant_cycles  [            $];
+  int unsigned train_cycles  [            $];
+  int          train_patterns[            $];
+  entry_t      train_logged  [            $];
+  int unsigned applied_cycles[            $];
+  int unsigned track_cycles  [            $];
   logic        busy_prev;
-  bit          irq_seen    [CYCLE_LIMIT+2];
+  bit          irq_seen      [CYCLE_LIMIT+2];
 
   localparam irq_t DONE_MASK = irq_t'((1 << IRQ_COMMIT_DONE) | (1 << IRQ_L_CHANGE_DONE)
       | (1 << IRQ_TRAIN_DONE) | (1 << IRQ_TRACK_COMMIT));
@@ -185,6 +222,25 @@ module tb_reconf;
         seq_entries.push_back(table_write.entry);
       end
       if (table_write.valid && table_write.src == SRC_HOST) host_cycles.push_back(cycle);
+      if (reconf_serve) serve_cycles.push_back(cycle);
+      if (load_grant) begin
+        check(load_request, "load granted with no request");
+        grant_cycles.push_back(cycle);
+      end
+      if (table_write.valid && table_write.src == SRC_TRAIN) begin
+        train_cycles.push_back(cycle);
+        train_patterns.push_back(int'(table_write.pattern));
+        train_logged.push_back(table_write.entry);
+      end
+      if (track_applied) begin
+        applied_cycles.push_back(cycle);
+        check(track_write.valid && table_write == track_write,
+              "applied tracker write not on the port");
+      end
+      if (table_write.valid && table_write.src == SRC_TRACK) begin
+        track_cycles.push_back(cycle);
+        check(track_applied, "tracker write on the port without being applied");
+      end
     end
   end
 
@@ -202,7 +258,68 @@ module tb_reconf;
     seq_patterns.delete();
     seq_entries.delete();
     host_cycles.delete();
+    serve_cycles.delete();
+    grant_cycles.delete();
+    train_cycles.delete();
+    train_patterns.delete();
+    train_logged.delete();
+    applied_cycles.delete();
+    track_cycles.delete();
   endtask
+
+  // ===========================================================================
+  // Trainer and tracker ports
+  // ===========================================================================
+
+  // Tests schedule this traffic by cycle. The trainer holds its request up
+  // to the serve cycle, then writes pattern q in cycle s + 24 + 12q.
+  bit           load_raise    [int unsigned];
+  bit           load_drop     [int unsigned];
+  bit           track_pulse   [int unsigned];
+  table_write_t track_offer   [int unsigned];
+  entry_t       train_entries [PATTERNS];
+  bit           train_granted;
+  bit           train_running;
+  int unsigned  train_grant;
+  int           train_next;
+
+  initial begin : port_agent
+    forever begin
+      @(posedge clk);
+      if (rst_n && load_grant) begin
+        train_grant   = cycle;
+        train_granted = 1'b1;
+      end
+
+      @(negedge clk);
+      train_write   = '0;
+      track_request = track_pulse.exists(cycle);
+      track_write   = track_offer.exists(cycle) ? track_offer[cycle] : '0;
+      if (!rst_n) begin
+        load_request  = 1'b0;
+        train_granted = 1'b0;
+        train_running = 1'b0;
+      end else begin
+        if (load_raise.exists(cycle)) load_request = 1'b1;
+        if (load_drop.exists(cycle)) load_request = 1'b0;
+        if (train_granted) begin
+          load_request  = 1'b0;
+          train_granted = 1'b0;
+          train_running = 1'b1;
+          train_next    = 0;
+        end
+        if (train_running && cycle == train_grant + TRAIN_FIRST_WRITE + TRAIN_WRITE_SLOT * train_next)
+        begin
+          train_write.valid   = 1'b1;
+          train_write.src     = SRC_TRAIN;
+          train_write.pattern = pattern_t'(train_next);
+          train_write.entry   = train_entries[train_next];
+          train_next++;
+          if (train_next == PATTERNS) train_running = 1'b0;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // APB master
@@ -302,7 +419,8 @@ module tb_reconf;
     int count;
     count = 0;
     repeat (2) @(negedge clk);
-    while (status.busy || status.pend_commit || status.pend_l_change) begin
+    while (status.busy || status.pend_commit || status.pend_l_change || status.pend_load
+           || status.pend_track || load_request || train_running) begin
       @(negedge clk);
       count++;
       if (count > IDLE_LIMIT) $fatal(1, "tb_reconf: sequencer never idle");
@@ -411,7 +529,7 @@ module tb_reconf;
     exp_staging  = 1'b0;
   endtask
 
-  task automatic expect_status();
+  function automatic logic [31:0] status_word();
     logic [31:0] expected;
     expected = '0;
     expected[3:0] = 4'(exp_epoch);
@@ -421,7 +539,13 @@ module tb_reconf;
     expected[15] = exp_acquired;
     expected[16] = ingress_los;
     expected[17] = ingress_stuck;
-    expect_reg(ADDR_STATUS, expected);
+    expected[18] = train_status.locked;
+    expected[19] = mon_locked;
+    return expected;
+  endfunction
+
+  task automatic expect_status();
+    expect_reg(ADDR_STATUS, status_word());
   endtask
 
   task automatic check_tables();
@@ -457,14 +581,41 @@ module tb_reconf;
     int unsigned swap_at;
     int unsigned bound;
     irq_t        done;
-    swap_at = (kind == KIND_L_CHANGE) ? serve + PATTERNS : serve;
-    bound   = (kind == KIND_L_CHANGE) ? L_CHANGE_CYCLES : COMMIT_CYCLES;
-    done    = irq_t'(1 << ((kind == KIND_L_CHANGE) ? IRQ_L_CHANGE_DONE : IRQ_COMMIT_DONE));
+    bit          granted;
+    case (kind)
+      KIND_L_CHANGE: begin
+        swap_at = serve + PATTERNS;
+        bound   = L_CHANGE_CYCLES;
+        done    = irq_t'(1 << IRQ_L_CHANGE_DONE);
+      end
+      KIND_LOAD: begin
+        swap_at = serve + LOAD_SWAP_AT;
+        bound   = LOAD_CYCLES;
+        done    = irq_t'(1 << IRQ_TRAIN_DONE);
+      end
+      KIND_TRACK: begin
+        swap_at = serve;
+        bound   = COMMIT_CYCLES;
+        done    = irq_t'(1 << IRQ_TRACK_COMMIT);
+      end
+      default: begin
+        swap_at = serve;
+        bound   = COMMIT_CYCLES;
+        done    = irq_t'(1 << IRQ_COMMIT_DONE);
+      end
+    endcase
     if (swap_cycles.size() <= index || copy_cycles.size() <= index || busy_rises.size() <= index
-        || busy_falls.size() <= index || done_cycles.size() <= index) begin
+        || busy_falls.size() <= index || done_cycles.size() <= index
+        || serve_cycles.size() <= index) begin
       check(1'b0, $sformatf("operation %0d served in %0d left no complete log", index, serve));
       return;
     end
+    check(serve_cycles[index] == serve, $sformatf(
+          "serve output in %0d, expected %0d", serve_cycles[index], serve));
+    granted = 1'b0;
+    foreach (grant_cycles[i]) if (grant_cycles[i] == serve) granted = 1'b1;
+    check((kind == KIND_LOAD) == granted, $sformatf(
+          "load grant %s in the serve cycle %0d", granted ? "raised" : "missing", serve));
     check(swap_cycles[index] == swap_at, $sformatf(
           "swap in %0d, expected %0d", swap_cycles[index], swap_at));
     check(swap_epochs[index] == epoch, $sformatf(
@@ -489,6 +640,8 @@ module tb_reconf;
           "%0d copies, expected %0d", copy_cycles.size(), operations));
     check(done_cycles.size() == operations, $sformatf(
           "%0d done events, expected %0d", done_cycles.size(), operations));
+    check(serve_cycles.size() == operations, $sformatf(
+          "%0d serve cycles, expected %0d", serve_cycles.size(), operations));
   endtask
 
   // Checks the pattern writes of an L change served in cycle serve.
@@ -552,6 +705,144 @@ module tb_reconf;
       write_shadow(p, random_entry());
     end
     commit_idle();
+  endtask
+
+  // ===========================================================================
+  // Training loads and tracker commits
+  // ===========================================================================
+
+  task automatic prepare_load();
+    /*verilator unroll_disable*/
+    for (int q = 0; q < PATTERNS; q++) begin
+      train_entries[q] = random_entry();
+    end
+  endtask
+
+  task automatic model_load();
+    model_swap(train_entries, exp_l);
+    exp_acquired = 1'b1;
+    if (exp_staging) begin
+      exp_staging      = 1'b0;
+      exp_staging_lost = 1'b1;
+    end
+  endtask
+
+  task automatic model_track_commit();
+    model_swap(exp_shadow, exp_l);
+  endtask
+
+  // Checks the trainer writes of a load served in cycle serve.
+  task automatic check_load_writes(input int first, input int unsigned serve);
+    int unsigned at;
+    if (train_cycles.size() < first + PATTERNS) begin
+      check(1'b0, $sformatf(
+            "%0d trainer writes, expected %0d", train_cycles.size(), first + PATTERNS));
+      return;
+    end
+    /*verilator unroll_disable*/
+    for (int q = 0; q < PATTERNS; q++) begin
+      at = serve + TRAIN_FIRST_WRITE + TRAIN_WRITE_SLOT * q;
+      check(train_cycles[first+q] == at, $sformatf(
+            "trainer write %0d in %0d, expected %0d", q, train_cycles[first+q], at));
+      check(train_patterns[first+q] == q && train_logged[first+q] == train_entries[q], $sformatf(
+            "trainer write %0d reached the shadow changed", q));
+    end
+  endtask
+
+  function automatic table_write_t random_offer();
+    table_write_t offer;
+    offer.valid   = 1'b1;
+    offer.src     = SRC_TRACK;
+    offer.pattern = pattern_t'($urandom_range(PATTERNS - 1));
+    offer.entry   = random_entry();
+    return offer;
+  endfunction
+
+  task automatic apply_offer(input int unsigned at);
+    exp_shadow[track_offer[at].pattern] = track_offer[at].entry;
+  endtask
+
+  // Compares the applied tracker candidates and their port writes with the
+  // cycles given.
+  task automatic check_applied(input int unsigned expected[$]);
+    check(applied_cycles.size() == expected.size() && track_cycles.size() == expected.size(),
+          $sformatf(
+          "%0d candidates applied and %0d written, expected %0d",
+          applied_cycles.size(),
+          track_cycles.size(),
+          expected.size()
+          ));
+    foreach (expected[i]) begin
+      if (i < applied_cycles.size() && i < track_cycles.size()) begin
+        check(applied_cycles[i] == expected[i] && track_cycles[i] == expected[i], $sformatf(
+              "candidate applied in %0d, expected %0d", applied_cycles[i], expected[i]));
+      end
+    end
+  endtask
+
+  // A load to an idle sequencer, with STATUS read in the cycles before and
+  // after its serve cycle and tracker candidates around it.
+  task automatic load_idle();
+    int unsigned request;
+    int unsigned offers  [$];
+    int unsigned expected[$];
+    int          epoch;
+    check(!exp_staging, "load_idle needs staging off");
+    prepare_load();
+    clear_logs();
+    request = cycle + 2;
+    load_raise[request] = 1'b1;
+    offers = '{
+        request - 1,
+        request,
+        request + 1,
+        request + LOAD_SWAP_AT,
+        request + LOAD_CYCLES - 1,
+        request + LOAD_CYCLES
+    };
+    foreach (offers[i]) track_offer[offers[i]] = random_offer();
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == request - 1, "STATUS read before the load misplaced");
+    check(last_rdata[15] == exp_acquired && !last_rdata[8] && !last_rdata[11],
+          "ACQUIRED, BUSY or PEND_LOAD wrong before the load");
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == request + 1, "STATUS read after the load serve misplaced");
+    check(last_rdata[8] && last_rdata[15] == exp_acquired && !last_rdata[11],
+          "BUSY, ACQUIRED or PEND_LOAD wrong after the load serve");
+    check(last_rdata[3:0] == 4'(exp_epoch), "epoch changed before the load swap");
+
+    // ACQUIRED rises at the end of the swap cycle, not at the serve
+    wait_until_end_of(request + LOAD_SWAP_AT - 2);
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == request + LOAD_SWAP_AT, "STATUS read in the swap cycle misplaced");
+    check(last_rdata[15] == exp_acquired && last_rdata[3:0] == 4'(exp_epoch),
+          "ACQUIRED or epoch changed before the end of the load swap");
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_rdata[15] && last_rdata[3:0] == 4'((exp_epoch + 1) % 16),
+          "ACQUIRED low or epoch not advanced after the load swap");
+    wait_idle();
+    check_counts(1);
+    check(grant_cycles.size() == 1 && grant_cycles[0] == request, "load grant misplaced");
+    epoch = exp_epoch;
+    check_operation(0, KIND_LOAD, request, (epoch + 1) % 16, exp_l);
+    check_load_writes(0, request);
+    expected = '{request - 1, request + LOAD_CYCLES};
+    check_applied(expected);
+    apply_offer(request - 1);
+    model_load();
+    apply_offer(request + LOAD_CYCLES);
+    check_tables();
+  endtask
+
+  task automatic track_idle();
+    int unsigned request;
+    clear_logs();
+    request = cycle + 1;
+    track_pulse[request] = 1'b1;
+    wait_idle();
+    check_counts(1);
+    check_operation(0, KIND_TRACK, request, (exp_epoch + 1) % 16, exp_l);
+    model_track_commit();
   endtask
 
   // ===========================================================================
@@ -1142,7 +1433,355 @@ module tb_reconf;
     commit_idle();
   endtask
 
+  // ===========================================================================
+  // Trainer, tracker and monitor status
+  // ===========================================================================
+
+  function automatic mon_counters_t random_counters();
+    return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  function automatic logic [31:0] unit_word(input logic [11:0] addr);
+    case (addr)
+      ADDR_TRAIN_STATUS: begin
+        return 32'(train_status.state) | 32'(train_status.failed) << 4
+            | 32'(train_status.done) << 5 | 32'(train_status.count) << 12;
+      end
+      ADDR_STATUS:        return status_word();
+      ADDR_MON_BITS_LO:   return mon_counters.bits[31:0];
+      ADDR_MON_BITS_HI:   return 32'(mon_counters.bits[47:32]);
+      ADDR_MON_ERRORS:    return mon_counters.errors;
+      ADDR_MON_LOCK_LOSS: return 32'(mon_counters.losses);
+      ADDR_MON_QUALITY:   return mon_counters.quality;
+      ADDR_MON_CLIPPED:   return mon_counters.clipped;
+      ADDR_MON_SATURATED: return mon_counters.saturated;
+      ADDR_MON_SQUELCHED: return mon_counters.squelched;
+      default:            return 32'hDEAD_BEEF;
+    endcase
+  endfunction
+
+  // The inputs change in the access cycle, so the read shows that cycle's
+  // values and not those of the setup cycle.
+  task automatic test_unit_status();
+    logic          [11:0] addrs    [10];
+    train_status_t        train;
+    mon_counters_t        counters;
+    logic                 locked;
+    addrs = '{
+        ADDR_TRAIN_STATUS,
+        ADDR_STATUS,
+        ADDR_MON_BITS_LO,
+        ADDR_MON_BITS_HI,
+        ADDR_MON_ERRORS,
+        ADDR_MON_LOCK_LOSS,
+        ADDR_MON_QUALITY,
+        ADDR_MON_CLIPPED,
+        ADDR_MON_SATURATED,
+        ADDR_MON_SQUELCHED
+    };
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 12; i++) begin
+      foreach (addrs[a]) begin
+        train = train_status_t'($bits(train_status_t)'($urandom));
+        if (i < 4) train.state = train_state_t'(i);
+        counters = random_counters();
+        locked   = 1'($urandom);
+        if (i == 4) begin
+          train    = '1;
+          counters = '1;
+          locked   = 1'b1;
+        end
+        fork
+          transfer(1'b0, addrs[a], '0, 4'h0);
+          begin
+            @(negedge clk);
+            train_status = train;
+            mon_counters = counters;
+            mon_locked   = locked;
+          end
+        join
+        check(!last_error && last_waits == 0, $sformatf("read of 0x%03h refused", addrs[a]));
+        check(last_rdata == unit_word(addrs[a]), $sformatf(
+              "0x%03h reads 0x%08h, expected 0x%08h", addrs[a], last_rdata, unit_word(addrs[a])));
+      end
+    end
+
+    train_status = '0;
+    mon_counters = '0;
+    mon_locked   = 1'b0;
+    foreach (addrs[a]) expect_reg(addrs[a], unit_word(addrs[a]));
+  endtask
+
+  // ===========================================================================
+  // Training loads
+  // ===========================================================================
+
+  task automatic test_load();
+    int unsigned        request;
+    int unsigned        serve;
+    int unsigned        unlock;
+    int                 epoch;
+    int                 l_to;
+    entry_t             expected[PATTERNS];
+    entry_t             entry;
+    logic        [31:0] data;
+
+    // idle load and its done event
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    load_idle();
+    expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_TRAIN_DONE));
+
+    // a request in the access cycle of the first staging write is served in
+    // the next cycle and discards the staging
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    prepare_load();
+    clear_logs();
+    request = cycle + 1;
+    load_raise[request] = 1'b1;
+    write_shadow(9, random_entry());
+    check(last_access == request, "staging write misplaced");
+    wait_idle();
+    check_counts(1);
+    check(lost_cycles.size() == 1 && lost_cycles[0] == request + 1,
+          "STAGING_LOST event of the load misplaced");
+    check_operation(0, KIND_LOAD, request + 1, (exp_epoch + 1) % 16, exp_l);
+    check_load_writes(0, request + 1);
+    model_load();
+    check_tables();
+    expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_TRAIN_DONE | 1 << IRQ_STAGING_LOST));
+    write_reg(ADDR_CTRL, BIT_STAGING_CLEAR);
+    exp_staging_lost = 1'b0;
+    expect_status();
+
+    // an L change and a commit requested during a load wait for its unlock
+    l_to = (exp_l == L_MAX) ? L_MIN : exp_l + 1;
+    write_reg(ADDR_L_NEXT, 32'(l_to));
+    prepare_load();
+    clear_logs();
+    request = cycle + 1;
+    load_raise[request] = 1'b1;
+    wait_until_end_of(request + 9);
+    write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
+    expect_reg(ADDR_STATUS, 32'(1 << 15 | 1 << 10 | 1 << 9 | 1 << 8 | exp_l << 4 | exp_epoch));
+    wait_idle();
+    check_counts(3);
+    unlock = request + LOAD_CYCLES;
+    epoch  = exp_epoch;
+    check_operation(0, KIND_LOAD, request, (epoch + 1) % 16, exp_l);
+    check_load_writes(0, request);
+    model_load();
+    form_l_change(l_to, expected);
+    check_operation(1, KIND_L_CHANGE, unlock, (epoch + 2) % 16, l_to);
+    check_l_change_writes(0, unlock, expected);
+    model_swap(expected, l_to);
+    check_operation(2, KIND_COMMIT, unlock + L_CHANGE_CYCLES, (epoch + 3) % 16, l_to);
+    model_commit();
+    check_tables();
+
+    // every kind wanted at once is served in priority order
+    l_to = (exp_l == L_MAX) ? L_MIN : exp_l + 1;
+    write_reg(ADDR_L_NEXT, 32'(l_to));
+    prepare_load();
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve = last_access + 1;
+    unlock = serve + COMMIT_CYCLES;
+    request = cycle + 1;
+    load_raise[request] = 1'b1;
+    track_pulse[request+1] = 1'b1;
+    write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
+    expect_reg(ADDR_STATUS,
+               32'(1 << 15 | 1 << 12 | 1 << 11 | 1 << 10 | 1 << 9 | 1 << 8
+               | exp_l << 4 | (exp_epoch + 1) % 16));
+    wait_idle();
+    check_counts(5);
+    epoch = exp_epoch;
+    check_operation(0, KIND_COMMIT, serve, (epoch + 1) % 16, exp_l);
+    model_commit();
+    form_l_change(l_to, expected);
+    check_operation(1, KIND_L_CHANGE, unlock, (epoch + 2) % 16, l_to);
+    check_l_change_writes(0, unlock, expected);
+    model_swap(expected, l_to);
+    unlock += L_CHANGE_CYCLES;
+    check_operation(2, KIND_COMMIT, unlock, (epoch + 3) % 16, l_to);
+    model_commit();
+    unlock += COMMIT_CYCLES;
+    check_operation(3, KIND_LOAD, unlock, (epoch + 4) % 16, l_to);
+    check_load_writes(0, unlock);
+    model_load();
+    unlock += LOAD_CYCLES;
+    check_operation(4, KIND_TRACK, unlock, (epoch + 5) % 16, l_to);
+    model_track_commit();
+    check_tables();
+
+    // a withdrawn request is never served
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve = last_access + 1;
+    request = cycle + 1;
+    load_raise[request] = 1'b1;
+    load_drop[request+6] = 1'b1;
+    model_commit();
+    @(negedge clk);
+    expect_reg(ADDR_STATUS, status_word() | 32'(1 << 11 | 1 << 8));
+    wait_until_end_of(request + 6);
+    expect_reg(ADDR_STATUS, status_word() | 32'(1 << 8));
+    wait_idle();
+    check_counts(1);
+    check(grant_cycles.size() == 0, "withdrawn load request granted");
+    check_operation(0, KIND_COMMIT, serve, exp_epoch, exp_l);
+
+    // a shadow write waits for the unlock of a load
+    prepare_load();
+    clear_logs();
+    request = cycle + 1;
+    load_raise[request] = 1'b1;
+    @(negedge clk);
+    entry       = random_entry();
+    data        = $urandom;
+    data[8:0]   = entry[0];
+    data[24:16] = entry[1];
+    write_reg(12'(32'h500 + 4 * 1), data);
+    check(last_access == request + LOAD_CYCLES, $sformatf(
+          "write during a load completed in %0d, expected %0d", last_access, request + LOAD_CYCLES
+          ));
+    check(last_waits == LOAD_CYCLES - 1 && last_waits <= HOST_WAIT_MAX, $sformatf(
+          "write waited %0d cycles for a load", last_waits));
+    check_counts(1);
+    check_operation(0, KIND_LOAD, request, (exp_epoch + 1) % 16, exp_l);
+    check_load_writes(0, request);
+    model_load();
+    exp_shadow[1] = entry;
+    exp_staging   = 1'b1;
+    check_tables();
+    commit_idle();
+    check_tables();
+  endtask
+
+  // ===========================================================================
+  // Tracker commits and candidates
+  // ===========================================================================
+
+  task automatic test_track();
+    int unsigned serve;
+    int unsigned unlock;
+    int unsigned first;
+    int unsigned expected[$];
+    int          epoch;
+
+    // idle request and its done event
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    track_idle();
+    check_tables();
+    expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_TRACK_COMMIT));
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+
+    // requests merge while pending, and one in the serve cycle stays pending
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve = last_access + 1;
+    unlock = serve + COMMIT_CYCLES;
+    track_pulse[serve+3] = 1'b1;
+    track_pulse[serve+9] = 1'b1;
+    track_pulse[unlock] = 1'b1;
+    epoch = exp_epoch;
+    model_commit();
+    wait_until_end_of(serve + 10);
+    expect_reg(ADDR_STATUS, status_word() | 32'(1 << 12 | 1 << 8));
+    wait_idle();
+    check_counts(3);
+    check_operation(0, KIND_COMMIT, serve, (epoch + 1) % 16, exp_l);
+    check_operation(1, KIND_TRACK, unlock, (epoch + 2) % 16, exp_l);
+    check_operation(2, KIND_TRACK, unlock + COMMIT_CYCLES, (epoch + 3) % 16, exp_l);
+    model_track_commit();
+    model_track_commit();
+    check_tables();
+
+    // a request while staging is not taken
+    write_shadow(11, random_entry());
+    clear_logs();
+    track_pulse[cycle+1] = 1'b1;
+    repeat (4) @(negedge clk);
+    check(serve_cycles.size() == 0, "tracker commit taken while staging");
+    expect_status();
+    commit_idle();
+
+    // the first host shadow write cancels a pending tracker commit
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve = last_access + 1;
+    unlock = serve + COMMIT_CYCLES;
+    track_pulse[cycle+1] = 1'b1;
+    repeat (2) @(negedge clk);
+    check(status.pend_track, "tracker commit not pending during a commit");
+    epoch = exp_epoch;
+    model_commit();
+    write_shadow(12, random_entry());
+    check(last_access == unlock, "staging write not at unlock");
+    repeat (3) @(negedge clk);
+    check_counts(1);
+    check_operation(0, KIND_COMMIT, serve, (epoch + 1) % 16, exp_l);
+    expect_status();
+    commit_idle();
+
+    // a request in the access cycle of the first host shadow write is cancelled
+    clear_logs();
+    track_pulse[cycle+1] = 1'b1;
+    write_shadow(13, random_entry());
+    repeat (3) @(negedge clk);
+    check(serve_cycles.size() == 0, "tracker commit served after the first staging write");
+    expect_status();
+    commit_idle();
+    check_tables();
+
+    // candidates in every cycle around a commit
+    clear_logs();
+    first = cycle + 1;
+    /*verilator unroll_disable*/
+    for (int i = 0; i <= COMMIT_CYCLES + 4; i++) begin
+      track_offer[first+i] = random_offer();
+    end
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve = last_access + 1;
+    check(serve == first + 1, "commit serve misplaced");
+    wait_until_end_of(first + COMMIT_CYCLES + 4);
+    expected = '{first};
+    /*verilator unroll_disable*/
+    for (int unsigned at = serve + COMMIT_CYCLES; at <= first + COMMIT_CYCLES + 4; at++) begin
+      expected.push_back(at);
+    end
+    check_applied(expected);
+    check_counts(1);
+    check_operation(0, KIND_COMMIT, serve, (exp_epoch + 1) % 16, exp_l);
+    apply_offer(first);
+    model_commit();
+    /*verilator unroll_disable*/
+    for (int i = 1; i < expected.size(); i++) begin
+      apply_offer(expected[i]);
+    end
+    check_tables();
+
+    // a candidate loses to a host shadow write and staging holds off the next
+    clear_logs();
+    first = cycle + 1;
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 3; i++) begin
+      track_offer[first+i] = random_offer();
+    end
+    apply_offer(first);
+    @(negedge clk);
+    write_shadow(14, random_entry());
+    check(last_access == first + 1, "host write misplaced");
+    repeat (2) @(negedge clk);
+    expected = '{first};
+    check_applied(expected);
+    check(host_cycles.size() == 1 && host_cycles[0] == first + 1, "host write not on the port");
+    commit_idle();
+    check_tables();
+  endtask
+
   task automatic test_reset_in_operation();
+    int unsigned request;
     write_reg(ADDR_L_NEXT, 32'(L_MIN));
     write_reg(ADDR_IRQ_ENABLE, 32'h1FF);
     tb_events = irq_t'(1 << IRQ_LOS);
@@ -1175,10 +1814,38 @@ module tb_reconf;
     check(last_waits == 0, "first access after reset waited");
     test_reset_values();
 
-    // an L change alone does not make the table acquired
+    // an L change and a tracker commit leave ACQUIRED low, a load sets it
     l_change_idle(L_MIN);
     expect_status();
     check_tables();
+    track_idle();
+    check_tables();
+    load_idle();
+    expect_status();
+
+    // reset in the middle of a load
+    prepare_load();
+    clear_logs();
+    request = cycle + 1;
+    load_raise[request] = 1'b1;
+    wait_until_end_of(request + TRAIN_FIRST_WRITE + TRAIN_WRITE_SLOT * 3);
+    check(status.busy && train_cycles.size() == 4, "no load in progress before reset");
+    rst_n = 1'b0;
+    @(negedge clk);
+    repeat (3) begin
+      @(posedge clk);
+      check(
+          table_write == '0 && !table_ctrl.swap && !table_ctrl.copy && !load_grant && !reconf_serve
+              && !track_applied,
+          "sequencer active in reset");
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    model_reset();
+    test_reset_values();
+    check(grant_cycles.size() == 1 && !load_request, "load request survived reset");
+    check(train_cycles.size() == 4, "trainer writes after reset");
   endtask
 
   // ===========================================================================
@@ -1201,6 +1868,12 @@ module tb_reconf;
     tb_events     = '0;
     ingress_los   = 1'b0;
     ingress_stuck = 1'b0;
+    train_status  = '0;
+    mon_counters  = '0;
+    mon_locked    = 1'b0;
+    load_request  = 1'b0;
+    train_granted = 1'b0;
+    train_running = 1'b0;
     rst_n         = 1'b0;
 
     if (SYMBOLS == 128) begin
@@ -1209,6 +1882,10 @@ module tb_reconf;
             && LOAD_BOUND == HOST_WAIT_MAX,
           "package bounds differ from the specification");
     end
+    check(
+        LOAD_BOUND == LOAD_CYCLES && LOAD_SWAP == LOAD_SWAP_AT
+            && LOAD_SWAP_AT + DRAIN + 2 == LOAD_CYCLES,
+        "load timing differs from the specification");
 
     apply_reset(4);
     $display("tb_reconf: reset values");
@@ -1229,6 +1906,12 @@ module tb_reconf;
     test_staging();
     $display("tb_reconf: wait bound");
     test_wait_bound();
+    $display("tb_reconf: trainer and monitor status");
+    test_unit_status();
+    $display("tb_reconf: training loads");
+    test_load();
+    $display("tb_reconf: tracker commits and candidates");
+    test_track();
     $display("tb_reconf: reset in operation");
     test_reset_in_operation();
 
