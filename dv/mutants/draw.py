@@ -329,6 +329,12 @@ def default_test(file):
         return "unit_reconf"
     if name in ("eru_ingress", "eru_window", "eru_egress") and (ROOT / "dv/unit/edge/tb.f").is_file():
         return "unit_edge"
+    if name.startswith("eru_train") or name == "eru_prbs31":
+        return "unit_train"
+    if name == "eru_track":
+        return "unit_track"
+    if name.startswith("eru_mon"):
+        return "unit_mon"
     return "top_replay"
 
 
@@ -361,6 +367,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rows", type=int, default=30)
     parser.add_argument("--list", action="store_true", help="print the candidate faults and stop")
+    parser.add_argument("--files", nargs="*", default=None,
+                        help="draw only from these RTL files, for a unit that joins later")
     args = parser.parse_args()
 
     rtl_files = [line.strip() for line in (ROOT / "rtl/eru.f").read_text().splitlines()
@@ -380,7 +388,7 @@ def main():
     # Pools of candidate lines by kind
     pools = {"control": {}, "data": {}}
     for file in rtl_files:
-        if file in EXCLUDED:
+        if file in EXCLUDED or (args.files is not None and file not in args.files):
             continue
         for number, text, in_reset in candidate_lines(ROOT / file):
             faults = faults_for(text, in_reset)
