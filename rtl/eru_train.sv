@@ -715,8 +715,8 @@ module eru_train
 
   a_load_at_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_full && !restart |=> state_r == TRAIN_LOAD && count_r <= $past(
-      i_cfg.train_count
+      count_full && !restart |=> state_r == TRAIN_LOAD && count_r == $past(
+      count_next
   ));
 
   a_select_onehot :
