@@ -6,20 +6,24 @@
 # Arguments
 # =============================================================================
 
-# top out_dir sdc threads -lib FILE.. -rtl FILE..
+# top out_dir sdc threads -lib FILE.. -rtl FILE.. [-dont_use CELL..] [-param NAME=VALUE..]
 lassign $argv top out_dir sdc threads
-set libs    {}
-set sources {}
-set target  ""
+set libs     {}
+set sources  {}
+set dont_use {}
+set params   {}
+set target   ""
 foreach word [lrange $argv 4 end] {
   switch -- $word {
-    -lib    { set target libs }
-    -rtl    { set target sources }
-    default { lappend $target $word }
+    -lib      { set target libs }
+    -rtl      { set target sources }
+    -dont_use { set target dont_use }
+    -param    { set target params }
+    default   { lappend $target $word }
   }
 }
 if {$top eq "" || [llength $libs] == 0 || [llength $sources] == 0} {
-  puts stderr "synth.tcl: usage: top out_dir sdc threads -lib FILE.. -rtl FILE.."
+  puts stderr "synth.tcl: usage: top out_dir sdc threads -lib FILE.. -rtl FILE.. \[-dont_use CELL..\] \[-param NAME=VALUE..\]"
   exit 3
 }
 
@@ -29,8 +33,16 @@ if {$top eq "" || [llength $libs] == 0 || [llength $sources] == 0} {
 
 set_thread_count $threads
 read_liberty {*}$libs
-read_rtl -top $top {*}$sources
+if {[llength $dont_use] > 0} {
+  set_dont_use $dont_use
+}
+set overrides {}
+foreach param $params {
+  lappend overrides -parameter $param
+}
+read_rtl -top $top {*}$overrides {*}$sources
 link_design $top
+set for_synthesis 1
 read_sdc $sdc
 
 synthesize
