@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+# =============================================================================
+# summary.py : routed results table by unit and corner
+# =============================================================================
+
+import argparse
+import pathlib
+import re
+import sys
+
+CORNERS = ["WC", "BC"]
+SINGLE = ["nets_needed", "nets_unrouted", "cells", "flops", "area_um2"]
+BY_CORNER = ["setup_ps", "hold_ps", "setup_tns_ps", "hold_tns_ps"]
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+                     r"Peak memory: (\d+)KB\.$")
+
+
+class Unparsed(Exception):
+    pass
+
+
+def read_results(path):
+    single, by_corner = {}, {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] in SINGLE:
+            single[words[0]] = float(words[1])
+        elif len(words) == 3 and words[0] in BY_CORNER and words[1] in CORNERS:
+            by_corner[(words[0], words[1])] = float(words[2])
+        elif len(words) == 2 and words[0] == "unrouted_net":
+            continue
+        else:
+            raise Unparsed(f"unparsed line {line!r} in {path.name}")
+    missing = [key for key in SINGLE if key not in single]
+    missing += [f"{key} {corner}" for key in BY_CORNER for corner in CORNERS
+                if (key, corner) not in by_corner]
+    if missing:
+        raise Unparsed(f"{path.name} lacks {', '.join(missing)}")
+    return single, by_corner
+
+
+# Each step's log ends with the time and memory that the step took.
+def read_cost(logs):
+    seconds, peak, steps = 0.0, 0, 0
+    for log in sorted(logs):
+        for line in log.read_text(errors="replace").splitlines():
+            match = ELAPSED.match(line.strip())
+            if match:
+                hours, minutes, secs, kilobytes = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak = max(peak, int(kilobytes))
+                steps += 1
+    return seconds, peak, steps
+
+
+def count_violations(path):
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+
+
+def read_unit(folder, unit):
+    status = folder / unit / "status.txt"
+    if not status.is_file():
+        raise Unparsed("did not run")
+    if status.read_text().strip() != "pass":
+        raise Unparsed(status.read_text().strip())
+
+    base = pathlib.Path("asap7") / unit / "base"
+    results = folder / unit / "reports" / base / "eru_layout.txt"
+    drc = folder / unit / "reports" / base / "5_route_drc.rpt"
+    for path in (results, drc):
+        if not path.is_file():
+            raise Unparsed(f"no {path.name}")
+    single, by_corner = read_results(results)
+
+    seconds, peak, steps = read_cost((folder / unit / "logs" / base).glob("*.log"))
+    synth_seconds, synth_peak, synth_steps = read_cost([folder / unit / "synth" / "time.txt"])
+    if steps == 0 or synth_steps != 1:
+        raise Unparsed("no run time in the logs")
+    return {
+        "single": single,
+        "by_corner": by_corner,
+        "violations": count_violations(drc),
+        "minutes": (seconds + synth_seconds) / 60,
+        "peak_gb": max(peak, synth_peak) / 2**20,
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder", type=pathlib.Path)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    header = ["unit", "corner", "setup (ps)", "hold (ps)", "nets routed", "DRC", "cells",
+              "flip-flops", "area (um2)", "run time (min)", "peak memory (GB)", "result"]
+    rows = []
+    failures = 0
+    for unit in args.units:
+        try:
+            values = read_unit(args.folder, unit)
+        except (Unparsed, OSError, ValueError) as error:
+            rows.append([unit, "-"] + ["-"] * 9 + [f"FAIL {error}"])
+            failures += 1
+            continue
+
+        single = values["single"]
+        needed, unrouted = int(single["nets_needed"]), int(single["nets_unrouted"])
+        for corner in CORNERS:
+            setup = values["by_corner"][("setup_ps", corner)]
+            hold = values["by_corner"][("hold_ps", corner)]
+            faults = []
+            if unrouted:
+                faults.append(f"{unrouted} nets unrouted")
+            if values["violations"]:
+                faults.append(f"{values['violations']} DRC")
+            if setup < 0:
+                faults.append("setup")
+            if hold < 0:
+                faults.append("hold")
+            failures += bool(faults)
+            rows.append([unit, corner, f"{setup:.1f}", f"{hold:.1f}", f"{needed - unrouted}/{needed}",
+                         str(values["violations"]), f"{int(single['cells']):,}",
+                         f"{int(single['flops']):,}", f"{single['area_um2']:,.0f}",
+                         f"{values['minutes']:.1f}", f"{values['peak_gb']:.1f}",
+                         "FAIL " + ", ".join(faults) if faults else "met"])
+
+    widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
+    lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
+             for row in [header] + rows]
+    text = "\n".join(lines) + "\n"
+    (args.folder / "summary.txt").write_text(text)
+    print(text, end="")
+    print(f"pnr: {len(rows) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
