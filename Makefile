@@ -30,6 +30,7 @@ help:
 	@echo "make test     model tests, unit testbenches, top-level register and replay tests"
 	@echo "make elab     elaboration check for latches, loops, undriven and multiply driven nets"
 	@echo "make synth    unit-by-unit synthesis at 388.8 MHz, slow corner"
+	@echo "make pnr-units  layout of the widest units alone, slow and fast corners"
 	@echo "make mutants  deliberate one-line faults against their catching tests"
 	@echo "make ber      fixed-point against floating-point BER in the model"
 	@echo "make sva      unit testbenches in the second simulator, every SVA operator checked"
@@ -51,9 +52,26 @@ LINT_DIR      := $(BUILD)/lint
 LINT_WAIVERS  := rtl/lint/waivers.vlt
 FORMAT_FILES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: lint lint-checks lint-verilator lint-verilator-reduced lint-slang lint-slang-reduced lint-format
+.PHONY: lint lint-beside lint-checks lint-verilator lint-verilator-reduced lint-slang lint-slang-reduced lint-format
+
+# Asked for together with test, lint runs inside the test's parallel make,
+# so that the full-size lint overlaps the top-level build. Its verdict is
+# then the lint line of the test summary.
+LINT_BESIDE_TESTS := $(and $(filter lint,$(MAKECMDGOALS)),$(filter test,$(MAKECMDGOALS)))
+
 lint:
+ifeq ($(LINT_BESIDE_TESTS),)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) lint-checks
+else
+	@echo "lint: runs beside the tests, verdict in the test summary"
+endif
+
+lint-beside:
+	@mkdir -p $(STATUS_DIR)
+	@rc=0; $(MAKE) --no-print-directory -k lint-checks > $(STATUS_DIR)/lint.log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL see $(STATUS_DIR)/lint.log"; fi > $(STATUS_DIR)/lint.status; \
+	  [ $$rc -eq 0 ] || grep -vE '^make(\[[0-9]+\])?: ' $(STATUS_DIR)/lint.log | head -n 40
+	@echo "lint: $$(cat $(STATUS_DIR)/lint.status)"
 
 lint-checks: lint-verilator lint-verilator-reduced lint-slang lint-slang-reduced lint-format
 
@@ -91,13 +109,25 @@ TOP_TIMEOUT   ?= 900
 UNITS         := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 TOP_DIRECTED  := regs ops
 TOP_CASES      = $(shell sed -e 's/\#.*//' $(CASE_DIR)/tests.txt 2>/dev/null | awk 'NF {print $$1}')
-VLT_JOBS      ?= 0
+VLT_JOBS      ?= 2
+TOP_JOBS      ?= $(JOBS)
 VLT_FLAGS     := --binary --timing --timescale 1ps/1ps -Wall -Wno-fatal --assert -j $(VLT_JOBS) \
                  --x-assign unique --x-initial unique
-VLT_TOP_FLAGS := --output-split 20000 --output-split-cfuncs 2000 \
-                 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+VLT_TOP_FLAGS := --output-split 20000 --output-split-cfuncs 2000 --unroll-count 8 \
+                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VLT_FAIL      := %(Error|Fatal)|Assertion failed
+
+# Unit testbenches run for seconds, so -O1 is used. It compiles in about a
+# third of the time of the default -Os and the models run no slower.
+VLT_UNIT_OPT  := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 RUN_ARGS       = +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 TOP_RUNNER    := $(wildcard dv/tb/run_top.sh)
+
+# COVERAGE=1 adds line and branch coverage to the one full-size build, and
+# every top-level run then writes its own file to $(OUT)/top/coverage, ready
+# for merging. The tests are the same with or without it.
+COVERAGE      ?=
+COVERAGE_ARGS  = $(if $(COVERAGE),+verilator+coverage+file+$(abspath $(OUT))/top/coverage/$(TEST_NAME).dat)
 
 # Sources come from SRC and objects go to OUT, so that the mutant runner can
 # build a patched copy of rtl/ with the same rules. Runs start in the
@@ -106,28 +136,33 @@ SRC           ?= .
 OUT           ?= $(TEST_DIR)
 
 # Pass needs exit 0 and the testbench's own PASS line; a crash, a time-out
-# or a run with no verdict is never a pass.
+# or a run with no verdict is never a pass. The fifth argument replaces the
+# failure pattern of Verilator for another simulator.
 define judge
 	rc=0; start=$$(date +%s); timeout $(3) $(1) > $(2).log 2>&1 || rc=$$?; \
 	echo $$(($$(date +%s) - start)) > $(2).seconds; \
 	if [ $$rc -eq 124 ]; then verdict="TIMEOUT after $(3) s"; \
 	elif [ $$rc -gt 128 ]; then verdict="CRASH signal $$((rc - 128))"; \
-	elif grep -qE '%(Error|Fatal)|Assertion failed' $(2).log; then verdict="FAIL $$(grep -m1 -E '%(Error|Fatal)|Assertion failed' $(2).log | cut -c1-160)"; \
+	elif grep -qE '$(or $(5),$(VLT_FAIL))' $(2).log; then verdict="FAIL $$(grep -m1 -E '$(or $(5),$(VLT_FAIL))' $(2).log | cut -c1-160)"; \
 	elif [ $$rc -ne 0 ]; then verdict="NOVERDICT exit $$rc"; \
 	elif grep -qE '^PASS $(4)' $(2).log; then verdict=PASS; \
 	else verdict="NOVERDICT no PASS line"; fi; \
 	echo "$$verdict" > $(2).status
 endef
 
+# The top-level build is the longest job, so it is started first, and lint
+# and the second simulator fill the other cores.
 .PHONY: test test-all test-model test-units test-top test-top-runs
 test:
 	@rm -rf $(STATUS_DIR) && mkdir -p $(STATUS_DIR)
-	@$(MAKE) --no-print-directory -j$(JOBS) test-all || true
-	@$(PYTHON) dv/test_summary.py $(STATUS_DIR) $(KNOWN_ISSUES) $(TEST_REQUIRED) --cases $(CASE_DIR)/tests.txt
+	@$(MAKE) --no-print-directory -j$(JOBS) $(if $(LINT_BESIDE_TESTS),lint-beside) test-all || true
+	@$(PYTHON) dv/test_summary.py $(STATUS_DIR) $(KNOWN_ISSUES) $(TEST_REQUIRED) $(if $(LINT_BESIDE_TESTS),lint) \
+	  --cases $(CASE_DIR)/tests.txt --case-prefix top_ --case-prefix sva_top_
 
-TEST_REQUIRED := model top_cases top_build $(addprefix top_,$(TOP_DIRECTED)) $(addprefix unit_,$(UNITS))
+TEST_REQUIRED  = model top_cases top_build $(addprefix top_,$(TOP_DIRECTED)) $(addprefix unit_,$(UNITS)) \
+                 $(SVA_REQUIRED)
 
-test-all: test-model test-units test-top
+test-all: test-top test-units test-model test-sva
 
 test-model:
 	@mkdir -p $(STATUS_DIR)
@@ -146,7 +181,7 @@ unit-%:
 unit-build:
 	@mkdir -p $(OUT)/unit/$(UNIT) $(dir $(STATUS))
 	@rm -f $(STATUS).status $(STATUS).seconds $(OUT)/unit/$(UNIT)/Vtb_$(UNIT)
-	@(cd $(SRC) && $(VERILATOR) $(VLT_FLAGS) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
+	@(cd $(SRC) && $(VERILATOR) $(VLT_FLAGS) $(VLT_UNIT_OPT) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
 	    --Mdir $(abspath $(OUT))/unit/$(UNIT) -o Vtb_$(UNIT)) > $(OUT)/unit/$(UNIT)/build.log 2>&1 \
 	  || echo "BUILD_ERROR see $(OUT)/unit/$(UNIT)/build.log" > $(STATUS).status
 
@@ -172,7 +207,9 @@ top-build:
 	@mkdir -p $(OUT)/top $(STATUS_DIR)
 	@rc=0; \
 	  if [ -n "$(TOP_RUNNER)" ]; then \
-	    TB_BUILD=$(abspath $(OUT))/top TB_RTL=$(RTL_LIST) $(SRC)/$(TOP_RUNNER) build > $(OUT)/top/runner.log 2>&1 || rc=$$?; \
+	    TB_BUILD=$(abspath $(OUT))/top TB_RTL=$(RTL_LIST) TB_JOBS=$(TOP_JOBS) TB_COVERAGE=$(if $(COVERAGE),1,0) \
+	      $(SRC)/$(TOP_RUNNER) build \
+	      > $(OUT)/top/runner.log 2>&1 || rc=$$?; \
 	  else \
 	    mkdir -p $(OUT)/top/obj; \
 	    (cd $(SRC) && $(VERILATOR) $(VLT_FLAGS) $(VLT_TOP_FLAGS) --top-module tb_top -f $(RTL_LIST) -f dv/tb/tb.f \
@@ -194,7 +231,8 @@ top-run-%:
 .PHONY: top-run
 top-run:
 	@if grep -qx PASS $(STATUS_DIR)/top_build.status 2>/dev/null; then \
-	  $(call judge,$(abspath $(OUT))/top/obj/tb_top $(TEST_ARGS) $(RUN_ARGS),$(STATUS_DIR)/top_$(TEST_NAME),$(TOP_TIMEOUT),); \
+	  $(if $(COVERAGE),mkdir -p $(OUT)/top/coverage;) \
+	  $(call judge,$(abspath $(OUT))/top/obj/tb_top $(TEST_ARGS) $(RUN_ARGS) $(COVERAGE_ARGS),$(STATUS_DIR)/top_$(TEST_NAME),$(TOP_TIMEOUT),); \
 	else echo "BUILD_ERROR top-level testbench did not build" > $(STATUS_DIR)/top_$(TEST_NAME).status; fi
 	@echo "top_$(TEST_NAME): $$(cat $(STATUS_DIR)/top_$(TEST_NAME).status)"
 
@@ -216,7 +254,7 @@ SYN_DIR       := $(BUILD)/synth
 SYN_SDC       := syn/eru.sdc
 SYN_GATE      := syn/eru_clock_gate_asap7.sv
 SYN_UNITS     := eru_bmu_step eru_acs4 eru_trellis eru_merge eru_egress eru_window \
-                 eru_ingress eru_regs eru_reconf eru_table
+                 eru_ingress eru_regs eru_reconf eru_table eru_train eru_track eru_mon
 SYN_JOBS      ?= 4
 SYN_THREADS   ?= 2
 
@@ -233,6 +271,31 @@ synth:
 	@$(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS)
 
 # =============================================================================
+# Layout
+# =============================================================================
+
+PNR_DIR       := $(BUILD)/pnr
+PNR_UNITS     := eru_trellis eru_trellis_backward eru_bmu_step
+PNR_SDC       := syn/layout/eru.sdc
+PNR_CONFIG    := syn/layout/config.mk
+PNR_THREADS   ?= 4
+
+# The backward trellis has its own window mux and two more survivor bits, so
+# it is laid out as well.
+PNR_TOP_eru_trellis_backward    := eru_trellis
+PNR_PARAMS_eru_trellis_backward := FORWARD=0
+
+# The platform's barred cells, less the clock gate that the design places
+PNR_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+# Units are laid out one at a time, smallest first, to bound memory.
+.PHONY: pnr-units
+pnr-units:
+	@mkdir -p $(PNR_DIR)
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit-$$unit || true; done
+	@$(PYTHON) syn/layout/summary.py $(PNR_DIR) $(PNR_UNITS)
+
+# =============================================================================
 # Mutants
 # =============================================================================
 
@@ -247,17 +310,51 @@ mutants-draw:
 # BER
 # =============================================================================
 
-.PHONY: ber
+.PHONY: ber acquire track-ber
 ber:
 	$(PYTHON) dv/model/ber_fixed.py
 	$(PYTHON) dv/model/ber_float.py
 	$(PYTHON) dv/model/alignment.py --memories 3,5
 
+# Trainer lock time from the reset table, both lengths and noise levels
+acquire:
+	$(PYTHON) dv/model/acquisition.py
+
+# Error rate under PMD drift with the tracker on and off
+track-ber:
+	$(PYTHON) dv/model/tracking_ber.py
+
 # =============================================================================
 # SVA in the second simulator
 # =============================================================================
 
-.PHONY: sva
+# Every unit testbench and every top-level test run in the second simulator
+# too, which checks every SVA operator. The runs are part of make test, and
+# make sva runs them alone into their own status folder.
+SVA_STATUS    := $(SVA_DIR)/status
+SVA_REQUIRED  := $(addprefix sva_unit_,$(UNITS)) $(addprefix sva_top_,$(TOP_DIRECTED))
+
+.PHONY: sva test-sva sva-top sva-top-runs
 sva:
-	@test -n "$(UNITS)" || { echo "no unit testbench found"; exit 1; }
-	@$(MAKE) --no-print-directory -k $(addprefix sva-unit-,$(UNITS))
+	@rm -rf $(SVA_STATUS) && mkdir -p $(SVA_STATUS)
+	@$(MAKE) --no-print-directory -j$(JOBS) STATUS_DIR=$(abspath $(SVA_STATUS)) test-sva || true
+	@$(PYTHON) dv/test_summary.py $(SVA_STATUS) $(KNOWN_ISSUES) top_cases $(SVA_REQUIRED) \
+	  --cases $(CASE_DIR)/tests.txt --case-prefix sva_top_
+
+test-sva: sva-top $(addprefix sva-unit-,$(UNITS))
+	@test -n "$(UNITS)" || echo "FAIL no unit testbench found" > $(STATUS_DIR)/sva_unit_testbenches.status
+
+# The first top-level run fills the simulator's cache and the others start
+# from it.
+sva-top: top-cases
+	@$(MAKE) --no-print-directory sva-top-run-$(firstword $(TOP_DIRECTED))
+	@$(MAKE) --no-print-directory sva-top-runs
+
+sva-top-runs: $(addprefix sva-top-run-,$(wordlist 2,$(words $(TOP_DIRECTED)),$(TOP_DIRECTED)) $(TOP_CASES))
+
+$(addprefix sva-top-run-,$(TOP_DIRECTED)): sva-top-run-%:
+	@$(MAKE) --no-print-directory sva-top-run TEST_NAME=$* TEST_ARGS="+test=$*"
+
+sva-top-run-%:
+	@$(MAKE) --no-print-directory sva-top-run TEST_NAME=$* \
+	  TEST_ARGS="+test=replay +stim=$(CASE_DIR)/$*.stim +exp=$(CASE_DIR)/$*.exp"

@@ -31,6 +31,8 @@ def main():
     parser.add_argument("known_issues", type=pathlib.Path)
     parser.add_argument("required", nargs="*", help="tests that must have run")
     parser.add_argument("--cases", type=pathlib.Path, help="tests.txt whose cases must have run")
+    parser.add_argument("--case-prefix", action="append", dest="case_prefixes",
+                        help="status name of a case is this prefix and the case, top_ by default")
     args = parser.parse_args()
 
     status_dir = args.status_dir
@@ -40,7 +42,7 @@ def main():
         for line in args.cases.read_text().splitlines():
             words = line.split("#", 1)[0].split()
             if words:
-                required.append(f"top_{words[0]}")
+                required += [prefix + words[0] for prefix in args.case_prefixes or ["top_"]]
 
     verdicts = {path.name[: -len(".status")]: path.read_text().strip()
                 for path in status_dir.glob("*.status")}

@@ -69,6 +69,16 @@ module tb_trellis;
     forever #1 clk = ~clk;
   end
 
+  // The ACS cells have no reset, and at the first rising edge their metrics
+  // and branch metrics are still unknown. Assertions are switched on after
+  // the first edge that samples reset.
+  initial begin
+    $assertoff;
+    do @(posedge clk); while (rst_n !== 1'b0);
+    @(negedge clk);
+    $asserton;
+  end
+
   // ===========================================================================
   // Plan
   // ===========================================================================
