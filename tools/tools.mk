@@ -121,7 +121,7 @@ POPPY_FAIL    := ^(ERROR|FATAL)\b|: error:
 # $(call poppy_run,status name,time-out,name on the PASS line,arguments)
 define poppy_run
 	@mkdir -p $(STATUS_DIR)
-	@$(call judge,$(POPPY) sim --seed $(SEED) $(4) +seed=$(SEED),$(STATUS_DIR)/$(1),$(2),$(3),$(POPPY_FAIL))
+	@$(call judge,$(LOW_PRIORITY) $(POPPY) sim --seed $(SEED) $(4) +seed=$(SEED),$(STATUS_DIR)/$(1),$(2),$(3),$(POPPY_FAIL))
 	@echo "$(1): $$(cat $(STATUS_DIR)/$(1).status)"
 endef
 
