@@ -68,7 +68,7 @@ endif
 
 lint-beside:
 	@mkdir -p $(STATUS_DIR)
-	@rc=0; $(MAKE) --no-print-directory -k lint-checks > $(STATUS_DIR)/lint.log 2>&1 || rc=$$?; \
+	@rc=0; $(LOW_PRIORITY) $(MAKE) --no-print-directory -k lint-checks > $(STATUS_DIR)/lint.log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL see $(STATUS_DIR)/lint.log"; fi > $(STATUS_DIR)/lint.status; \
 	  [ $$rc -eq 0 ] || grep -vE '^make(\[[0-9]+\])?: ' $(STATUS_DIR)/lint.log | head -n 40
 	@echo "lint: $$(cat $(STATUS_DIR)/lint.status)"
@@ -116,6 +116,10 @@ VLT_FLAGS     := --binary --timing --timescale 1ps/1ps -Wall -Wno-fatal --assert
 VLT_TOP_FLAGS := --output-split 20000 --output-split-cfuncs 2000 --unroll-count 8 \
                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VLT_FAIL      := %(Error|Fatal)|Assertion failed
+
+# Jobs beside the top-level build run at lower priority, so that its long
+# single-threaded conversion keeps a core to itself.
+LOW_PRIORITY  := nice -n 10
 
 # Unit testbenches run for seconds, so -O1 is used. It compiles in about a
 # third of the time of the default -Os and the models run no slower.
@@ -166,7 +170,7 @@ test-all: test-top test-units test-model test-sva
 
 test-model:
 	@mkdir -p $(STATUS_DIR)
-	@rc=0; $(PYTHON) -m pytest -q dv/model/tests > $(STATUS_DIR)/model.log 2>&1 || rc=$$?; \
+	@rc=0; $(LOW_PRIORITY) $(PYTHON) -m pytest -q dv/model/tests > $(STATUS_DIR)/model.log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL pytest exit $$rc"; fi > $(STATUS_DIR)/model.status; \
 	  tail -n 1 $(STATUS_DIR)/model.log
 
@@ -181,7 +185,7 @@ unit-%:
 unit-build:
 	@mkdir -p $(OUT)/unit/$(UNIT) $(dir $(STATUS))
 	@rm -f $(STATUS).status $(STATUS).seconds $(OUT)/unit/$(UNIT)/Vtb_$(UNIT)
-	@(cd $(SRC) && $(VERILATOR) $(VLT_FLAGS) $(VLT_UNIT_OPT) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
+	@(cd $(SRC) && $(LOW_PRIORITY) $(VERILATOR) $(VLT_FLAGS) $(VLT_UNIT_OPT) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
 	    --Mdir $(abspath $(OUT))/unit/$(UNIT) -o Vtb_$(UNIT)) > $(OUT)/unit/$(UNIT)/build.log 2>&1 \
 	  || echo "BUILD_ERROR see $(OUT)/unit/$(UNIT)/build.log" > $(STATUS).status
 

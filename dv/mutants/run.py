@@ -222,6 +222,7 @@ def main():
     # Report
     counts = {}
     failed = 0
+    excused = 0  # waived or known survivors, reported as skipped
     lines = []
     for row, (outcome, detail) in zip(rows, results):
         excuse = ""
@@ -231,6 +232,8 @@ def main():
             excuse = f"known issue: {known[row['id']]}"
         if outcome != "killed" and not excuse:
             failed += 1
+        elif excuse:
+            excused += 1
         counts[outcome] = counts.get(outcome, 0) + 1
         line = f"{row['id']:>3}  {outcome:<15} {row['test']:<13} {row['file']}:{row['line']}  {row['operator']}"
         lines.append(line + (f"  [{detail}]" if detail else "") + (f"  ({excuse})" if excuse else ""))
@@ -243,7 +246,7 @@ def main():
     print(report, end="")
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     killed = counts.get("killed", 0)
-    print(f"mutants: {killed} passed, {len(rows) - killed} failed")
+    print(f"mutants: {killed} passed, {failed} failed, {excused} skipped")
     return 1 if failed else 0
 
 
