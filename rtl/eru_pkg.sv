@@ -123,6 +123,16 @@ package eru_pkg;
   typedef logic [EPOCH_W-1:0] epoch_t;
   typedef logic [L_W-1:0] l_t;
   typedef logic [PATTERN_W-1:0] pattern_t;
+
+  // Reset table entry of a pattern, both phases alike
+  function automatic rep_t reset_entry(input int pattern);
+    int ones;
+    ones = 0;
+    for (int bit_index = 0; bit_index < DEFAULT_KEY_W; bit_index++) begin
+      ones += (pattern >> (DEFAULT_KEY_LSB + bit_index)) & 1;
+    end
+    return rep_t'(REP_BASE + REP_STEP * ones);
+  endfunction
   typedef logic [SEQ_W-1:0] seq_t;
 
   // ===========================================================================

@@ -21,14 +21,9 @@ module eru_table
 
   function automatic table_t reset_table();
     table_t result;
-    int ones;
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
-      ones = 0;
-      for (int bit_index = 0; bit_index < DEFAULT_KEY_W; bit_index++) begin
-        ones += (pattern >> (DEFAULT_KEY_LSB + bit_index)) & 1;
-      end
       for (int phase = 0; phase < PHASES; phase++) begin
-        result[pattern][phase] = REP_W'(REP_BASE + REP_STEP * ones);
+        result[pattern][phase] = reset_entry(pattern);
       end
     end
     return result;

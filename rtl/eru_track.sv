@@ -37,14 +37,9 @@ module eru_track
 
   function automatic estimate_pair_t [PATTERNS-1:0] reset_estimates();
     estimate_pair_t [PATTERNS-1:0] result;
-    int ones;
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
-      ones = 0;
-      for (int bit_index = 0; bit_index < DEFAULT_KEY_W; bit_index++) begin
-        ones += (pattern >> (DEFAULT_KEY_LSB + bit_index)) & 1;
-      end
       for (int phase = 0; phase < PHASES; phase++) begin
-        result[pattern][phase] = TRACK_W'((REP_BASE + REP_STEP * ones) * (2 ** TRACK_FRACTION_W));
+        result[pattern][phase] = {reset_entry(pattern), TRACK_FRACTION_W'(0)};
       end
     end
     return result;
