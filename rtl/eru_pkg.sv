@@ -125,7 +125,7 @@ package eru_pkg;
   typedef logic [PATTERN_W-1:0] pattern_t;
 
   // Reset table entry of a pattern, both phases alike
-  function automatic rep_t reset_entry(input int pattern);
+  function automatic rep_t reset_table_entry(input int pattern);
     int ones;
     ones = 0;
     for (int bit_index = 0; bit_index < DEFAULT_KEY_W; bit_index++) begin

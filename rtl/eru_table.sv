@@ -23,7 +23,7 @@ module eru_table
     table_t result;
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        result[pattern][phase] = reset_entry(pattern);
+        result[pattern][phase] = reset_table_entry(pattern);
       end
     end
     return result;
