@@ -243,11 +243,13 @@ Word N accepted in cycle c(N) is *released* by the window into the decoder in
 cycle r(N) and leaves on the decision port in cycle r(N) + 37. The following
 rules give r(N), and the first rule that applies is used:
 
-1. The successor N+1 is accepted in cycle c(N+1) <= c(N) + 1 + HOLD_MAX:
+1. ENABLE is cleared by an APB write whose access phase ends in cycle w,
+   with c(N) <= w < c(N) + HOLD_MAX, and no word is accepted in cycles
+   c(N) + 1 to w: r(N) = w + 4, and the word is *flushed*. Setting ENABLE
+   again before r(N) does not cancel the flush, and a word accepted after
+   w is never the successor of word N.
+2. The successor N+1 is accepted in cycle c(N+1) <= c(N) + 1 + HOLD_MAX:
    r(N) = c(N+1) + 3. The word is released normally.
-2. ENABLE is cleared by an APB write whose access phase ends in cycle w, with
-   w + 4 < c(N) + 4 + HOLD_MAX: r(N) = w + 4, and the word is *flushed*. Setting
-   ENABLE again before then does not cancel the flush.
 3. Otherwise r(N) = c(N) + 4 + HOLD_MAX, and the word is released at the
    *hold limit*.
 
@@ -262,9 +264,12 @@ merge 4 and egress 2 cycles.
 5.2 Enable and disable
 ----------------------
 
-CTRL.ENABLE gates the input. Clearing it flushes the held word, squelched, and
-lets the pipeline empty. Words already accepted are output. Setting it again
-starts a new stream, whose first word has an absent predecessor.
+CTRL.ENABLE gates the input. A write that clears it ends the stream: the
+held word is flushed, squelched, by rule 1 of Section 5.1, and the pipeline
+empties. Words already accepted are output. The first word accepted after
+the clearing write starts a new stream and has an absent predecessor, even
+when ENABLE is set again before the flushed word is released. A clearing
+write in cycle c(N) + HOLD_MAX or later leaves word N to the hold limit.
 
 6. Squelch
 ==========
@@ -405,6 +410,14 @@ L_MAX is the six decisions b(T), b(T-1), ..., b(T-5), newest bit high, where a
 negative position names a decision of the word output before word N. At
 memory L the decided pattern is the top L+1 bits of that value.
 
+The last decisions of a word released at the hold limit come from a zeroed
+tail and are not trusted. When the word output before word N was released
+at the hold limit and T(N) < L_MAX, the tap of word N is *unused*: the
+tracker makes no update from it, and the monitor adds nothing to its quality
+sum, its quality window count or its saturated count for it. Every other
+effect of word N is unchanged, and the tracker still counts it towards
+TRACK_CTRL.INTERVAL.
+
 Every effect of word N is tied to o(N) by a fixed number of cycles, given in
 the following table. "Applied in cycle c" means that the state changes at the
 end of cycle c and reads so from cycle c+1.
@@ -525,9 +538,10 @@ new active bank, which holds the values that e already follows, so it leaves
 e unchanged.
 
 Word N is a *tracking word* when CTRL.TRACK_ENABLE is 1 in cycle o(N), the
-word is not squelched, its epoch equals the active epoch in cycle o(N) + 1,
-and the trainer is idle in cycle o(N) + 1. For a tracking word the tracker
-takes the word's decided pattern p at the word's L and computes, per phase,
+word is not squelched, its tap is used (Section 8.1), its epoch equals the
+active epoch in cycle o(N) + 1, and the trainer is idle in cycle o(N) + 1.
+For a tracking word the tracker takes the word's decided pattern p at the
+word's L and computes, per phase,
 
     e' = e + ((1024 x - e) >>> TRACK_CTRL.SHIFT)
 
@@ -561,11 +575,11 @@ the checked bits and its errors to the bit errors. A failed group ends the
 lock, adds one to the lock losses, raises the MON_LOCK_LOSS event and unseeds
 the checker, and the words of that group stay counted.
 
-For every unsquelched word the monitor reads the entries r0 and r1 of the
-word's decided pattern at the word's L from the word's own bank and forms the
-tap metric of Section 4.3, M = min(1023, floor((4 x0 - r0)^2 / 256) +
+For every unsquelched word whose tap is used (Section 8.1) the monitor reads
+the entries r0 and r1 of the word's decided pattern at the word's L from the
+word's own bank and forms the tap metric of Section 4.3, M = min(1023, floor((4 x0 - r0)^2 / 256) +
 floor((4 x1 - r1)^2 / 256)). The drain of every sequencer operation covers this
-read. The quality sum adds M over MON_CTRL.WINDOW unsquelched words. The word
+read. The quality sum adds M over MON_CTRL.WINDOW such words. The word
 that completes a window copies the sum, itself included, into MON_QUALITY and
 restarts the sum at 0. A word whose M is 1023 counts one saturated word.
 
@@ -631,6 +645,8 @@ ENABLE cleared in the cycle a word is presented     word accepted, then
 ingress setting written in the cycle a word is      word uses the old setting
 presented
 successor arrives in the hold-limit cycle           normal release
+ENABLE cleared and set again while a word is held   word flushed, next word
+                                                    starts a new stream
 host read of the shadow while locked                no wait, current contents
 ==================================================  ==========================
 
