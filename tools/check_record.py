@@ -10,6 +10,7 @@ import sys
 
 MET = re.compile(r"the clock of \d+ ps is met with (\d+(?:\.\d+)?) ps to spare")
 MISSED = re.compile(r"the clock of \d+ ps is missed by (\d+(?:\.\d+)?) ps")
+BORDERS_UNKNOWN = "the slack of paths across borders of modules is not known"
 
 
 def main():
@@ -19,6 +20,8 @@ def main():
     parser.add_argument("--check", action="append", default=[], help="check that must pass")
     parser.add_argument("--refuse", action="append", default=[], help="warning code prefix that fails")
     parser.add_argument("--slack-to", help="append the layout estimate's slack to this summary")
+    parser.add_argument("--borders", action="store_true",
+                        help="add to the summary whether the estimate covers paths between kept modules")
     args = parser.parse_args()
 
     try:
@@ -67,6 +70,9 @@ def main():
         if met or missed:
             with open(args.slack_to, "a") as summary:
                 summary.write(f"slack_ps  {slack:.1f}\n")
+                if args.borders:
+                    borders = "untimed" if BORDERS_UNKNOWN in native else "timed"
+                    summary.write(f"borders   {borders}\n")
 
     if problems:
         for problem in problems:

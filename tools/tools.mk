@@ -44,15 +44,19 @@ elab-reduced:
 # Synthesis
 # =============================================================================
 
+# Wall time in seconds and peak memory in kB of a run
+SYN_TIME      := /usr/bin/time -f '%e %M'
+
 # The memory list is cut from the log between the script's markers, and a
 # line there that does not read as a memory fails the unit.
 synth-unit-%:
 	@mkdir -p $(SYN_DIR)/$*
-	@rm -f $(SYN_DIR)/$*/{status,summary,memories}.txt $(SYN_DIR)/$*/record.json
+	@rm -f $(SYN_DIR)/$*/{status,summary,memories,time}.txt $(SYN_DIR)/$*/record.json
 	@echo "synth $*"
-	@rc=0; $(GATESYN) --run-record $(SYN_DIR)/$*/record.json tools/synth.tcl $* $(SYN_DIR)/$* $(SYN_SDC) \
+	@rc=0; (ulimit -v $(SYN_MEMORY_KB); $(SYN_TIME) -o $(SYN_DIR)/$*/time.txt $(GATESYN) \
+	    --run-record $(SYN_DIR)/$*/record.json tools/synth.tcl $* $(SYN_DIR)/$* $(SYN_SDC) \
 	    $(SYN_THREADS) -lib $(SYN_LIBS) -rtl $(SYN_SOURCES) \
-	    > $(SYN_DIR)/$*/synth.log 2> $(SYN_DIR)/$*/messages.log || rc=$$?; \
+	    > $(SYN_DIR)/$*/synth.log 2> $(SYN_DIR)/$*/messages.log) || rc=$$?; \
 	  if ! $(CHECK_RECORD) --rc $$rc --check netlist_written --slack-to $(SYN_DIR)/$*/summary.txt \
 	        $(SYN_DIR)/$*/record.json > $(SYN_DIR)/$*/check.txt; then \
 	    echo "fail: $$(sed "s/^FAIL [^ ]*: //" $(SYN_DIR)/$*/check.txt | paste -sd ";" | cut -c1-200)" > $(SYN_DIR)/$*/status.txt; \
@@ -62,6 +66,47 @@ synth-unit-%:
 	        $(SYN_DIR)/$*/synth.log > $(SYN_DIR)/$*/memories.txt; then \
 	    echo "fail: memory report unparsed" > $(SYN_DIR)/$*/status.txt; \
 	  else echo pass > $(SYN_DIR)/$*/status.txt; fi
+
+# Hierarchical runs keep the units of SYN_KEEP_<name>, so that repeated
+# units share one netlist, and time the whole design in one run. The
+# estimate's slack goes to the summary with whether it covers the borders of
+# the kept units, and the boundary file gives the slack of each border by
+# ideal clocks.
+synth-top-%:
+	@mkdir -p $(SYN_DIR)/$*
+	@rm -f $(SYN_DIR)/$*/{status,summary,memories,boundaries,time}.txt $(SYN_DIR)/$*/record.json
+	@echo "synth $* ($(SYN_TOP_$*))"
+	@rc=0; (ulimit -v $(SYN_MEMORY_KB); $(SYN_TIME) -o $(SYN_DIR)/$*/time.txt $(GATESYN) \
+	    --run-record $(SYN_DIR)/$*/record.json tools/synth.tcl $(SYN_TOP_$*) $(SYN_DIR)/$* $(SYN_SDC) \
+	    $(SYN_TOP_THREADS) -lib $(SYN_LIBS) -rtl $(SYN_TOP_SOURCES) -keep $(SYN_KEEP_$*) \
+	    $(if $(SYN_DEFINES_$*),-define $(SYN_DEFINES_$*)) -cache $(SYN_DIR)/cache \
+	    $(if $(SYN_BOUNDARIES_$*),-boundaries $(SYN_BOUNDARIES_$*)) \
+	    > $(SYN_DIR)/$*/synth.log 2> $(SYN_DIR)/$*/messages.log) || rc=$$?; \
+	  if ! $(CHECK_RECORD) --rc $$rc --check netlist_written --slack-to $(SYN_DIR)/$*/summary.txt --borders \
+	        $(SYN_DIR)/$*/record.json > $(SYN_DIR)/$*/check.txt; then \
+	    echo "fail: $$(sed "s/^FAIL [^ ]*: //" $(SYN_DIR)/$*/check.txt | paste -sd ";" | cut -c1-200)" > $(SYN_DIR)/$*/status.txt; \
+	  elif ! awk '/^=== memories$$/ {on = 1; seen = 1; next} /^=== end$$/ {on = 0; done = 1; next} \
+	        on && /^[^ ]+ [^ ]+: [0-9]+ x [0-9]+ = [0-9]+ bits/ {sub(/:$$/, "", $$2); print $$1 "." $$2, $$7; next} \
+	        on {bad = 1} END {exit !(seen && done && !bad)}' \
+	        $(SYN_DIR)/$*/synth.log > $(SYN_DIR)/$*/memories.txt; then \
+	    echo "fail: memory report unparsed" > $(SYN_DIR)/$*/status.txt; \
+	  else echo pass > $(SYN_DIR)/$*/status.txt; fi
+
+# =============================================================================
+# Netlist simulation
+# =============================================================================
+
+# The kit's cell models run without their timing, from unknown state.
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS   := $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GATE_CELL_DIR)/empty.v
+POPPY_GATE    := -nospecify $(addprefix -v ,$(GATE_MODELS))
+
+# $(call gate_run,status name,time-out,name on the PASS line,arguments)
+define gate_run
+	@mkdir -p $(GATE_DIR)
+	@(ulimit -v $(SYN_MEMORY_KB); $(call judge,$(POPPY) sim --seed $(SEED) $(POPPY_GATE) $(4) +seed=$(SEED),$(GATE_DIR)/$(1),$(2),$(3),$(POPPY_FAIL)))
+	@echo "$(1): $$(cat $(GATE_DIR)/$(1).status)"
+endef
 
 # =============================================================================
 # Layout
