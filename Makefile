@@ -29,7 +29,8 @@ help:
 	@echo "make lint     Verilator and slang on the shipped and reduced builds, format check"
 	@echo "make test     model tests, unit testbenches, top-level register and replay tests"
 	@echo "make elab     elaboration check for latches, loops, undriven and multiply driven nets"
-	@echo "make synth    unit-by-unit synthesis at 388.8 MHz, slow corner"
+	@echo "make synth    unit synthesis and the hierarchical top at 388.8 MHz, slow corner"
+	@echo "make gatesim  reduced top netlist from X in the simulator: reset and replay"
 	@echo "make pnr-units  layout of the widest units alone, slow and fast corners"
 	@echo "make mutants  deliberate one-line faults against their catching tests"
 	@echo "make ber      fixed-point against floating-point BER in the model"
@@ -259,20 +260,90 @@ SYN_SDC       := syn/eru.sdc
 SYN_GATE      := syn/eru_clock_gate_asap7.sv
 SYN_UNITS     := eru_bmu_step eru_acs4 eru_trellis eru_merge eru_egress eru_window \
                  eru_ingress eru_regs eru_reconf eru_table eru_train eru_track eru_mon
-SYN_JOBS      ?= 4
+SYN_JOBS      ?= 2
 SYN_THREADS   ?= 2
+SYN_TOP_THREADS ?= 4
+SYN_MEMORY_KB ?= 10000000
 
 # Every shipped source but the top, with the clock gate bound to the library
 # cell, so that gated registers are timed.
 SYN_SOURCES    = rtl/eru_pkg.sv $(SYN_GATE) \
                  $(filter-out rtl/eru_pkg.sv rtl/eru_clock_gate.sv rtl/eru_top.sv, \
                    $(wildcard $(shell sed -e 's/\#.*//' $(RTL_LIST) | grep -E '\.s?v$$')))
+SYN_TOP_SOURCES = $(SYN_SOURCES) rtl/eru_top.sv
 
+# Hierarchical runs. The shipped top keeps every unit, so that the 14 BMU
+# steps, the trellises of each direction and the 4 merges are built once, and
+# is timed whole. Its estimate does not cover the borders between units at
+# this size, so each border is timed again with ideal clocks, and the BMU,
+# which is small enough, is run alone for the table banks into every step.
+# The reduced top is the netlist for simulation.
+SYN_TOPS      := shipped bmu reduced
+SYN_KEEP       = eru_regs eru_ingress eru_window eru_bmu eru_table eru_bmu_step eru_trellis eru_merge \
+                 eru_egress eru_reconf eru_train eru_track eru_mon
+SYN_TOP_shipped        := eru_top
+SYN_KEEP_shipped        = $(SYN_KEEP)
+SYN_BOUNDARIES_shipped := syn/eru_top.boundaries
+SYN_TOP_bmu            := eru_bmu
+SYN_KEEP_bmu           := eru_table eru_bmu_step
+SYN_TOP_reduced        := eru_top
+SYN_KEEP_reduced        = $(SYN_KEEP)
+SYN_DEFINES_reduced    := ERU_REDUCED
+SYN_BOUNDARIES_reduced := syn/eru_top.boundaries
+
+# Units run in parallel, then the hierarchical runs one at a time to bound
+# memory.
 .PHONY: synth
 synth:
 	@rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
 	@$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS))
-	@$(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS)
+	@for top in $(SYN_TOPS); do $(MAKE) --no-print-directory synth-top-$$top || true; done
+	@$(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS) --tops $(SYN_TOPS)
+
+# =============================================================================
+# Netlist simulation
+# =============================================================================
+
+# The shipped top netlist is far too large for gate-level simulation, so the
+# reduced top is synthesized like the shipped one and its netlist runs from
+# unknown state against the model at that size.
+GATE_DIR      := $(BUILD)/gatesim
+GATE_NETLIST  := $(SYN_DIR)/reduced/eru_top.v
+GATE_SOURCES   = +define+ERU_REDUCED rtl/eru_pkg.sv $(GATE_NETLIST)
+GATE_TIMEOUT  ?= 1800
+GATE_CASE_DIR := $(BUILD)/cases_reduced
+
+.PHONY: gatesim gatesim-reset gatesim-cases
+gatesim:
+	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
+	@rc=0; $(MAKE) --no-print-directory synth-top-reduced || rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -qx pass $(SYN_DIR)/reduced/status.txt; then echo PASS; \
+	  else echo "FAIL reduced top synthesis, see $(SYN_DIR)/reduced"; fi > $(GATE_DIR)/gate_netlist.status
+	@$(MAKE) --no-print-directory -k gatesim-reset gatesim-cases || true
+	@$(PYTHON) dv/test_summary.py $(GATE_DIR) $(KNOWN_ISSUES) gate_netlist gate_reset gate_cases \
+	  --cases $(GATE_CASE_DIR)/tests.txt --case-prefix gate_
+
+$(GATE_NETLIST):
+	@$(MAKE) --no-print-directory synth-top-reduced
+
+# Reset from unknown state, at the reset length of the specification
+gatesim-reset: $(GATE_NETLIST)
+	$(call gate_run,gate_reset,$(GATE_TIMEOUT),tb_gate_reset,$(GATE_SOURCES) dv/gate/tb_gate_reset.sv --top tb_gate_reset)
+
+# Replay cases of the reduced build, written by the model's case generator
+gatesim-cases:
+	@mkdir -p $(GATE_DIR)
+	@rm -rf $(GATE_CASE_DIR) && mkdir -p $(GATE_CASE_DIR)
+	@rc=0; $(PYTHON) dv/model/gen_cases.py --reduced $(GATE_CASE_DIR) > $(GATE_DIR)/gate_cases.log 2>&1 || rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "FAIL gen_cases --reduced exit $$rc"; \
+	  elif [ -z "$$(sed -e 's/#.*//' $(GATE_CASE_DIR)/tests.txt 2>/dev/null | awk NF)" ]; then echo "FAIL no reduced cases"; \
+	  else echo PASS; fi > $(GATE_DIR)/gate_cases.status
+	@if grep -qx PASS $(GATE_DIR)/gate_cases.status; then \
+	  $(MAKE) --no-print-directory -k $$(sed -e 's/#.*//' $(GATE_CASE_DIR)/tests.txt | awk 'NF {print "gatesim-case-" $$1}'); fi
+
+gatesim-case-%: $(GATE_NETLIST)
+	$(call gate_run,gate_$*,$(GATE_TIMEOUT),,$(GATE_SOURCES) -f dv/tb/tb.f --top tb_top \
+	  +test=replay +stim=$(GATE_CASE_DIR)/$*.stim +exp=$(GATE_CASE_DIR)/$*.exp)
 
 # =============================================================================
 # Layout
