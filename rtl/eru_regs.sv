@@ -101,6 +101,9 @@ module eru_regs
   host_req_t                    host_req_nxt;
   irq_t                         irq_status_r;
   irq_t                         irq_status_nxt;
+  irq_t                         irq_events_r;
+  irq_t                         irq_status;
+  irq_t                         irq_clear;
   irq_t                         irq_enable_r;
   irq_t                         irq_enable_nxt;
 
@@ -258,7 +261,7 @@ module eru_regs
         ADDR_MON_SATURATED: read_value = i_mon_counters.saturated;
         ADDR_MON_SQUELCHED: read_value = i_mon_counters.squelched;
         ADDR_IRQ_STATUS: begin
-          read_value[IRQ_W-1:0] = irq_status_r;
+          read_value[IRQ_W-1:0] = irq_status;
           writable              = 1'b1;
         end
         ADDR_IRQ_ENABLE: begin
@@ -290,7 +293,10 @@ module eru_regs
 
   assign error = !mapped || !aligned || (i_pwrite && (!writable || !strobes_full || !value_ok));
 
-  assign o_host_write.valid = access && i_pwrite && shadow_hit && !error;
+  // The shadow write takes its checks from the shadow page alone, so that it
+  // does not wait on the decode of every other register.
+  assign o_host_write.valid = access && i_pwrite && shadow_hit && aligned && strobes_full
+      && !i_reconf_status.staging_lost;
   assign o_host_write.src = SRC_HOST;
   assign o_host_write.pattern = table_pattern;
   assign o_host_write.entry = {i_pwdata[PHASE1_LSB+:REP_W], i_pwdata[REP_W-1:0]};
@@ -350,9 +356,14 @@ module eru_regs
       endcase
     end
 
+    // Events enter a register of their own at the border and join the status
+    // a cycle later, which reads and interrupts as if they were set at once.
     // An event in the cycle of a clearing write keeps its bit set.
-    irq_status_nxt = irq_status_nxt | i_events;
+    irq_status_nxt = irq_status_nxt | (irq_events_r & ~irq_clear);
   end
+
+  assign irq_clear  = register_write && register_addr == ADDR_IRQ_STATUS ? i_pwdata[IRQ_W-1:0] : '0;
+  assign irq_status = irq_status_r | irq_events_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -360,19 +371,21 @@ module eru_regs
       cfg_r        <= CFG_RESET;
       host_req_r   <= '0;
       irq_status_r <= '0;
+      irq_events_r <= '0;
       irq_enable_r <= '0;
     end else begin
       live_r       <= 1'b1;
       cfg_r        <= cfg_nxt;
       host_req_r   <= host_req_nxt;
       irq_status_r <= irq_status_nxt;
+      irq_events_r <= i_events;
       irq_enable_r <= irq_enable_nxt;
     end
   end
 
   assign o_cfg      = cfg_r;
   assign o_host_req = host_req_r;
-  assign o_irq      = |(irq_status_r & irq_enable_r);
+  assign o_irq      = |(irq_status & irq_enable_r);
 
   // ===========================================================================
   // Assertions
@@ -419,6 +432,9 @@ module eru_regs
 
   a_host_write_in_access :
   assert property (@(posedge i_clk) o_host_write.valid |-> access && i_pwrite);
+
+  a_host_write_checked :
+  assert property (@(posedge i_clk) o_host_write.valid == (access && i_pwrite && shadow_hit && !error));
 
   a_host_write_only_ready :
   assert property (@(posedge i_clk) o_host_write.valid && o_pready |-> i_host_write_ready);
