@@ -614,9 +614,12 @@ module eru_train
   assign o_status.count  = count_r;
   assign o_status.locked = state_r == TRAIN_ACCUMULATE || state_r == TRAIN_LOAD;
 
+  // Only RETRAIN restarts a trainer in TRAIN_LOCK, because a load is served
+  // in TRAIN_LOAD alone. The fail event takes that term alone, so that it
+  // waits on no handshake with the sequencer.
   always_comb begin
     o_events                 = '0;
-    o_events[IRQ_TRAIN_FAIL] = timeout && !restart && i_rst_n;
+    o_events[IRQ_TRAIN_FAIL] = timeout && !i_retrain && i_rst_n;
   end
 
   // ===========================================================================
@@ -725,6 +728,13 @@ module eru_train
   a_history_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_valid_r |-> history_select_r == (
       locking && !seeded_r && word_usable_r && word_seedable_r));
+
+  a_unserved_in_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == TRAIN_LOCK |-> !served_r);
+
+  a_fail_event_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      timeout |-> o_events[IRQ_TRAIN_FAIL] == !restart);
 
   a_fail_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
