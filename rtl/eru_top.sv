@@ -93,6 +93,24 @@ module eru_top
   mon_counters_t                                                                  mon_counters;
   logic                                                                           mon_locked;
 
+  // Every event bit has exactly one source, so each bit is taken from it
+  // rather than ORed over all units, which keeps gates off the late event
+  // paths into the register block.
+  irq_t                                                                           events;
+
+  always_comb begin
+    events                    = '0;
+    events[IRQ_COMMIT_DONE]   = reconf_events[IRQ_COMMIT_DONE];
+    events[IRQ_L_CHANGE_DONE] = reconf_events[IRQ_L_CHANGE_DONE];
+    events[IRQ_TRAIN_DONE]    = reconf_events[IRQ_TRAIN_DONE];
+    events[IRQ_TRAIN_FAIL]    = train_events[IRQ_TRAIN_FAIL];
+    events[IRQ_LOS]           = ingress_events[IRQ_LOS];
+    events[IRQ_STUCK]         = ingress_events[IRQ_STUCK];
+    events[IRQ_MON_LOCK_LOSS] = mon_events[IRQ_MON_LOCK_LOSS];
+    events[IRQ_STAGING_LOST]  = reconf_events[IRQ_STAGING_LOST];
+    events[IRQ_TRACK_COMMIT]  = reconf_events[IRQ_TRACK_COMMIT];
+  end
+
   // ===========================================================================
   // Registers
   // ===========================================================================
@@ -123,7 +141,7 @@ module eru_top
       .i_mon_locked      (mon_locked),
       .i_ingress_los     (ingress_los),
       .i_ingress_stuck   (ingress_stuck),
-      .i_events          (ingress_events | reconf_events | train_events | mon_events)
+      .i_events          (events)
   );
 
   // ===========================================================================
@@ -316,5 +334,13 @@ module eru_top
       .o_locked    (mon_locked),
       .o_events    (mon_events)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_event_sources :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      events == (ingress_events | reconf_events | train_events | mon_events));
 
 endmodule
