@@ -706,7 +706,7 @@ class Monitor:
         self.registers = self.counters
         self.counters = dict.fromkeys(MONITOR_WIDTHS, 0)
 
-    def word(self, data, squelched, metric, saturation, fields):
+    def word(self, data, squelched, metric, saturation, fields, tap_used=True):
         """Apply one output word. Returns True on a lock loss."""
         if squelched:
             self.checker.restart()
@@ -726,6 +726,8 @@ class Monitor:
                 lost = True
 
         # quality
+        if not tap_used:
+            return lost
         self.quality_sum += metric
         self.window_words += 1
         if self.window_words >= fields["mon_window"]:
@@ -800,6 +802,7 @@ class Word:
     position: int = 0
     samples: tuple = (0, 0)
     pattern: int = 0
+    tap_used: bool = True
 
     @property
     def output_cycle(self):
@@ -886,6 +889,7 @@ class Model:
         self.undecoded = []
         self.accepted_since_reset = 0
         self.previous_raw = 0
+        self.previous_rule = None
 
         self.previous_last = 0
         self.stream_start = True
@@ -1221,13 +1225,18 @@ class Model:
         word.pattern = window_pattern(word.raw, self.previous_raw, word.position)
         self.previous_raw = word.raw
 
+        # A pattern that reaches back into a word released at the hold limit
+        # holds decisions taken against a zeroed tail.
+        word.tap_used = not (self.previous_rule == "hold" and word.position < L_MAX)
+        self.previous_rule = word.release_rule
+
         # tracker word count
         if self.track_enable:
             self.tracker.count += 1
             if self.tracker.count >= self.fields["track_interval"]:
                 self.tracker.count = 0
                 self.track_request_due.add(self.cycle + APPLY_DELAY)
-            if not word.squelch_causes:
+            if not word.squelch_causes and word.tap_used:
                 self.tracker_due[self.cycle + TRACK_DELAY] = word
         self.applied_due[self.cycle + APPLY_DELAY] = word
 
@@ -1269,7 +1278,8 @@ class Model:
         pattern = word.pattern >> (L_MAX - word.bank.memory)
         saturation = 2 ** self.bm_w - 1
         metric = tap_metric(word.samples, word.bank.entries[pattern], saturation)
-        if self.monitor.word(word.raw, bool(word.squelch_causes), metric, saturation, self.fields):
+        if self.monitor.word(word.raw, bool(word.squelch_causes), metric, saturation, self.fields,
+                             word.tap_used):
             events |= 1 << IRQ_MON_LOCK_LOSS
         return events
 
