@@ -1873,6 +1873,138 @@ def mon_injected_case(folder):
 
 
 # =============================================================================
+# Hold-limit tap and disable cases
+# =============================================================================
+
+HOLD_TAP_SHIFT = 4
+
+
+def high_words(rng, count):
+    """Words of codes 120 to 127, never railed, whose tap metrics against a
+    flat +255 table stay far below saturation."""
+    return list(rng.integers(120, 128, size=(count, m.SAMPLES)).astype(np.uint8))
+
+
+def hold_tap_case(folder, position):
+    """A word released at the hold limit, then a word whose tap is at the
+    given position with both tap samples at -64. Against a flat +255 table
+    that tap saturates and moves its entry far, so an unused tap that is
+    taken shows in the shadow, MON_QUALITY, MON_SATURATED and the tracker
+    commit that INTERVAL brings on that word."""
+    case = Case(f"hold_tap_p{position}")
+    rng = np.random.default_rng(2400 + position)
+    before = position if position else m.SYMBOLS
+    bring_up(case, np.full((m.PATTERNS, m.PHASES), m.REP_MAX))
+    case.idle(m.COMMIT_BOUND)
+    case.write(m.ADDR_TRACK_CTRL, track_ctrl(HOLD_TAP_SHIFT, before + 1))
+    case.write(m.ADDR_MON_CTRL, 1)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.note(f"tracking on, SHIFT {HOLD_TAP_SHIFT}, INTERVAL ends on the word after the hold")
+    case.tracking = 1
+    case.pulse()
+    case.drain()
+
+    case.stream(high_words(rng, before))
+    case.note("gap of HOLD_MAX + 1, the last word leaves at the hold limit")
+    case.idle(m.HOLD_MAX + 1)
+    tapped = high_words(rng, 1)[0]
+    tapped[m.PHASES * position:m.PHASES * position + m.PHASES] = 0
+    accept = case.now
+    case.note(f"tap at symbol {position}, samples -64")
+    case.stream([tapped] + high_words(rng, 1))
+    case.idle(10)
+    case.stream(high_words(rng, 4))
+
+    # reads right after the word's tracker write and monitor update
+    output = accept + 1 + m.RELEASE_DELAY + m.RELEASE_TO_OUT
+    twin = case.fork()
+    twin.idle_until(output + 1)
+    word = next(w for w in twin.model.words if w.accept_cycle == accept)
+    pattern = word.pattern >> (m.L_MAX - word.bank.memory)
+    case.read_in(output + m.TRACK_DELAY + 1, m.ADDR_SHADOW_TABLE + 4 * pattern)
+    case.read_in(output + m.APPLY_DELAY + 2, m.ADDR_MON_QUALITY)
+    case.read_in(output + m.APPLY_DELAY + 4, m.ADDR_STATUS)
+    case.idle_until(output + m.APPLY_DELAY + 6)
+    case.check(not word.squelch_causes, "word after the hold limit is squelched")
+    case.summary.append(f"pattern {pattern}, tap {'used' if word.tap_used else 'unused'}")
+
+    case.note("snapshot, monitor and shadow read back")
+    case.pulse(snapshot=1)
+    case.read_monitor()
+    case.read_shadow_table()
+    case.read(m.ADDR_IRQ_STATUS)
+    case.drain()
+    case.stop(high_words(rng, 4))
+    return case.finish(folder), case
+
+
+def disable_segment(case, feed, offset, again=None, presented=False, successor=False):
+    """Three words and a held word N, ENABLE cleared by a write whose
+    access cycle is c(N) + offset and, with again, set in c(N) + again.
+    Words follow from the first cycle ENABLE reads 1 again, and with
+    presented they are offered in every cycle, ignored while disabled.
+    With successor a word is presented in the clearing write's cycle."""
+    held = case.now + 3
+    text = f"ENABLE cleared in c(N) + {offset}"
+    if again is not None:
+        text += f", set again in c(N) + {again}"
+    case.note(text + (", words offered throughout" if presented else ""))
+    case.write_in(held + offset, m.ADDR_CTRL, 0)
+    if again is not None:
+        case.write_in(held + again, m.ADDR_CTRL, 1)
+    case.stream(take(feed, 4))
+    end = held + m.HOLD_MAX + 8
+    resume = None if again is None else held + again + 1
+    while case.now < end or (resume is not None and case.now < resume + 4):
+        offered = presented or (resume is not None and case.now >= resume)
+        offered = offered or (successor and case.now == held + offset)
+        if offered:
+            case.word(next(feed))
+        else:
+            case.tick()
+    if again is None:
+        case.ctrl(enable=1)
+        case.drain()
+    case.stream(take(feed, 3))
+
+
+def disable_hold_case(folder):
+    case = Case("enable_clear_in_hold")
+    words, _ = channel_words(120, SHORT, "mid", 2410)
+    feed = iter(words)
+    case.reset()
+    case.ctrl(enable=1, commit=1)
+    case.drain()
+    case.idle(m.COMMIT_BOUND)
+    case.stream(take(feed, 4))
+    for offset in (1, m.HOLD_MAX - 1, m.HOLD_MAX, m.HOLD_MAX + 1, m.HOLD_MAX + 4):
+        disable_segment(case, feed, offset)
+    case.note("word accepted in the clearing write's cycle")
+    disable_segment(case, feed, 5, successor=True)
+    case.note("successor in the hold-limit cycle, with the clearing write")
+    disable_segment(case, feed, m.HOLD_MAX + 1, successor=True)
+    case.stop(take(feed, 6))
+    return case.finish(folder), case
+
+
+def reenable_hold_case(folder):
+    case = Case("enable_again_before_flush")
+    words, _ = channel_words(160, SHORT, "mid", 2420)
+    feed = iter(words)
+    case.reset()
+    case.ctrl(enable=1, commit=1)
+    case.drain()
+    case.idle(m.COMMIT_BOUND)
+    case.stream(take(feed, 4))
+    for offset, again, presented in ((0, 2, False), (3, 5, True), (m.HOLD_MAX - 3, m.HOLD_MAX - 1, False),
+                                     (m.HOLD_MAX - 1, m.HOLD_MAX + 1, True),
+                                     (m.HOLD_MAX, m.HOLD_MAX + 2, False)):
+        disable_segment(case, feed, offset, again, presented)
+    case.stop(take(feed, 6))
+    return case.finish(folder), case
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -1907,6 +2039,8 @@ def generate(folder):
                  track_races_case, track_fractions_case, track_l_steps_case,
                  mon_noisy_case, mon_injected_case,
                  lambda f: stuck_training_case(f, "mon_stuck_runs", True, 2330)]
+    builders += [lambda f, p=position: hold_tap_case(f, p) for position in range(m.L_MAX + 1)]
+    builders += [disable_hold_case, reenable_hold_case]
     names = []
     problems = []
     total = 0
