@@ -33,6 +33,7 @@ help:
 	@echo "make pnr-units  layout of the widest units alone, slow and fast corners"
 	@echo "make mutants  deliberate one-line faults against their catching tests"
 	@echo "make ber      fixed-point against floating-point BER in the model"
+	@echo "make test-reduced  reduced build against its replay case and the register test"
 	@echo "make sva      unit testbenches in the second simulator, every SVA operator checked"
 	@echo "make clean    remove $(BUILD)/"
 	@echo "Tool commands live in tools/tools.mk, see tools/README.rst."
@@ -240,6 +241,19 @@ top-run:
 	else echo "BUILD_ERROR top-level testbench did not build" > $(STATUS_DIR)/top_$(TEST_NAME).status; fi
 	@echo "top_$(TEST_NAME): $$(cat $(STATUS_DIR)/top_$(TEST_NAME).status)"
 
+# Reduced build of the specification's sizes section: its own testbench
+# build and the reduced replay case, with the register test at reduced sizes.
+REDUCED_DIR   := $(BUILD)/reduced
+
+.PHONY: test-reduced
+test-reduced:
+	@rm -rf $(REDUCED_DIR)/cases && mkdir -p $(REDUCED_DIR)
+	$(PYTHON) dv/model/gen_cases.py --reduced $(REDUCED_DIR)/cases
+	TB_BUILD=$(abspath $(REDUCED_DIR)) TB_RTL=$(RTL_LIST) TB_DEFINES=$(REDUCED) TB_JOBS=$(TOP_JOBS) \
+	  dv/tb/run_top.sh build
+	TB_BUILD=$(abspath $(REDUCED_DIR)) dv/tb/run_top.sh regs $(SEED)
+	TB_BUILD=$(abspath $(REDUCED_DIR)) dv/tb/run_top.sh replay $(REDUCED_DIR)/cases $(SEED)
+
 # =============================================================================
 # Elaboration check
 # =============================================================================
@@ -320,9 +334,11 @@ ber:
 	$(PYTHON) dv/model/ber_float.py
 	$(PYTHON) dv/model/alignment.py --memories 3,5
 
-# Trainer lock time from the reset table, both lengths and noise levels
+# Trainer lock time from the reset table, both lengths and noise levels, and
+# the false locks of seeds with bit errors
 acquire:
 	$(PYTHON) dv/model/acquisition.py
+	$(PYTHON) dv/model/double_lock.py
 
 # Error rate under PMD drift with the tracker on and off
 track-ber:

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import dataclasses
+import os
 
 import numpy as np
 
@@ -10,15 +11,19 @@ import numpy as np
 # Sizes
 # =============================================================================
 
-SYMBOLS        = 128
-SAMPLES        = 256
-SAMPLE_W       = 7
+# ERU_REDUCED=1 in the environment selects the reduced build of the
+# specification's sizes section. It is read once, at import.
+REDUCED        = os.environ.get("ERU_REDUCED", "0") not in ("", "0")
+
+SYMBOLS        = 32 if REDUCED else 128
 PHASES         = 2
-BLOCKS         = 4
+SAMPLES        = PHASES * SYMBOLS
+SAMPLE_W       = 7
 BLOCK_SYMBOLS  = 32
+BLOCKS         = SYMBOLS // BLOCK_SYMBOLS
 HALF           = 16
 L_MIN          = 2
-L_MAX          = 5
+L_MAX          = 3 if REDUCED else 5
 HEAD           = 2 * (L_MAX + 1)
 BLOCK_SPAN     = BLOCK_SYMBOLS + 2 * HEAD
 WORD_SPAN      = SYMBOLS + 2 * HEAD
@@ -41,13 +46,13 @@ TRACK_SCALE    = 1024   # Q1.6 sample to the tracker's Q1.16
 # Timing
 # =============================================================================
 
-LATENCY         = 41
+LATENCY         = 37 if REDUCED else 41
 LATENCY_MAX     = 64
-HOLD_MAX        = 23
+HOLD_MAX        = LATENCY_MAX - LATENCY
 RELEASE_DELAY   = 3     # successor accepted in c, word released in c + 3
 FLUSH_DELAY     = 4     # ENABLE cleared in w, word released in w + 4
-RELEASE_TO_OUT  = 37
-D_DRAIN         = 40
+RELEASE_TO_OUT  = LATENCY - RELEASE_DELAY - 1
+D_DRAIN         = 36 if REDUCED else 40
 COMMIT_BOUND    = D_DRAIN + 2
 L_CHANGE_WRITES = PATTERNS
 L_CHANGE_BOUND  = L_CHANGE_WRITES + D_DRAIN + 2
@@ -185,7 +190,7 @@ class Field:
 
 # RW registers other than CTRL and the interrupt registers
 FIELDS = {
-    ADDR_L_NEXT:        {"l": Field(0, 3, 5, L_MIN, L_MAX)},
+    ADDR_L_NEXT:        {"l": Field(0, 3, L_MAX, L_MIN, L_MAX)},
     ADDR_IN_CTRL:       {"polarity": Field(0, 1, 0), "phase": Field(1, 1, 0)},
     ADDR_IN_OFFSET:     {"offset": Field(0, 7, 0)},
     ADDR_IN_CLIP:       {"clip": Field(0, 6, 63)},

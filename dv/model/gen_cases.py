@@ -7,6 +7,7 @@ import argparse
 import collections
 import copy
 import itertools
+import os
 import pathlib
 import sys
 
@@ -14,12 +15,18 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
+# The model takes its sizes at import, so the reduced build is selected
+# before it is imported.
+if __name__ == "__main__" and "--reduced" in sys.argv[1:]:
+    os.environ["ERU_REDUCED"] = "1"
+
 import channel  # noqa: E402
 import learn_table  # noqa: E402
 import eru_model as m  # noqa: E402
 
 IDLE_LINE = "1 0 0 - -"
 DATA_DIGITS = m.SAMPLES * m.SAMPLE_W // 4
+WORD_DIGITS = m.SYMBOLS // 4
 TRAIN_SYMBOLS = 2 ** 15
 CYCLE_BUDGET = 60000
 
@@ -79,7 +86,7 @@ def write_exp(path, words, name):
     lines = [f"# {name}: {len(words)} words"]
     for word in words:
         lines.append(f"{word.cycle} {word.accept_cycle} {int(word.squelch)} "
-                     f"{word.epoch:x} {word.data:032x}")
+                     f"{word.epoch:x} {word.data:0{WORD_DIGITS}x}")
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -127,7 +134,7 @@ def read_exp(path):
         if not line or line.startswith("#"):
             continue
         cycle, accept, squelch, epoch, data = line.split(" ")
-        if len(data) != 32 or squelch not in "01":
+        if len(data) != WORD_DIGITS or squelch not in "01":
             raise ValueError(f"{path}: bad line {line!r}")
         words.append((int(cycle), int(accept), int(squelch), int(epoch, 16), int(data, 16)))
     return words
@@ -2005,13 +2012,67 @@ def reenable_hold_case(folder):
 
 
 # =============================================================================
+# Reduced build
+# =============================================================================
+
+
+def reduced_case(folder):
+    """Bring-up, reset values, gaps up to the hold limit, a commit and an
+    L change in traffic, on the reduced build."""
+    case = Case("reduced_replay")
+    table = learned_table(SHORT, "mid", 2500)
+    second = learned_table(SHORT, "mid", 2501)
+    words, _ = channel_words(400, SHORT, "mid", 2502)
+    feed = iter(words)
+    case.reset()
+    for address in (m.ADDR_ID, m.ADDR_VERSION, m.ADDR_CONFIG, m.ADDR_STATUS, m.ADDR_L_NEXT,
+                    m.ADDR_ACTIVE_INFO, m.ADDR_SHADOW_INFO, m.ADDR_ACTIVE_TABLE + 4 * 5):
+        case.read(address)
+    case.note("table load and commit with ENABLE")
+    case.load_table(table)
+    case.ctrl(enable=1, commit=1)
+    case.drain()
+    case.stream(take(feed, 40))
+
+    gaps = [0] * 40
+    gaps[8] = 1
+    gaps[16] = m.HOLD_MAX
+    gaps[24] = m.HOLD_MAX + 1
+    case.note("gaps of 1, HOLD_MAX and HOLD_MAX + 1 cycles")
+    case.stream(take(feed, 40), gaps=gaps)
+
+    case.note("second table staged and committed in traffic")
+    case.load_table(second)
+    case.stream_while_apb(feed)
+    case.ctrl(enable=1, commit=1)
+    case.stream_while_apb(feed)
+    case.stream(take(feed, m.COMMIT_BOUND + 4))
+
+    case.note("L change to 2 and back to 3 in traffic")
+    for memory in (2, m.L_MAX):
+        case.write(m.ADDR_L_NEXT, memory)
+        case.ctrl(enable=1, l_change=1)
+        case.stream_while_apb(feed)
+        case.stream(take(feed, m.L_CHANGE_BOUND + 4))
+        case.read(m.ADDR_ACTIVE_INFO)
+        case.read(m.ADDR_ACTIVE_TABLE + 4 * 3)
+        case.stream_while_apb(feed)
+    case.stop(take(feed, 10))
+    return case.finish(folder), case
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
 
-def generate(folder):
+def generate(folder, reduced=False):
     folder = pathlib.Path(folder)
     folder.mkdir(parents=True, exist_ok=True)
+    if reduced != m.REDUCED:
+        raise SystemExit("the model was imported at the other build's sizes")
+    if reduced:
+        return write_cases(folder, [reduced_case])
     builders = []
     seed = 1000
     for length_km in LENGTHS:
@@ -2041,6 +2102,10 @@ def generate(folder):
                  lambda f: stuck_training_case(f, "mon_stuck_runs", True, 2330)]
     builders += [lambda f, p=position: hold_tap_case(f, p) for position in range(m.L_MAX + 1)]
     builders += [disable_hold_case, reenable_hold_case]
+    return write_cases(folder, builders)
+
+
+def write_cases(folder, builders):
     names = []
     problems = []
     total = 0
@@ -2073,8 +2138,9 @@ def generate(folder):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write top-level test cases.")
     parser.add_argument("folder", help="output folder")
+    parser.add_argument("--reduced", action="store_true", help="reduced build's sizes and case")
     args = parser.parse_args(argv)
-    generate(args.folder)
+    generate(args.folder, args.reduced)
     return 0
 
 

@@ -7,6 +7,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${TB_BUILD:-$root/build/tb}
 rtl_list=${TB_RTL:-rtl/eru.f}
+read -r -a defines <<<"${TB_DEFINES:-}"
 seed=${TB_SEED:-1}
 jobs=${TB_JOBS:-$(nproc)}
 binary=$build/obj/tb_top
@@ -45,7 +46,7 @@ build() {
   (cd "$root" && verilator --binary --timing --assert \
     --x-assign unique --x-initial unique --timescale 1ps/1ps \
     -j "$jobs" --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
-    --unroll-count 8 -Wno-fatal --top-module tb_top "${coverage[@]}" \
+    --unroll-count 8 -Wno-fatal --top-module tb_top "${coverage[@]}" "${defines[@]}" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     -f "$rtl_list" -f dv/tb/tb.f \
     --Mdir "$build/obj" -o tb_top) >"$build/build.log" 2>&1 || {

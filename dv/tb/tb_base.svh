@@ -73,9 +73,9 @@ class tb_base;
       shadow_model[p] = reset_entry(p);
     end
     active_epoch_model = 0;
-    active_l_model = 5;
+    active_l_model = L_RESET;
     shadow_epoch_model = '0;
-    shadow_l_model = 3'd5;
+    shadow_l_model = l_t'(L_RESET);
     bank_model = 1'b0;
     staging_model = 1'b0;
     staging_lost_model = 1'b0;
@@ -379,14 +379,15 @@ class tb_base;
     end
     if (has_next && next.cycle <= word.cycle + 1 + HOLD_LIMIT &&
         (flush < 0 || next.cycle <= flush)) begin
-      return next.cycle + 40 - word.cycle;
+      return next.cycle + LATENCY_CONTINUOUS - 1 - word.cycle;
     end
-    if (flush >= 0 && flush < word.cycle + HOLD_LIMIT) return flush + 41 - word.cycle;
-    return 4 + HOLD_LIMIT + 37;
+    if (flush >= 0 && flush < word.cycle + HOLD_LIMIT)
+      return flush + LATENCY_CONTINUOUS - word.cycle;
+    return HOLD_LIMIT + LATENCY_CONTINUOUS;
   endfunction
 
   // Active epoch in a cycle. A word carries the epoch of the cycle before its
-  // release, which is 38 cycles before its output.
+  // release, which is LATENCY_CONTINUOUS - 3 cycles before its output.
   function int epoch_at(longint when);
     int epoch;
     epoch = 0;
@@ -417,13 +418,13 @@ class tb_base;
     end
     if (latency > LATENCY_LIMIT) fail($sformatf("latency %0d above the limit", latency));
     if (expect_all_squelched && !vif.dec_squelch) fail("unsquelched word before any commit");
-    if (int'(vif.dec_epoch) != epoch_at(vif.cycle - 38)) begin
+    if (int'(vif.dec_epoch) != epoch_at(vif.cycle - (LATENCY_CONTINUOUS - 3))) begin
       fail($sformatf(
            "word accepted in cycle %0d has epoch %0d, expected %0d",
            word.cycle,
            vif.dec_epoch,
            epoch_at(
-               vif.cycle - 38
+               vif.cycle - (LATENCY_CONTINUOUS - 3)
            )
            ));
     end

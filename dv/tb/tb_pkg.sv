@@ -10,16 +10,30 @@ package tb_pkg;
   // Sizes and limits
   // ===========================================================================
 
+  // Port widths follow the package. Timing and reset values are typed in
+  // from the specification, the reduced build's from its sizes section.
   localparam int DATA_W = SAMPLES * SAMPLE_W;
   localparam int DATA_DIGITS = DATA_W / 4;
   localparam int WORD_DIGITS = SYMBOLS / 4;
   localparam longint LATENCY_LIMIT = 64;
   localparam int IDLE_LIMIT = 200;
   localparam int APB_WAIT_LIMIT = 822;
+  localparam int ERROR_PRINT_LIMIT = 40;
+`ifdef ERU_REDUCED
+  localparam longint LATENCY_CONTINUOUS = 37;
+  localparam longint HOLD_LIMIT = 27;
+  localparam longint COMMIT_CYCLES = 38;
+  localparam longint L_CHANGE_CYCLES = 54;
+  localparam int L_RESET = 3;
+  localparam logic [31:0] CONFIG_VALUE = {8'd0, 8'd37, 4'd1, 4'd3, 8'd32};
+`else
+  localparam longint LATENCY_CONTINUOUS = 41;
   localparam longint HOLD_LIMIT = 23;
   localparam longint COMMIT_CYCLES = 42;
   localparam longint L_CHANGE_CYCLES = 106;
-  localparam int ERROR_PRINT_LIMIT = 40;
+  localparam int L_RESET = 5;
+  localparam logic [31:0] CONFIG_VALUE = {8'd0, 8'd41, 4'd4, 4'd5, 8'd128};
+`endif
 
   typedef logic [DATA_W-1:0] adc_data_t;
   typedef logic [SYMBOLS-1:0] dec_data_t;
@@ -167,10 +181,9 @@ package tb_pkg;
     data_t mask;
   } reg_spec_t;
 
-  localparam data_t CONFIG_VALUE = {8'd0, 8'd41, 4'd4, 4'd5, 8'd128};
-  localparam data_t STATUS_RESET = 32'h0000_0050;
-  localparam data_t ACTIVE_INFO_RESET = 32'h0000_0050;
-  localparam data_t SHADOW_INFO_RESET = 32'h0000_0150;
+  localparam data_t STATUS_RESET = data_t'(L_RESET) << 4;
+  localparam data_t ACTIVE_INFO_RESET = data_t'(L_RESET) << 4;
+  localparam data_t SHADOW_INFO_RESET = 32'h0000_0100 | data_t'(L_RESET) << 4;
   localparam data_t CTRL_RW_MASK = 32'h0000_0003;
 
   function automatic void reg_specs(ref reg_spec_t specs[$]);
@@ -180,7 +193,7 @@ package tb_pkg;
     specs.push_back('{"CONFIG", ADDR_CONFIG, ACCESS_RO, CONFIG_VALUE, 32'h0});
     specs.push_back('{"CTRL", ADDR_CTRL, ACCESS_CTRL, 32'h0, CTRL_RW_MASK});
     specs.push_back('{"STATUS", ADDR_STATUS, ACCESS_RO, STATUS_RESET, 32'h0});
-    specs.push_back('{"L_NEXT", ADDR_L_NEXT, ACCESS_RW, 32'd5, 32'h0000_0007});
+    specs.push_back('{"L_NEXT", ADDR_L_NEXT, ACCESS_RW, data_t'(L_RESET), 32'h0000_0007});
     specs.push_back('{"IN_CTRL", ADDR_IN_CTRL, ACCESS_RW, 32'd0, 32'h0000_0003});
     specs.push_back('{"IN_OFFSET", ADDR_IN_OFFSET, ACCESS_RW, 32'd0, 32'h0000_007F});
     specs.push_back('{"IN_CLIP", ADDR_IN_CLIP, ACCESS_RW, 32'd63, 32'h0000_003F});
@@ -221,7 +234,7 @@ package tb_pkg;
   // Field ranges of Section 11.3; a write outside them is refused whole.
   function automatic bit write_in_range(addr_t addr, data_t data);
     case (addr)
-      ADDR_L_NEXT:        return data[2:0] >= 2 && data[2:0] <= 5;
+      ADDR_L_NEXT:        return data[2:0] >= 2 && int'(data[2:0]) <= L_RESET;
       ADDR_LOS_HOLDOFF:   return data[6:0] <= 64;
       ADDR_TRAIN_COUNT:   return data[18:0] >= 1 && data[18:0] <= 262144;
       ADDR_TRAIN_LOCK:    return data[7:0] != 0;

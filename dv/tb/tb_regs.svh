@@ -16,7 +16,7 @@ class tb_regs extends tb_base;
     data_t value;
     value = rng_next();
     case (addr)
-      ADDR_L_NEXT:        value[2:0] = 3'(2 + rng_below(4));
+      ADDR_L_NEXT:        value[2:0] = 3'(2 + rng_below(L_RESET - 1));
       ADDR_LOS_HOLDOFF:   value[6:0] = 7'(rng_below(65));
       ADDR_TRAIN_COUNT:   value[18:0] = 19'(1 + rng_below(262144));
       ADDR_TRAIN_LOCK:    value[7:0] = 8'(1 + rng_below(255));
@@ -142,7 +142,7 @@ class tb_regs extends tb_base;
         '{ADDR_L_NEXT, 32'd6, 1},
         '{ADDR_L_NEXT, 32'd7, 1},
         '{ADDR_L_NEXT, 32'd2, 0},
-        '{ADDR_L_NEXT, 32'hFFFF_FFFD, 0},
+        '{ADDR_L_NEXT, 32'hFFFF_FFFD, L_RESET < 5},
         '{ADDR_LOS_HOLDOFF, 32'd65, 1},
         '{ADDR_LOS_HOLDOFF, 32'd127, 1},
         '{ADDR_LOS_HOLDOFF, 32'd64, 0},

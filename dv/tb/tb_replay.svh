@@ -104,7 +104,7 @@ class tb_replay extends tb_base;
       end
       if (fields[3] != "-") begin
         if (fields[3].len() != DATA_DIGITS || !parse_hex(fields[3], DATA_DIGITS, value)) begin
-          format_error(stim_path, stim_line, "data is not 448 hex digits");
+          format_error(stim_path, stim_line, $sformatf("data is not %0d hex digits", DATA_DIGITS));
         end
         stim.data = value;
       end
@@ -143,7 +143,7 @@ class tb_replay extends tb_base;
       end
       word.epoch = epoch_t'(value);
       if (fields[4].len() != WORD_DIGITS || !parse_hex(fields[4], WORD_DIGITS, value)) begin
-        format_error(exp_path, line, "data is not 32 hex digits");
+        format_error(exp_path, line, $sformatf("data is not %0d hex digits", WORD_DIGITS));
       end
       word.data = dec_data_t'(value);
       if (words.size() > 0 && word.cycle <= words[$].cycle) begin

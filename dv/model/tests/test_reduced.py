@@ -1,0 +1,79 @@
+# =============================================================================
+# test_reduced.py : the model and case generator at the reduced sizes
+# =============================================================================
+
+import os
+import pathlib
+import subprocess
+import sys
+
+import pytest
+
+MODEL = pathlib.Path(__file__).resolve().parents[1]
+
+# The model takes its sizes at import, so each check runs in its own
+# interpreter with ERU_REDUCED set.
+SIZES = """
+import sys
+sys.path.insert(0, {model!r})
+import eru_model as m
+print(m.SYMBOLS, m.SAMPLES, m.BLOCKS, m.L_MAX, m.HEAD, m.STEPS, m.PATTERNS, m.LATENCY,
+      m.HOLD_MAX, m.RELEASE_TO_OUT, m.D_DRAIN, m.COMMIT_BOUND, m.L_CHANGE_BOUND, m.LOAD_BOUND,
+      hex(m.CONFIG_VALUE), m.FIELDS[m.ADDR_L_NEXT]["l"].reset)
+table = m.reset_table()
+print(" ".join(str(int(v)) for v in table[:, 0]))
+"""
+
+
+def run_reduced(code, *args):
+    environment = dict(os.environ, ERU_REDUCED="1")
+    result = subprocess.run([sys.executable, *args] if code is None else [sys.executable, "-c", code],
+                            capture_output=True, text=True, env=environment, timeout=600)
+    assert result.returncode == 0, result.stderr
+    return result.stdout.splitlines()
+
+
+def test_reduced_sizes_follow_the_sizes_section():
+    sizes, table = run_reduced(SIZES.format(model=str(MODEL)))
+    # 32 symbols, one block, L_MAX 3, HEAD 8, 12 steps, 16 patterns, LATENCY 37,
+    # HOLD_MAX 27, release to output 33, D_DRAIN 36, bounds 38, 54 and 242
+    assert sizes.split() == ["32", "64", "1", "3", "8", "12", "16", "37", "27", "33", "36",
+                             "38", "54", "242", hex(32 | 3 << 8 | 1 << 12 | 37 << 16), "3"]
+    # reset table keyed by pattern bits 2 to 0
+    expected = [-192 + 128 * bin(pattern & 7).count("1") for pattern in range(16)]
+    assert [int(value) for value in table.split()] == expected
+
+
+def test_reduced_case_generates(tmp_path):
+    lines = run_reduced(None, str(MODEL / "gen_cases.py"), "--reduced", str(tmp_path))
+    assert lines[-1] == "1 cases, 407 cycles"
+    assert (tmp_path / "tests.txt").read_text().split() == ["reduced_replay"]
+    stimulus = (tmp_path / "reduced_replay.stim").read_text().splitlines()
+    data = [line.split()[3] for line in stimulus if line[:1] in "01" and line.split()[3] != "-"]
+    assert data and all(len(text) == 112 for text in data)
+    words = [line.split() for line in (tmp_path / "reduced_replay.exp").read_text().splitlines()
+             if not line.startswith("#")]
+    assert all(len(word[4]) == 8 for word in words)
+    latency = [int(word[0]) - int(word[1]) for word in words]
+    assert min(latency) == 37 and max(latency) == 64
+    # STATUS, L_NEXT and ACTIVE_INFO read at their reduced reset values
+    reads = [line.split()[4] for line in stimulus if line.split()[-1].startswith("R:")]
+    assert "R:014:00000030:0" in reads and "R:018:00000003:0" in reads
+    assert "R:0a0:00000030:0" in reads
+
+
+def test_full_size_generator_refuses_the_reduced_model(tmp_path):
+    environment = dict(os.environ, ERU_REDUCED="1")
+    result = subprocess.run([sys.executable, str(MODEL / "gen_cases.py"), str(tmp_path)],
+                            capture_output=True, text=True, env=environment, timeout=600)
+    assert result.returncode != 0 and "other build's sizes" in result.stderr
+
+
+@pytest.mark.parametrize("value", ["", "0"])
+def test_shipped_sizes_without_the_switch(value):
+    environment = dict(os.environ, ERU_REDUCED=value)
+    code = f"import sys; sys.path.insert(0, {str(MODEL)!r}); import eru_model as m; " \
+           "print(m.SYMBOLS, m.HOLD_MAX, m.RELEASE_TO_OUT, m.D_DRAIN)"
+    result = subprocess.run([sys.executable, "-c", code], capture_output=True, text=True,
+                            env=environment, timeout=600)
+    assert result.stdout.split() == ["128", "23", "37", "40"]
