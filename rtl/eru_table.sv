@@ -35,25 +35,60 @@ module eru_table
   // Bank pointer, epochs and memory lengths
   // ===========================================================================
 
-  logic         active_r;
-  logic         shadow;
-  epoch_t [1:0] epoch_r;
-  l_t     [1:0] l_r;
+  logic              active_r;
+  logic              active_nxt;
+  logic              shadow;
+  epoch_t      [1:0] epoch_r;
+  epoch_t      [1:0] epoch_nxt;
+  l_t          [1:0] l_r;
+  l_t          [1:0] l_nxt;
+  table_info_t       info_r;
+  table_info_t       info_nxt;
 
   assign shadow = !active_r;
+
+  always_comb begin
+    active_nxt = active_r;
+    epoch_nxt  = epoch_r;
+    l_nxt      = l_r;
+    if (i_ctrl.swap) begin
+      active_nxt        = shadow;
+      epoch_nxt[shadow] = i_ctrl.epoch;
+      l_nxt[shadow]     = i_ctrl.l;
+    end else if (i_ctrl.copy) begin
+      epoch_nxt[shadow] = epoch_r[active_r];
+      l_nxt[shadow]     = l_r[active_r];
+    end
+  end
+
+  // The bank information that every unit reads leaves from registers of its
+  // own, loaded from the next state, so that it reads as before and its
+  // wide fanout starts at a flop.
+  always_comb begin
+    info_nxt.bank         = active_nxt;
+    info_nxt.active_epoch = epoch_nxt[active_nxt];
+    info_nxt.active_l     = l_nxt[active_nxt];
+    info_nxt.shadow_epoch = epoch_nxt[!active_nxt];
+    info_nxt.shadow_l     = l_nxt[!active_nxt];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-      epoch_r  <= '0;
-      l_r      <= {2{l_t'(L_MAX)}};
-    end else if (i_ctrl.swap) begin
-      active_r        <= shadow;
-      epoch_r[shadow] <= i_ctrl.epoch;
-      l_r[shadow]     <= i_ctrl.l;
-    end else if (i_ctrl.copy) begin
-      epoch_r[shadow] <= epoch_r[active_r];
-      l_r[shadow]     <= l_r[active_r];
+      epoch_r <= '0;
+      l_r <= {2{l_t'(L_MAX)}};
+      info_r <= '{
+          bank: 1'b0,
+          active_epoch: '0,
+          active_l: l_t'(L_MAX),
+          shadow_epoch: '0,
+          shadow_l: l_t'(L_MAX)
+      };
+    end else begin
+      active_r <= active_nxt;
+      epoch_r  <= epoch_nxt;
+      l_r      <= l_nxt;
+      info_r   <= info_nxt;
     end
   end
 
@@ -96,13 +131,7 @@ module eru_table
 
   assign o_epochs = epoch_r;
 
-  always_comb begin
-    o_info.bank         = active_r;
-    o_info.active_epoch = epoch_r[active_r];
-    o_info.active_l     = l_r[active_r];
-    o_info.shadow_epoch = epoch_r[shadow];
-    o_info.shadow_l     = l_r[shadow];
-  end
+  assign o_info   = info_r;
 
   // ===========================================================================
   // Assertions
@@ -113,6 +142,10 @@ module eru_table
 
   default clocking @(posedge i_clk);
   endclocking
+
+  a_info_registered :
+  assert property (disable iff (!i_rst_n)
+      o_info == {active_r, epoch_r[active_r], l_r[active_r], epoch_r[shadow], l_r[shadow]});
 
   a_swap_copy_exclusive :
   assert property (disable iff (!i_rst_n) !(i_ctrl.swap && i_ctrl.copy));
