@@ -327,14 +327,14 @@ GATE_SOURCES   = +define+ERU_REDUCED rtl/eru_pkg.sv $(GATE_NETLIST)
 GATE_TIMEOUT  ?= 1800
 GATE_CASE_DIR := $(BUILD)/cases_reduced
 
-.PHONY: gatesim gatesim-reset gatesim-cases
+.PHONY: gatesim gatesim-reset gatesim-regs gatesim-cases
 gatesim:
 	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
 	@rc=0; $(MAKE) --no-print-directory synth-top-reduced || rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -qx pass $(SYN_DIR)/reduced/status.txt; then echo PASS; \
 	  else echo "FAIL reduced top synthesis, see $(SYN_DIR)/reduced"; fi > $(GATE_DIR)/gate_netlist.status
-	@$(MAKE) --no-print-directory -k gatesim-reset gatesim-cases || true
-	@$(PYTHON) dv/test_summary.py $(GATE_DIR) $(KNOWN_ISSUES) gate_netlist gate_reset gate_cases \
+	@$(MAKE) --no-print-directory -k gatesim-reset gatesim-regs gatesim-cases || true
+	@$(PYTHON) dv/test_summary.py $(GATE_DIR) $(KNOWN_ISSUES) gate_netlist gate_reset gate_regs gate_cases \
 	  --cases $(GATE_CASE_DIR)/tests.txt --case-prefix gate_
 
 $(GATE_NETLIST):
@@ -343,6 +343,10 @@ $(GATE_NETLIST):
 # Reset from unknown state, at the reset length of the specification
 gatesim-reset: $(GATE_NETLIST)
 	$(call gate_run,gate_reset,$(GATE_TIMEOUT),tb_gate_reset,$(GATE_SOURCES) dv/gate/tb_gate_reset.sv --top tb_gate_reset)
+
+# Register test of the top-level testbench at the reduced size
+gatesim-regs: $(GATE_NETLIST)
+	$(call gate_run,gate_regs,$(GATE_TIMEOUT),regs,$(GATE_SOURCES) -f dv/tb/tb.f --top tb_top +test=regs)
 
 # Replay cases of the reduced build, written by the model's case generator
 gatesim-cases:
