@@ -3,6 +3,7 @@
 # =============================================================================
 
 import dataclasses
+import os
 
 import numpy as np
 
@@ -10,15 +11,19 @@ import numpy as np
 # Sizes
 # =============================================================================
 
-SYMBOLS        = 128
-SAMPLES        = 256
-SAMPLE_W       = 7
+# ERU_REDUCED=1 in the environment selects the reduced build of the
+# specification's sizes section. It is read once, at import.
+REDUCED        = os.environ.get("ERU_REDUCED", "0") not in ("", "0")
+
+SYMBOLS        = 32 if REDUCED else 128
 PHASES         = 2
-BLOCKS         = 4
+SAMPLES        = PHASES * SYMBOLS
+SAMPLE_W       = 7
 BLOCK_SYMBOLS  = 32
+BLOCKS         = SYMBOLS // BLOCK_SYMBOLS
 HALF           = 16
 L_MIN          = 2
-L_MAX          = 5
+L_MAX          = 3 if REDUCED else 5
 HEAD           = 2 * (L_MAX + 1)
 BLOCK_SPAN     = BLOCK_SYMBOLS + 2 * HEAD
 WORD_SPAN      = SYMBOLS + 2 * HEAD
@@ -41,13 +46,13 @@ TRACK_SCALE    = 1024   # Q1.6 sample to the tracker's Q1.16
 # Timing
 # =============================================================================
 
-LATENCY         = 41
+LATENCY         = 37 if REDUCED else 41
 LATENCY_MAX     = 64
-HOLD_MAX        = 23
+HOLD_MAX        = LATENCY_MAX - LATENCY
 RELEASE_DELAY   = 3     # successor accepted in c, word released in c + 3
 FLUSH_DELAY     = 4     # ENABLE cleared in w, word released in w + 4
-RELEASE_TO_OUT  = 37
-D_DRAIN         = 40
+RELEASE_TO_OUT  = LATENCY - RELEASE_DELAY - 1
+D_DRAIN         = 36 if REDUCED else 40
 COMMIT_BOUND    = D_DRAIN + 2
 L_CHANGE_WRITES = PATTERNS
 L_CHANGE_BOUND  = L_CHANGE_WRITES + D_DRAIN + 2
@@ -185,7 +190,7 @@ class Field:
 
 # RW registers other than CTRL and the interrupt registers
 FIELDS = {
-    ADDR_L_NEXT:        {"l": Field(0, 3, 5, L_MIN, L_MAX)},
+    ADDR_L_NEXT:        {"l": Field(0, 3, L_MAX, L_MIN, L_MAX)},
     ADDR_IN_CTRL:       {"polarity": Field(0, 1, 0), "phase": Field(1, 1, 0)},
     ADDR_IN_OFFSET:     {"offset": Field(0, 7, 0)},
     ADDR_IN_CLIP:       {"clip": Field(0, 6, 63)},
@@ -706,7 +711,7 @@ class Monitor:
         self.registers = self.counters
         self.counters = dict.fromkeys(MONITOR_WIDTHS, 0)
 
-    def word(self, data, squelched, metric, saturation, fields):
+    def word(self, data, squelched, metric, saturation, fields, tap_used=True):
         """Apply one output word. Returns True on a lock loss."""
         if squelched:
             self.checker.restart()
@@ -726,6 +731,8 @@ class Monitor:
                 lost = True
 
         # quality
+        if not tap_used:
+            return lost
         self.quality_sum += metric
         self.window_words += 1
         if self.window_words >= fields["mon_window"]:
@@ -800,6 +807,7 @@ class Word:
     position: int = 0
     samples: tuple = (0, 0)
     pattern: int = 0
+    tap_used: bool = True
 
     @property
     def output_cycle(self):
@@ -886,6 +894,7 @@ class Model:
         self.undecoded = []
         self.accepted_since_reset = 0
         self.previous_raw = 0
+        self.previous_rule = None
 
         self.previous_last = 0
         self.stream_start = True
@@ -1221,13 +1230,18 @@ class Model:
         word.pattern = window_pattern(word.raw, self.previous_raw, word.position)
         self.previous_raw = word.raw
 
+        # A pattern that reaches back into a word released at the hold limit
+        # holds decisions taken against a zeroed tail.
+        word.tap_used = not (self.previous_rule == "hold" and word.position < L_MAX)
+        self.previous_rule = word.release_rule
+
         # tracker word count
         if self.track_enable:
             self.tracker.count += 1
             if self.tracker.count >= self.fields["track_interval"]:
                 self.tracker.count = 0
                 self.track_request_due.add(self.cycle + APPLY_DELAY)
-            if not word.squelch_causes:
+            if not word.squelch_causes and word.tap_used:
                 self.tracker_due[self.cycle + TRACK_DELAY] = word
         self.applied_due[self.cycle + APPLY_DELAY] = word
 
@@ -1269,7 +1283,8 @@ class Model:
         pattern = word.pattern >> (L_MAX - word.bank.memory)
         saturation = 2 ** self.bm_w - 1
         metric = tap_metric(word.samples, word.bank.entries[pattern], saturation)
-        if self.monitor.word(word.raw, bool(word.squelch_causes), metric, saturation, self.fields):
+        if self.monitor.word(word.raw, bool(word.squelch_causes), metric, saturation, self.fields,
+                             word.tap_used):
             events |= 1 << IRQ_MON_LOCK_LOSS
         return events
 
