@@ -52,6 +52,7 @@ module eru_mon
 
   logic                          tap_valid_r;
   logic                          tap_squelch_r;
+  logic                          tap_unused_r;
   logic            [SYMBOLS-1:0] tap_bits_r;
   entry_t                        tap_entry_r;
   symbol_samples_t               tap_samples_r;
@@ -71,6 +72,7 @@ module eru_mon
   always_ff @(posedge i_clk) begin
     if (i_tap.valid) begin
       tap_squelch_r <= |i_tap.tag.squelch;
+      tap_unused_r  <= i_tap.tag.tap_unused;
       tap_bits_r    <= i_tap.decisions;
       tap_entry_r   <= i_banks[i_tap.tag.bank][tap_pattern];
       tap_samples_r <= i_tap.tag.tap_samples;
@@ -98,6 +100,7 @@ module eru_mon
 
   logic                                       check_valid_r;
   logic                                       check_squelch_r;
+  logic                                       check_unused_r;
   logic                                       check_seed_ok_r;
   logic        [            WORD_COUNT_W-1:0] check_errors_r;
   logic        [            WORD_COUNT_W-1:0] check_ones_r;
@@ -167,6 +170,7 @@ module eru_mon
   always_ff @(posedge i_clk) begin
     if (tap_valid_r) begin
       check_squelch_r      <= tap_squelch_r;
+      check_unused_r       <= tap_unused_r;
       check_seed_ok_r      <= |tap_bits_r[PRBS_W-1:0];
       check_errors_r       <= word_errors;
       check_ones_r         <= word_ones;
@@ -182,6 +186,7 @@ module eru_mon
   // ===========================================================================
 
   logic                     usable;
+  logic                     measured;
   logic                     squelched;
   logic                     locked;
 
@@ -204,6 +209,7 @@ module eru_mon
   logic                     lock_loss;
 
   assign usable           = check_valid_r && !check_squelch_r;
+  assign measured         = usable && !check_unused_r;
   assign squelched        = check_valid_r && check_squelch_r;
   assign seeded           = state_r != STATE_UNSEEDED;
   assign locked           = state_r == STATE_LOCKED;
@@ -308,7 +314,7 @@ module eru_mon
       window_words_r <= '0;
       quality_sum_r  <= '0;
       quality_r      <= '0;
-    end else if (usable) begin
+    end else if (measured) begin
       if (window_end) begin
         window_words_r <= '0;
         quality_sum_r  <= '0;
@@ -331,7 +337,7 @@ module eru_mon
 
   assign bits_step      = checked ? WORD_COUNT_W'(SYMBOLS) : '0;
   assign errors_step    = checked ? check_errors_r : '0;
-  assign saturated_step = usable && check_saturated_r;
+  assign saturated_step = measured && check_saturated_r;
   assign clipped_step   = i_clip_valid ? i_clip_count : '0;
 
   eru_mon_counter #(
@@ -441,7 +447,7 @@ module eru_mon
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_words_r != '1);
 
   a_quality_between_windows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(usable && window_end) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(measured && window_end) |=> $stable(
       quality_r
   ));
 `endif

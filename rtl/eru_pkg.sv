@@ -154,6 +154,7 @@ package eru_pkg;
     l_t                  l;
     squelch_t            squelch;
     logic [SYMBOL_W-1:0] tap_pos;
+    logic                tap_unused;   // pattern reaches into a hold-limit tail
     symbol_samples_t     tap_samples;
     seq_t                seq;
   } word_tag_t;

@@ -111,8 +111,9 @@ module eru_track
   estimate_pair_t target_r;
   estimate_pair_t estimate_in_r;
 
-  assign candidate = i_tap.valid && i_cfg.track_enable && i_tap.tag.squelch == '0;
-  assign pattern   = i_tap.pattern >> (l_t'(L_MAX) - i_tap.tag.l);
+  assign candidate = i_tap.valid && i_cfg.track_enable && i_tap.tag.squelch == '0
+      && !i_tap.tag.tap_unused;
+  assign pattern = i_tap.pattern >> (l_t'(L_MAX) - i_tap.tag.l);
 
   // Writes of this cycle and the one before are not yet in the array, so
   // they are forwarded into the stage register, the newer one first. This

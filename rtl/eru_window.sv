@@ -40,6 +40,7 @@ module eru_window
   logic                          release_limit;
   logic                          release_flush;
   logic                          release_word;
+  logic                          limit_r;
 
   assign in_symbols     = i_samples;
 
@@ -57,6 +58,7 @@ module eru_window
       head_los_r   <= 1'b0;
       head_stuck_r <= 1'b0;
       seq_r        <= '0;
+      limit_r      <= 1'b0;
     end else begin
       if (i_valid) begin
         held_r       <= 1'b1;
@@ -69,8 +71,10 @@ module eru_window
       end else if (held_r) begin
         age_r <= age_r + 1'b1;
       end
+      // A flush in the hold-limit cycle counts as a hold-limit release.
       if (release_word) begin
-        seq_r <= seq_r + 1'b1;
+        seq_r   <= seq_r + 1'b1;
+        limit_r <= release_limit;
       end
     end
   end
@@ -115,6 +119,7 @@ module eru_window
     tag_nxt.l           = i_table_info.active_l;
     tag_nxt.squelch     = squelch;
     tag_nxt.tap_pos     = seq_r[SYMBOL_W-1:0];
+    tag_nxt.tap_unused  = limit_r & (seq_r[SYMBOL_W-1:0] < SYMBOL_W'(L_MAX));
     tag_nxt.tap_samples = word_r[seq_r[SYMBOL_W-1:0]];
     tag_nxt.seq         = seq_r;
   end
@@ -182,6 +187,12 @@ module eru_window
   ) && seq_r == $past(
       seq_r
   ) + 1'b1);
+
+  a_tap_unused_after_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_word |=> o_tag.tap_unused == ($past(
+      limit_r
+  ) && o_tag.tap_pos < SYMBOL_W'(L_MAX)));
 
   a_idle_no_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_word |=> !o_tag.valid);
