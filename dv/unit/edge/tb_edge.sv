@@ -350,22 +350,35 @@ module tb_edge;
     end
   endtask
 
-  // Release cycle by the three rules of the latency section
-  function automatic void expected_release(int n, output int release_cycle, output bit tail);
+  // Release cycle by the three rules of the latency section, first rule first
+  function automatic void expected_release(int n, output int release_cycle, output bit tail,
+                                           output bit limit);
     int accept_cycle = word_cycle[n];
-    tail = 1'b0;
-    if (n + 1 < word_count && !word_start[n+1] && word_cycle[n+1] <= accept_cycle + 1 + HOLD_MAX) begin
+    bit next_known = n + 1 < word_count;
+    tail  = 1'b0;
+    limit = 1'b0;
+
+    // flush by the first clearing write from the accept cycle on
+    foreach (disable_log[i]) begin
+      if (disable_log[i] >= accept_cycle) begin
+        if (disable_log[i] < accept_cycle + HOLD_MAX
+            && !(next_known && word_cycle[n+1] <= disable_log[i])) begin
+          release_cycle = disable_log[i] + 4;
+          return;
+        end
+        break;
+      end
+    end
+
+    // normal release by a successor of the same stream
+    if (next_known && !word_start[n+1] && word_cycle[n+1] <= accept_cycle + 1 + HOLD_MAX) begin
       release_cycle = word_cycle[n+1] + 3;
       tail          = 1'b1;
       return;
     end
+
     release_cycle = accept_cycle + 4 + HOLD_MAX;
-    foreach (disable_log[i]) begin
-      if (disable_log[i] >= accept_cycle) begin
-        if (disable_log[i] + 4 < release_cycle) release_cycle = disable_log[i] + 4;
-        break;
-      end
-    end
+    limit         = 1'b1;
   endfunction
 
   function automatic int span_sample(int n, bit tail, int symbol, int phase);
@@ -379,6 +392,8 @@ module tb_edge;
   int release_los = 0;
   int release_stuck = 0;
   int release_holdoff = 0;
+  int release_limit = 0;
+  int release_tap_unused = 0;
 
   task automatic check_releases();
     int       k = 0;
@@ -386,14 +401,24 @@ module tb_edge;
     int       previous_release = 0;
     int       release_cycle;
     bit       tail;
+    bit       limit;
+    bit       previous_limit = 1'b0;
+    bit       tap_unused;
     bit       head;
     squelch_t squelch;
     for (int n = 0; n < word_count; n++) begin
-      expected_release(n, release_cycle, tail);
+      expected_release(n, release_cycle, tail, limit);
       if (reset_in(word_cycle[n], release_cycle - 1)) continue;
       check(release_cycle < cycle, $sformatf("word %0d not yet released at the end", n));
-      seq = (seq < 0 || reset_in(previous_release, release_cycle - 1)) ? 0 : seq + 1;
+      if (seq < 0 || reset_in(previous_release, release_cycle - 1)) begin
+        seq            = 0;
+        previous_limit = 1'b0;
+      end else begin
+        seq = seq + 1;
+      end
       previous_release = release_cycle;
+      tap_unused = previous_limit && seq % SYMBOLS < L_MAX;
+      previous_limit = limit;
       head = !word_start[n];
       squelch.absent = !head || !tail;
       squelch.los = word_los[n] || (head && word_los[n-1]) || (tail && word_los[n+1]);
@@ -409,6 +434,8 @@ module tb_edge;
       if (squelch.los) release_los++;
       if (squelch.stuck) release_stuck++;
       if (squelch.holdoff) release_holdoff++;
+      if (limit) release_limit++;
+      if (tap_unused) release_tap_unused++;
       check(seen_cycle[k] == release_cycle, $sformatf(
             "word %0d released in cycle %0d, expected %0d", n, seen_cycle[k], release_cycle));
       check(seen_tag[k].squelch == squelch, $sformatf(
@@ -419,6 +446,8 @@ module tb_edge;
       check(int'(seen_tag[k].seq) == seq % 256, $sformatf(
             "word %0d seq %0d, expected %0d", n, seen_tag[k].seq, seq % 256));
       check(int'(seen_tag[k].tap_pos) == seq % SYMBOLS, $sformatf("word %0d tap position", n));
+      check(seen_tag[k].tap_unused == tap_unused, $sformatf(
+            "word %0d tap unused %b, expected %b", n, seen_tag[k].tap_unused, tap_unused));
       for (int phase = 0; phase < PHASES; phase++) begin
         check(int'(seen_tag[k].tap_samples[phase]) == int'(word_mapped[n][2*(seq%SYMBOLS)+phase]),
               $sformatf("word %0d tap sample %0d", n, phase));
@@ -538,6 +567,7 @@ module tb_edge;
     word_tag.squelch.holdoff = $urandom_range(0, 19) == 0;
     word_tag.squelch.acquire = $urandom_range(0, 9) == 0;
     word_tag.tap_pos         = SYMBOL_W'($urandom_range(0, SYMBOLS - 1));
+    word_tag.tap_unused      = $urandom_range(0, 3) == 0;
     word_tag.tap_samples     = symbol_samples_t'($urandom);
     word_tag.seq             = seq_t'(egress_seq);
     egress_seq++;
@@ -616,6 +646,23 @@ module tb_edge;
       stim_kind  = DATA_RANDOM;
       tick();
     end
+  endtask
+
+  // Let the held words leave, reset for one cycle, then enable
+  task automatic restart();
+    send_idle(HOLD_MAX + 6);
+    stim_reset = 1'b1;
+    send_idle(1);
+    stim_reset      = 1'b0;
+    stim_cfg.enable = 1'b1;
+  endtask
+
+  // The clearing write ends in the last cycle sent, and ENABLE reads 0 for
+  // the given number of cycles, at least 2, before the setting write ends.
+  task automatic toggle_enable(int cleared);
+    stim_cfg.enable = 1'b0;
+    send_idle(cleared);
+    stim_cfg.enable = 1'b1;
   endtask
 
   task automatic randomize_settings();
@@ -774,6 +821,67 @@ module tb_edge;
     stim_cfg.enable = 1'b1;
     repeat (5) send_word();
 
+    // A hold-limit release ahead of tap positions 1 to L_MAX, then 0, each
+    // followed by an unsquelched word
+    for (int position = 1; position <= L_MAX + 1; position++) begin
+      restart();
+      repeat ((position <= L_MAX) ? position : SYMBOLS) send_word();
+      send_idle(HOLD_MAX + 1);
+      repeat (3) send_word();
+    end
+
+    // successor in the last cycle, so no hold limit and every tap used
+    restart();
+    send_word();
+    repeat (3) begin
+      send_idle(HOLD_MAX);
+      send_word();
+    end
+    send_word();
+
+    // Disable and enable again while a word is held, with the next word in
+    // the first enabled cycle. The clearing write ends 3 cycles after the
+    // accept, then one cycle before the hold limit, then in it.
+    restart();
+    repeat (2) send_word();
+    send_idle(3);
+    toggle_enable(2);
+    repeat (3) send_word();
+    send_idle(HOLD_MAX - 1);
+    toggle_enable(2);
+    repeat (3) send_word();
+    restart();
+    send_word();
+    send_idle(HOLD_MAX);
+    toggle_enable(2);
+    repeat (3) send_word();
+
+    // Enable written again in the cycle before the flush and in its cycle
+    send_idle(2);
+    toggle_enable(3);
+    repeat (3) send_word();
+    send_idle(2);
+    toggle_enable(4);
+    repeat (3) send_word();
+
+    // a word accepted in the cycle of the clearing write releases the held
+    // one normally and is flushed itself
+    send_idle(6);
+    send_word();
+    toggle_enable(2);
+    repeat (3) send_word();
+
+    // Disable in the cycle the held word leaves at the hold limit, and in
+    // the cycle before, so that both meet in the window
+    restart();
+    send_word();
+    send_idle(HOLD_MAX + 4);
+    toggle_enable(2);
+    send_word();
+    send_idle(HOLD_MAX + 3);
+    toggle_enable(2);
+    repeat (3) send_word();
+
     // reset in mid-traffic
     stim_reset = 1'b1;
     repeat (2) send_word();
@@ -826,9 +934,12 @@ module tb_edge;
     $display(
         "tb_edge: %0d words accepted, %0d released (%0d absent, %0d los, %0d stuck, %0d holdoff)",
         word_count, release_words, release_absent, release_los, release_stuck, release_holdoff);
+    $display("tb_edge: %0d released at the hold limit, %0d with the tap unused", release_limit,
+             release_tap_unused);
     $display("tb_edge: %0d egress words (%0d squelched), %0d checks, %0d errors", egress_checked,
              egress_squelched, checks, errors);
-    if (errors != 0 || release_words == 0 || egress_checked == 0) $fatal(1, "tb_edge: FAIL");
+    if (errors != 0 || release_words == 0 || egress_checked == 0 || release_tap_unused < L_MAX)
+      $fatal(1, "tb_edge: FAIL");
     $display("PASS tb_edge");
     $finish;
   end

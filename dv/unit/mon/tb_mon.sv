@@ -156,6 +156,7 @@ module tb_mon;
   typedef struct {
     int unsigned        apply_cycle;
     bit                 squelch;
+    bit                 unused;
     logic [SYMBOLS-1:0] bits;
     int                 metric;
   } word_t;
@@ -238,6 +239,9 @@ module tb_mon;
   longint windows_of_one;
   longint windows_longer;
   longint saturated_words;
+  longint unused_words;
+  longint unused_saturated;
+  longint unused_window_ends;
   longint meets              [   MEETS];
   longint saturation_reached [COUNTERS];
   longint saturation_held    [COUNTERS];
@@ -275,15 +279,21 @@ module tb_mon;
       return;
     end
 
-    // quality window and saturated words
-    if (word.metric == METRIC_LIMIT) begin
+    // quality window and saturated words, none for an unused tap
+    if (word.unused) begin
+      unused_words++;
+      if (word.metric == METRIC_LIMIT) unused_saturated++;
+      if (model_window_words + 1 >= window) unused_window_ends++;
+    end else if (word.metric == METRIC_LIMIT) begin
       model_add(COUNTER_SATURATED, 1);
       model_saturated = 1'b1;
       saturated_words++;
     end
-    model_quality_sum += longint'(word.metric);
-    model_window_words++;
-    if (model_window_words >= window) begin
+    if (!word.unused) begin
+      model_quality_sum += longint'(word.metric);
+      model_window_words++;
+    end
+    if (!word.unused && model_window_words >= window) begin
       model_quality      = model_quality_sum;
       model_quality_sum  = 0;
       model_window_words = 0;
@@ -541,6 +551,7 @@ module tb_mon;
     int    burst_percent;  // words with many errors
     int    slip_percent;  // words after which the line jumps
     int    squelch_percent;
+    int    unused_percent;  // words whose tap is unused
     int    snapshot_percent;
     int    clip_percent;
     int    rail_percent;  // tap samples and entries at the rails
@@ -568,6 +579,7 @@ module tb_mon;
     segment.burst_percent    = 0;
     segment.slip_percent     = 0;
     segment.squelch_percent  = 0;
+    segment.unused_percent   = 0;
     segment.snapshot_percent = 3;
     segment.clip_percent     = 20;
     segment.rail_percent     = 5;
@@ -593,6 +605,7 @@ module tb_mon;
     segment.burst_percent = pick(0, 5);
     segment.slip_percent = pick(0, 3);
     segment.squelch_percent = pick(0, 10);
+    segment.unused_percent = pick(0, 10);
     segment.snapshot_percent = pick(0, 30);
     segment.clip_percent = pick(0, 100);
     segment.rail_percent = pick(0, 40);
@@ -745,9 +758,10 @@ module tb_mon;
         tap.tag.squelch = squelch_t'(pick(1, 31));
       end
       force_squelch = 1'b0;
+      tap.tag.tap_unused = chance(segment.unused_percent);
       tap.decisions = next_word();
-      tap.previous  = previous_bits;
-      tap.pattern   = decided_pattern(tap.decisions, int'(tap.tag.tap_pos));
+      tap.previous = previous_bits;
+      tap.pattern = decided_pattern(tap.decisions, int'(tap.tag.tap_pos));
       previous_bits = tap.decisions[SYMBOLS-1-:L_MAX];
       words_released++;
 
@@ -756,6 +770,7 @@ module tb_mon;
       index = int'(tap.pattern) >> (L_MAX - length);
       word.apply_cycle = cycle + APPLY_DELAY;
       word.squelch = tap.tag.squelch != '0;
+      word.unused = tap.tag.tap_unused;
       word.bits = tap.decisions;
       word.metric = reference_metric(
           int'(tap.tag.tap_samples[0]),
@@ -889,6 +904,17 @@ module tb_mon;
     segment.cfg_percent = 1;
     plan.push_back(segment);
 
+    // Unused taps leave the quality window and the saturated count alone,
+    // and the checker goes on with them.
+    segment = make_segment("unused taps", 1500, SOURCE_PRBS);
+    segment.error_permille = 3;
+    segment.squelch_percent = 2;
+    segment.unused_percent = 30;
+    segment.rail_percent = 50;
+    segment.window = 2;
+    segment.snapshot_percent = 10;
+    plan.push_back(segment);
+
     segment = make_segment("reset in traffic", 1500, SOURCE_PRBS);
     segment.error_permille = 5;
     segment.squelch_percent = 2;
@@ -1012,6 +1038,8 @@ module tb_mon;
     if (windows_of_one == 0) $fatal(1, "no window of one word");
     if (windows_longer == 0) $fatal(1, "no window of several words");
     if (saturated_words == 0) $fatal(1, "no saturated tap metric");
+    if (unused_saturated == 0) $fatal(1, "no saturated tap metric on an unused tap");
+    if (unused_window_ends == 0) $fatal(1, "no unused tap where a used one ends a window");
     if (back_to_back == 0 || after_gap == 0)
       $fatal(1, "words not both back to back and after gaps");
     if (resets == 0) $fatal(1, "no reset in traffic");
@@ -1032,10 +1060,10 @@ module tb_mon;
     if (errors != 0) $fatal(1, "tb_mon: %0d errors", errors);
 
     $display(
-        "PASS tb_mon seed=%0d cycles=%0d words=%0d applied=%0d locks=%0d losses=%0d squelch_unlocks=%0d failed_errors=%0d failed_ones=%0d zero_seeds=%0d saturated=%0d windows=%0d/%0d presets=%0d resets=%0d",
+        "PASS tb_mon seed=%0d cycles=%0d words=%0d applied=%0d locks=%0d losses=%0d squelch_unlocks=%0d failed_errors=%0d failed_ones=%0d zero_seeds=%0d saturated=%0d unused=%0d windows=%0d/%0d presets=%0d resets=%0d",
         seed, cycle, words_sent, words_applied, locks, losses, squelch_unlocks, failed_on_errors,
-        failed_on_ones, zero_seeds_skipped, saturated_words, windows_of_one, windows_longer,
-        presets, resets);
+        failed_on_ones, zero_seeds_skipped, saturated_words, unused_words, windows_of_one,
+        windows_longer, presets, resets);
     $finish;
   end
 

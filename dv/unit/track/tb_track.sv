@@ -30,6 +30,7 @@ module tb_track;
     bit random_l;
     int shift;
     int squelch_rate;
+    int unused_rate;
     int stale_rate;
     int extreme_rate;
     int near_rate;
@@ -66,6 +67,9 @@ module tb_track;
     COV_UPDATE_TWO_BEFORE,
     COV_STALE,
     COV_SQUELCHED,
+    COV_UNUSED,
+    COV_UNUSED_AFTER_UPDATE,
+    COV_UNUSED_INTERVAL_END,
     COV_TRAINER_BUSY,
     COV_STAGING,
     COV_SERVE,
@@ -200,6 +204,7 @@ module tb_track;
   bit     word_valid;
   bit     word_enable;
   bit     word_squelched;
+  bit     word_unused;
   epoch_t word_epoch;
   int     word_l;
   int     word_pattern;
@@ -279,7 +284,7 @@ module tb_track;
     entry_t expect_entry;
 
     // Candidate update of the word output one cycle ago
-    tracking_word = word_valid && word_enable && !word_squelched;
+    tracking_word = word_valid && word_enable && !word_squelched && !word_unused;
     expect_valid = tracking_word && word_epoch == table_info.active_epoch && trainer_idle;
     pattern = word_pattern >> (L_MAX - word_l);
     shift = int'(cfg.track_shift);
@@ -362,6 +367,12 @@ module tb_track;
         expect_valid && write_seen[1] && write_track[1] && write_pattern[1] == pattern);
     hit(COV_STALE, tracking_word && trainer_idle && word_epoch != table_info.active_epoch);
     hit(COV_SQUELCHED, word_valid && word_enable && word_squelched);
+    hit(COV_UNUSED,
+        word_valid && word_enable && !word_squelched && word_unused
+        && word_epoch == table_info.active_epoch && trainer_idle);
+    hit(COV_UNUSED_AFTER_UPDATE,
+        word_valid && word_enable && !word_squelched && word_unused
+        && write_seen[0] && write_track[0] && write_pattern[0] == pattern);
     hit(COV_TRAINER_BUSY, tracking_word && word_epoch == table_info.active_epoch && !trainer_idle);
     hit(COV_STAGING, expect_valid && staging);
     hit(COV_SERVE, expect_valid && serve);
@@ -411,6 +422,7 @@ module tb_track;
         if (count >= interval) begin
           ended = 1'b1;
           count = 0;
+          hit(COV_UNUSED_INTERVAL_END, tap.tag.squelch == '0 && tap.tag.tap_unused);
           hit(COV_INTERVAL_1, interval == 1);
           hit(COV_INTERVAL_LONG, interval >= LONG_INTERVAL);
         end
@@ -421,6 +433,7 @@ module tb_track;
       word_valid = tap.valid;
       word_enable = cfg.track_enable;
       word_squelched = tap.tag.squelch != '0;
+      word_unused = tap.tag.tap_unused;
       word_epoch = tap.tag.epoch;
       word_l = int'(tap.tag.l);
       word_pattern = int'(tap.pattern);
@@ -525,6 +538,7 @@ module tb_track;
     tap.tag.l = l_t'(l);
     if (chance(phase_now.squelch_rate)) tap.tag.squelch = squelch_t'($urandom_range(1, 31));
     tap.tag.tap_pos = SYMBOL_W'($urandom);
+    tap.tag.tap_unused = chance(phase_now.unused_rate);
     for (int phase = 0; phase < PHASES; phase++) begin
       tap.tag.tap_samples[phase] = pick_sample(pattern, phase);
     end
@@ -602,8 +616,8 @@ module tb_track;
   // Phases
   // ===========================================================================
 
-  localparam int PHASE_COUNT = 7;
-  localparam int KNOB_COUNT = 21;
+  localparam int PHASE_COUNT = 8;
+  localparam int KNOB_COUNT = 22;
   localparam string PHASE_NAMES[PHASE_COUNT] = '{
       "reset table",
       "fractions",
@@ -611,20 +625,22 @@ module tb_track;
       "races",
       "long intervals",
       "random L",
-      "resets"
+      "resets",
+      "unused taps"
   };
 
   // verilog_format: off
   localparam int PLAN[PHASE_COUNT][KNOB_COUNT] = '{
-  //   cycles  word pool  L shift squelch stale extreme near host  op lock  lock locked busy toggle shift interval interval interval reset
-  //                                                                  min   max  write               change   min      max   change
-    '{   3000,  500,   0, 0,  12,     0,    0,      0,   0,   0,   0,   1,    1,     0,   0,     0,     0,   256,     256,       0,    0},
-    '{   6000,  900,   2, 0,  12,     0,    0,      0, 800,   5,   2,   2,    8,     0,   0,     0,     5,     8,      64,       2,    0},
-    '{   6000,  900,   3, 0,   1,     0,    0,    400,   0,  40,   5,   1,    6,   300,   0,     0,    30,     4,      32,       5,    0},
-    '{  30000,  900,   2, 0,   6,    80,   60,     50, 300,  80,  20,   1,    8,   400,  10,     5,    20,     1,       8,      20,    0},
-    '{  30000,  950,   8, 0,   4,    20,   10,     20, 200,   3,   3,  40,   42,   200,   2,     1,     5,   100,     400,       2,    0},
-    '{  20000,  800,   3, 1,   5,    50,   50,     50, 300,  40,  10,   1,   10,   300,  10,     5,    20,     1,      40,      10,    0},
-    '{  30000,  850,   2, 0,   3,    50,   50,     50, 300,  50,  10,   1,   10,   300,  10,     5,    20,     1,      20,      10,    4}
+  //   cycles  word pool  L shift squelch unused stale extreme near host  op lock  lock locked busy toggle shift interval interval interval reset
+  //                                                                         min   max  write               change   min      max   change
+    '{   3000,  500,   0, 0,  12,     0,     0,    0,      0,   0,   0,   0,   1,    1,     0,   0,     0,     0,   256,     256,       0,    0},
+    '{   6000,  900,   2, 0,  12,     0,     0,    0,      0, 800,   5,   2,   2,    8,     0,   0,     0,     5,     8,      64,       2,    0},
+    '{   6000,  900,   3, 0,   1,     0,     0,    0,    400,   0,  40,   5,   1,    6,   300,   0,     0,    30,     4,      32,       5,    0},
+    '{  30000,  900,   2, 0,   6,    80,    20,   60,     50, 300,  80,  20,   1,    8,   400,  10,     5,    20,     1,       8,      20,    0},
+    '{  30000,  950,   8, 0,   4,    20,     5,   10,     20, 200,   3,   3,  40,   42,   200,   2,     1,     5,   100,     400,       2,    0},
+    '{  20000,  800,   3, 1,   5,    50,    20,   50,     50, 300,  40,  10,   1,   10,   300,  10,     5,    20,     1,      40,      10,    0},
+    '{  30000,  850,   2, 0,   3,    50,    20,   50,     50, 300,  50,  10,   1,   10,   300,  10,     5,    20,     1,      20,      10,    4},
+    '{  10000,  900,   2, 0,   2,    20,   500,   10,      0, 300,  10,   5,   1,    8,   100,   5,     0,    10,     1,       4,      20,    0}
   };
   // verilog_format: on
 
@@ -636,21 +652,22 @@ module tb_track;
     phase.random_l          = PLAN[row][3] != 0;
     phase.shift             = PLAN[row][4];
     phase.squelch_rate      = PLAN[row][5];
-    phase.stale_rate        = PLAN[row][6];
-    phase.extreme_rate      = PLAN[row][7];
-    phase.near_rate         = PLAN[row][8];
-    phase.host_rate         = PLAN[row][9];
-    phase.operation_rate    = PLAN[row][10];
-    phase.lock_min          = PLAN[row][11];
-    phase.lock_max          = PLAN[row][12];
-    phase.locked_write_rate = PLAN[row][13];
-    phase.busy_rate         = PLAN[row][14];
-    phase.toggle_rate       = PLAN[row][15];
-    phase.shift_rate        = PLAN[row][16];
-    phase.interval_min      = PLAN[row][17];
-    phase.interval_max      = PLAN[row][18];
-    phase.interval_rate     = PLAN[row][19];
-    phase.reset_rate        = PLAN[row][20];
+    phase.unused_rate       = PLAN[row][6];
+    phase.stale_rate        = PLAN[row][7];
+    phase.extreme_rate      = PLAN[row][8];
+    phase.near_rate         = PLAN[row][9];
+    phase.host_rate         = PLAN[row][10];
+    phase.operation_rate    = PLAN[row][11];
+    phase.lock_min          = PLAN[row][12];
+    phase.lock_max          = PLAN[row][13];
+    phase.locked_write_rate = PLAN[row][14];
+    phase.busy_rate         = PLAN[row][15];
+    phase.toggle_rate       = PLAN[row][16];
+    phase.shift_rate        = PLAN[row][17];
+    phase.interval_min      = PLAN[row][18];
+    phase.interval_max      = PLAN[row][19];
+    phase.interval_rate     = PLAN[row][20];
+    phase.reset_rate        = PLAN[row][21];
     return phase;
   endfunction
 
