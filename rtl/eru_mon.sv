@@ -176,8 +176,8 @@ module eru_mon
       check_ones_r         <= word_ones;
       check_next_history_r <= next_history;
       check_seed_history_r <= seed_history;
-      check_metric_r       <= word_metric;
-      check_saturated_r    <= word_metric == bm_t'(BM_MAX);
+      check_metric_r       <= tap_unused_r ? '0 : word_metric;
+      check_saturated_r    <= !tap_unused_r && word_metric == bm_t'(BM_MAX);
     end
   end
 
@@ -186,7 +186,6 @@ module eru_mon
   // ===========================================================================
 
   logic                     usable;
-  logic                     measured;
   logic                     squelched;
   logic                     locked;
 
@@ -209,7 +208,6 @@ module eru_mon
   logic                     lock_loss;
 
   assign usable           = check_valid_r && !check_squelch_r;
-  assign measured         = usable && !check_unused_r;
   assign squelched        = check_valid_r && check_squelch_r;
   assign seeded           = state_r != STATE_UNSEEDED;
   assign locked           = state_r == STATE_LOCKED;
@@ -305,8 +303,9 @@ module eru_mon
   logic [ QUALITY_SUM_W-1:0] quality_sum;
   logic [     COUNTER_W-1:0] quality_r;
 
-  assign window_words_sum = {1'b0, window_words_r} + 1'b1;
-  assign window_end       = window_words_sum >= {1'b0, i_cfg.mon_window};
+  // An unused tap adds nothing to the sum, the count or the saturated words.
+  assign window_words_sum = {1'b0, window_words_r} + (WINDOW_FIELD_W + 1)'(!check_unused_r);
+  assign window_end       = !check_unused_r && window_words_sum >= {1'b0, i_cfg.mon_window};
   assign quality_sum      = quality_sum_r + QUALITY_SUM_W'(check_metric_r);
 
   always_ff @(posedge i_clk) begin
@@ -314,7 +313,7 @@ module eru_mon
       window_words_r <= '0;
       quality_sum_r  <= '0;
       quality_r      <= '0;
-    end else if (measured) begin
+    end else if (usable) begin
       if (window_end) begin
         window_words_r <= '0;
         quality_sum_r  <= '0;
@@ -337,7 +336,7 @@ module eru_mon
 
   assign bits_step      = checked ? WORD_COUNT_W'(SYMBOLS) : '0;
   assign errors_step    = checked ? check_errors_r : '0;
-  assign saturated_step = measured && check_saturated_r;
+  assign saturated_step = usable && check_saturated_r;
   assign clipped_step   = i_clip_valid ? i_clip_count : '0;
 
   eru_mon_counter #(
@@ -447,7 +446,7 @@ module eru_mon
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_words_r != '1);
 
   a_quality_between_windows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(measured && window_end) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(usable && window_end) |=> $stable(
       quality_r
   ));
 `endif

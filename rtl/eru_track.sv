@@ -103,6 +103,7 @@ module eru_track
   // ===========================================================================
 
   logic           candidate;
+  logic           tap_used;
   pattern_t       pattern;
   estimate_pair_t estimate_nxt;
 
@@ -111,9 +112,9 @@ module eru_track
   estimate_pair_t target_r;
   estimate_pair_t estimate_in_r;
 
-  assign candidate = i_tap.valid && i_cfg.track_enable && i_tap.tag.squelch == '0
-      && !i_tap.tag.tap_unused;
-  assign pattern = i_tap.pattern >> (l_t'(L_MAX) - i_tap.tag.l);
+  assign candidate = i_tap.valid && i_cfg.track_enable && i_tap.tag.squelch == '0;
+  assign tap_used  = candidate && !i_tap.tag.tap_unused;
+  assign pattern   = i_tap.pattern >> (l_t'(L_MAX) - i_tap.tag.l);
 
   // Writes of this cycle and the one before are not yet in the array, so
   // they are forwarded into the stage register, the newer one first. This
@@ -126,11 +127,11 @@ module eru_track
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) candidate_r <= 1'b0;
-    else candidate_r <= candidate;
+    else candidate_r <= tap_used;
   end
 
   always_ff @(posedge i_clk) begin
-    if (candidate) begin
+    if (tap_used) begin
       pattern_r     <= pattern;
       epoch_r       <= i_tap.tag.epoch;
       estimate_in_r <= estimate_nxt;
