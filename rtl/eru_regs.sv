@@ -72,7 +72,7 @@ module eru_regs
       train_err_max: 8'd128,
       train_min_ones: 16'd128,
       train_timeout: 16'd4096,
-      track_shift: 4'd6,
+      track_shift: 4'd5,
       track_interval: 16'd256,
       mon_window: 16'd1024
   };
