@@ -303,7 +303,8 @@ module eru_mon
   logic [ QUALITY_SUM_W-1:0] quality_sum;
   logic [     COUNTER_W-1:0] quality_r;
 
-  // An unused tap adds nothing to the sum, the count or the saturated words.
+  // An unused tap leaves the window count alone, and its metric and
+  // saturated flag are already zero from the check stage.
   assign window_words_sum = {1'b0, window_words_r} + (WINDOW_FIELD_W + 1)'(!check_unused_r);
   assign window_end       = !check_unused_r && window_words_sum >= {1'b0, i_cfg.mon_window};
   assign quality_sum      = quality_sum_r + QUALITY_SUM_W'(check_metric_r);
