@@ -41,3 +41,24 @@ def test_error_count_is_aligned_with_the_line():
         word.data ^= 1 << k
     flipped, _ = tracking_ber.segment_errors(output, case, words)
     assert flipped.sum() == errors.sum() + 3
+
+
+def test_one_wrong_seed_bit_passes_the_default_check_group_and_fails_the_next():
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+    import double_lock  # noqa: E402
+    import line_stimulus as ls  # noqa: E402
+
+    bits = ls.prbs31_line(80 * m.SYMBOLS, 9)
+    sent = [ls.word_int(bits[m.SYMBOLS * i:m.SYMBOLS * (i + 1)]) for i in range(80)]
+    decided = list(sent)
+    decided[10] ^= 1 << 17
+    rows = double_lock.seed_survey(decided, sent, (4, 128, 128))
+    errors, passed, own, held = rows[10]
+    assert (errors, passed, held) == (1, True, 4)
+    assert 0 < own <= 12
+    assert all(row[1] and row[0] == 0 for index, row in enumerate(rows) if index != 10)
+    assert not double_lock.seed_survey(decided, sent, (4, 96, 128))[10][1]
+
+    # false lock on word 10, its first locked group fails, then a true lock
+    runs = double_lock.trainer_runs(decided[10:], (4, 128, 128), 1, 20)
+    assert runs == [(5, 14, 2)]
