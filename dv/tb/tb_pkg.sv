@@ -203,7 +203,7 @@ package tb_pkg;
     specs.push_back('{"TRAIN_LOCK", ADDR_TRAIN_LOCK, ACCESS_RW, 32'h0080_8004, 32'hFFFF_FFFF});
     specs.push_back('{"TRAIN_TIMEOUT", ADDR_TRAIN_TIMEOUT, ACCESS_RW, 32'd4096, 32'h0000_FFFF});
     specs.push_back('{"TRAIN_STATUS", ADDR_TRAIN_STATUS, ACCESS_RO, 32'h0, 32'h0});
-    specs.push_back('{"TRACK_CTRL", ADDR_TRACK_CTRL, ACCESS_RW, 32'h0100_0006, 32'hFFFF_000F});
+    specs.push_back('{"TRACK_CTRL", ADDR_TRACK_CTRL, ACCESS_RW, 32'h0100_0005, 32'hFFFF_000F});
     specs.push_back('{"MON_CTRL", ADDR_MON_CTRL, ACCESS_RW, 32'd1024, 32'h0000_FFFF});
     specs.push_back('{"MON_BITS_LO", ADDR_MON_BITS_LO, ACCESS_RO, 32'h0, 32'h0});
     specs.push_back('{"MON_BITS_HI", ADDR_MON_BITS_HI, ACCESS_RO, 32'h0, 32'h0});

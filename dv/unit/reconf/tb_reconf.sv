@@ -875,7 +875,7 @@ module tb_reconf;
     expect_reg(ADDR_TRAIN_LOCK, 32'd128 << 16 | 32'd128 << 8 | 32'd4);
     expect_reg(ADDR_TRAIN_TIMEOUT, 32'd4096);
     expect_reg(ADDR_TRAIN_STATUS, 32'h0);
-    expect_reg(ADDR_TRACK_CTRL, 32'd256 << 16 | 32'd6);
+    expect_reg(ADDR_TRACK_CTRL, 32'd256 << 16 | 32'd5);
     expect_reg(ADDR_MON_CTRL, 32'd1024);
     /*verilator unroll_disable*/
     for (int a = 32'h064; a <= 32'h080; a += 4) begin
