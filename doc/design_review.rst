@@ -11,8 +11,9 @@ Design Review Findings
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
-show. A second reading of the plan added cases C1 to C3, and the
-acquisition study of the channel model added C4. The following table
+show. A second reading of the plan added cases C1 to C3, the
+acquisition study of the channel model added C4, and a review of the known
+issues of the first complete design added C5 to C7. The following table
 gives each finding with its severity, its fix and the test or run that covers
 it.
 
@@ -157,3 +158,52 @@ it.
        and far below the 50 % of a wrong seed.
      - acquisition study (``make acquire``), cold acquisition cases at 12
        and 15 km (``train_cold_12km``, ``train_cold_15km``, ``make test``)
+   * - C5
+     - A word is released at the hold limit, so its last decisions come from
+       a zeroed tail. The next word is not squelched and has its tap at
+       symbol 0 to 4, so its decided pattern holds up to five of those
+       decisions, and the tracker updates that pattern and the monitor
+       counts its tap metric.
+     - low
+     - The tap of such a word is unused. The tracker makes no update from it
+       and the monitor adds nothing to its quality sum, window count or
+       saturated count, while the tracker still counts the word towards
+       INTERVAL (interface Section 8.1). The window marks the word, and the
+       tracker and monitor skip its tap.
+     - top-level cases with the tap at symbols 0 to 4 after a hold-limit
+       release and at symbol 5 as the control, reading the shadow entry,
+       MON_QUALITY, MON_SATURATED and the tracker commit
+       (``hold_tap_p0`` to ``hold_tap_p5``), the window's tag in the edge
+       unit testbench, and unused taps in the tracker and monitor unit
+       testbenches (``make test``)
+   * - C6
+     - ENABLE is cleared and set again while a word is held, and the next
+       word arrives within HOLD_MAX. The rule order of the latency section
+       released the held word normally with the new word as its successor,
+       while the enable section called for a flush.
+     - medium
+     - A clearing write ends the stream. The flush is the first release
+       rule, a word accepted after the clearing write starts a new stream
+       even when ENABLE is set again before the flush, and a clearing write
+       in cycle c(N) + HOLD_MAX or later leaves the word to the hold limit
+       (interface Sections 5.1, 5.2 and 9). The RTL already followed this
+       reading.
+     - top-level cases with the clearing write in c(N) + 1, HOLD_MAX - 1,
+       HOLD_MAX, HOLD_MAX + 1 and the hold-limit release cycle, with a word
+       in the clearing write's cycle, and with ENABLE set again before the
+       flushed word's release (``enable_clear_in_hold``,
+       ``enable_again_before_flush``), and the same edges in the edge unit
+       testbench (``make test``)
+   * - C7
+     - A seed word with one wrong bit among bits 0 to 30 makes about 100
+       prediction errors in the 512 bits of its check group, below
+       ERR_MAX = 128, so the trainer locks on it, fails its first locked
+       group and locks again.
+     - low
+     - None. The false lock always fails its first locked group, so its sums
+       are discarded and never reach a load. It happens in 11 % to 37 % of
+       acquisitions and costs a median of 9 to 63 and at most 112 words. A
+       check group of eight words, a lower ERR_MAX or a check of the seed
+       word's own later bits either costs more words than it saves or
+       rejects good locks at 15 km with dirty noise.
+     - double-lock study (``make acquire``)
