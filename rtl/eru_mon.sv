@@ -52,6 +52,7 @@ module eru_mon
 
   logic                          tap_valid_r;
   logic                          tap_squelch_r;
+  logic                          tap_unused_r;
   logic            [SYMBOLS-1:0] tap_bits_r;
   entry_t                        tap_entry_r;
   symbol_samples_t               tap_samples_r;
@@ -71,6 +72,7 @@ module eru_mon
   always_ff @(posedge i_clk) begin
     if (i_tap.valid) begin
       tap_squelch_r <= |i_tap.tag.squelch;
+      tap_unused_r  <= i_tap.tag.tap_unused;
       tap_bits_r    <= i_tap.decisions;
       tap_entry_r   <= i_banks[i_tap.tag.bank][tap_pattern];
       tap_samples_r <= i_tap.tag.tap_samples;
@@ -98,6 +100,7 @@ module eru_mon
 
   logic                                       check_valid_r;
   logic                                       check_squelch_r;
+  logic                                       check_unused_r;
   logic                                       check_seed_ok_r;
   logic        [            WORD_COUNT_W-1:0] check_errors_r;
   logic        [            WORD_COUNT_W-1:0] check_ones_r;
@@ -167,13 +170,14 @@ module eru_mon
   always_ff @(posedge i_clk) begin
     if (tap_valid_r) begin
       check_squelch_r      <= tap_squelch_r;
+      check_unused_r       <= tap_unused_r;
       check_seed_ok_r      <= |tap_bits_r[PRBS_W-1:0];
       check_errors_r       <= word_errors;
       check_ones_r         <= word_ones;
       check_next_history_r <= next_history;
       check_seed_history_r <= seed_history;
-      check_metric_r       <= word_metric;
-      check_saturated_r    <= word_metric == bm_t'(BM_MAX);
+      check_metric_r       <= tap_unused_r ? '0 : word_metric;
+      check_saturated_r    <= !tap_unused_r && word_metric == bm_t'(BM_MAX);
     end
   end
 
@@ -299,8 +303,10 @@ module eru_mon
   logic [ QUALITY_SUM_W-1:0] quality_sum;
   logic [     COUNTER_W-1:0] quality_r;
 
-  assign window_words_sum = {1'b0, window_words_r} + 1'b1;
-  assign window_end       = window_words_sum >= {1'b0, i_cfg.mon_window};
+  // An unused tap leaves the window count alone, and its metric and
+  // saturated flag are already zero from the check stage.
+  assign window_words_sum = {1'b0, window_words_r} + (WINDOW_FIELD_W + 1)'(!check_unused_r);
+  assign window_end       = !check_unused_r && window_words_sum >= {1'b0, i_cfg.mon_window};
   assign quality_sum      = quality_sum_r + QUALITY_SUM_W'(check_metric_r);
 
   always_ff @(posedge i_clk) begin
