@@ -99,6 +99,9 @@ class ChannelConfig:
     dgd_mean_ps: float = 0.0
     dgd_depth_ps: float = 0.0
     dgd_period_symbols: float = PMD_PERIOD_SYMBOLS
+    gamma_depth: float = 0.0             # swing of gamma as a cosine
+    gamma_period_symbols: float = PMD_PERIOD_SYMBOLS
+    drift_symbol: int = 0                # drift time of the first kept symbol
     source: str = "prbs31"               # or "random"
 
 
@@ -222,13 +225,28 @@ def received_field(bits, length_km):
     return scipy.fft.ifft(spectrum, overwrite_x=True, workers=-1)
 
 
+def drift_symbols(n_fine, first_fine, config):
+    """Drift time in symbols at each fine grid point."""
+    symbol = (np.arange(n_fine) - first_fine) / FINE_SAMPLES
+    if config.drift_symbol:
+        symbol += config.drift_symbol
+    return symbol
+
+
 def dgd_profile(n_fine, first_fine, config):
     """Differential group delay in seconds at each fine grid point."""
     if config.dgd_depth_ps == 0.0:
         return np.full(n_fine, config.dgd_mean_ps * 1e-12)
-    symbol = (np.arange(n_fine) - first_fine) / FINE_SAMPLES
+    symbol = drift_symbols(n_fine, first_fine, config)
     swing = np.sin(2.0 * math.pi * symbol / config.dgd_period_symbols)
     return (config.dgd_mean_ps + config.dgd_depth_ps * swing) * 1e-12
+
+
+def gamma_profile(n_fine, first_fine, config):
+    """Power in the undelayed PSP at each fine grid point, clipped to 0..1."""
+    symbol = drift_symbols(n_fine, first_fine, config)
+    swing = np.cos(2.0 * math.pi * symbol / config.gamma_period_symbols)
+    return np.clip(config.gamma + config.gamma_depth * swing, 0.0, 1.0)
 
 
 def delayed(power, delay_s):
@@ -250,10 +268,14 @@ def delayed(power, delay_s):
 def detect(field, first_fine, config):
     """Square-law detection of both principal states of polarization."""
     power = np.abs(field) ** 2
-    if config.gamma >= 1.0:
+    if config.gamma_depth != 0.0:
+        gamma = gamma_profile(len(power), first_fine, config)
+    elif config.gamma >= 1.0:
         return power
+    else:
+        gamma = config.gamma
     delay = dgd_profile(len(power), first_fine, config)
-    return config.gamma * power + (1.0 - config.gamma) * delayed(power, delay)
+    return gamma * power + (1.0 - gamma) * delayed(power, delay)
 
 
 # =============================================================================
@@ -419,6 +441,8 @@ def main(argv=None):
     parser.add_argument("--dgd-mean-ps", type=float, default=0.0)
     parser.add_argument("--dgd-depth-ps", type=float, default=0.0)
     parser.add_argument("--dgd-period-symbols", type=float, default=PMD_PERIOD_SYMBOLS)
+    parser.add_argument("--gamma-depth", type=float, default=0.0)
+    parser.add_argument("--gamma-period-symbols", type=float, default=PMD_PERIOD_SYMBOLS)
     args = parser.parse_args(argv)
 
     runs = []
@@ -433,12 +457,19 @@ def main(argv=None):
                                gamma=args.gamma, dgd_mean_ps=args.dgd_mean_ps,
                                dgd_depth_ps=args.dgd_depth_ps,
                                dgd_period_symbols=args.dgd_period_symbols,
+                               gamma_depth=args.gamma_depth,
+                               gamma_period_symbols=args.gamma_period_symbols,
                                source=args.source)
         runs.append((args.name, config))
 
     for name, config in runs:
         bits, codes = simulate(args.symbols, config, args.seed)
-        meta = dict(dataclasses.asdict(config), symbols=args.symbols, seed=args.seed,
+        settings = dataclasses.asdict(config)
+        # drift fields at their defaults stay out, so older files read the same
+        for field in ("gamma_depth", "gamma_period_symbols", "drift_symbol"):
+            if settings[field] == getattr(ChannelConfig, field):
+                del settings[field]
+        meta = dict(settings, symbols=args.symbols, seed=args.seed,
                     line_rate_bps=LINE_RATE_BPS, sample_order="2k leading boundary, 2k+1 centre",
                     adc="offset binary, 64 = zero")
         write_case(args.folder, name, bits, codes, meta)

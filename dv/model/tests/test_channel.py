@@ -211,3 +211,45 @@ def test_sample_files(tmp_path):
     assert codes == expected_codes.tolist()
     assert bits == expected_bits.tolist()
     assert (tmp_path / "short.json").exists()
+
+
+def test_power_split_drift_profile():
+    config = channel.ChannelConfig(gamma=0.5, gamma_depth=0.25, gamma_period_symbols=1000)
+    quarter = 250 * channel.FINE_SAMPLES
+    profile = channel.gamma_profile(4 * quarter + 1, 0, config)
+    assert abs(profile[0] - 0.75) < 1e-12
+    assert abs(profile[quarter] - 0.5) < 1e-12
+    assert abs(profile[2 * quarter] - 0.25) < 1e-12
+    clipped = channel.ChannelConfig(gamma=0.9, gamma_depth=0.5, gamma_period_symbols=1000)
+    assert channel.gamma_profile(4 * quarter, 0, clipped).max() == 1.0
+
+
+def test_held_power_split_is_the_fixed_split():
+    rng = np.random.default_rng(6)
+    total, _ = channel.record_layout(400)
+    bits = rng.integers(0, 2, size=total, dtype=np.uint8)
+    fixed = channel.ChannelConfig(length_km=12.0, gamma=0.3, dgd_mean_ps=9.0)
+    # a period so long that the cosine stays at 1 to double precision
+    held = channel.ChannelConfig(length_km=12.0, gamma=0.1, gamma_depth=0.2,
+                                 gamma_period_symbols=1e12, dgd_mean_ps=9.0)
+    plain = channel.noiseless_samples(bits, 400, fixed)
+    drifting = channel.noiseless_samples(bits, 400, held)
+    assert np.abs(plain - drifting).max() < 1e-9
+
+
+def test_drift_symbol_moves_the_window_along_the_drift():
+    rng = np.random.default_rng(9)
+    count, later = 2048, 1024
+    total, first = channel.record_layout(count)
+    bits = rng.integers(0, 2, size=total + later, dtype=np.uint8)
+    drift = dict(length_km=12.0, gamma=0.5, gamma_depth=0.3, gamma_period_symbols=3000,
+                 dgd_mean_ps=10.0, dgd_depth_ps=8.0, dgd_period_symbols=3000)
+    whole = channel.noiseless_samples(bits[:total], count, channel.ChannelConfig(**drift))
+    part = channel.noiseless_samples(bits[later:later + total], count,
+                                     channel.ChannelConfig(drift_symbol=later, **drift))
+    # symbols far from both records' ends see the same bits and drift
+    overlap = slice(2 * 64, 2 * (count - later - 64))
+    shifted = slice(2 * (later + 64), 2 * (count - 64))
+    assert np.abs(whole[shifted] - part[overlap]).max() < 1e-6
+    unshifted = channel.noiseless_samples(bits[later:later + total], count, channel.ChannelConfig(**drift))
+    assert np.abs(whole[shifted] - unshifted[overlap]).max() > 1e-3
