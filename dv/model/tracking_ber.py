@@ -1,29 +1,176 @@
 #!/usr/bin/env python3
 # =============================================================================
-# tracking_ber.py : error rate under PMD drift, tracker on and off
+# tracking_ber.py : error rate under slow and fast PMD drift
 # =============================================================================
 
 import argparse
+import dataclasses
 import math
+import multiprocessing
+import os
 import pathlib
 import sys
 import time
 
-import numpy as np
+# One thread of linear algebra a process, so that --jobs counts the cores
+for _name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import channel  # noqa: E402
+import drift  # noqa: E402
 import eru_model as m  # noqa: E402
 import gen_cases as g  # noqa: E402
 
-LENGTH_KM    = 12.0
-LEVEL        = "mid"
-DELAY        = 2            # decision k is line bit k + 2
-LEARN_WORDS  = 512
-SEGMENTS     = 8
-SHIFT        = 6
-INTERVAL     = 256
+LENGTH_KM       = 12.0
+LEVEL           = "mid"
+DELAY           = drift.DELAY
+PERIODS         = (2 ** 20, 2 ** 23, 2 ** 26)
+CHECKPOINTS     = 64
+WINDOW_WORDS    = 128
+INSTANT_SYMBOLS = 2 ** 16
+SETTLE_SYMBOLS  = 2 ** 15
+SHIFT           = m.FIELDS[m.ADDR_TRACK_CTRL]["track_shift"].reset
+INTERVAL        = m.FIELDS[m.ADDR_TRACK_CTRL]["track_interval"].reset
+SWEEP_SHIFTS    = (4, 5, 6, 7, 8, 9)
+SWEEP_INTERVALS = (64, 256, 1024, 4096)
+CHECK_PERIOD    = 2 ** 20
+HELD_SYMBOLS    = 2 ** 24
+
+# =============================================================================
+# Drifting line
+# =============================================================================
+
+
+@dataclasses.dataclass
+class Setup:
+    drift: drift.Drift
+    converter: drift.Converter
+    start: np.ndarray           # table learned at drift symbol 0
+    instant: list               # table learned at each checkpoint's state
+
+
+def checkpoint_words(words):
+    """First word of each checkpoint window, windows centred in equal
+    spans."""
+    span = words / CHECKPOINTS
+    return [int((index + 0.5) * span) - WINDOW_WORDS // 2 for index in range(CHECKPOINTS)]
+
+
+def window_centre(index):
+    """Fraction of the period at the centre of checkpoint window index."""
+    return (index + 0.5) / CHECKPOINTS
+
+
+def make_setup(period, seed, pool=None):
+    """Converter, start table and instant tables. The drift state at each
+    checkpoint is the same fraction of every period, so the instant tables
+    serve every period."""
+    snr_db = channel.NOISE_SNR_DB[LENGTH_KM][LEVEL]
+    line = drift.Drift(LENGTH_KM, snr_db, period)
+    _, analog = channel.simulate_analog(SETTLE_SYMBOLS, dataclasses.replace(line.frozen(0), source="random"),
+                                        seed)
+    converter = drift.Converter.settle(analog)
+    states = [line.frozen(0)] + [line.frozen(window_centre(index) * period) for index in range(CHECKPOINTS)]
+    jobs = [(INSTANT_SYMBOLS, state, converter, seed + 1 + index) for index, state in enumerate(states)]
+    tables = pool.starmap(drift.instant_table, jobs) if pool else [drift.instant_table(*job) for job in jobs]
+    return Setup(line, converter, tables[0], tables[1:])
+
+
+def line_bits(words, seed):
+    """PRBS31 line with a margin on both sides of the run's words."""
+    rng = np.random.default_rng(seed)
+    margin = 4 * channel.GUARD_SYMBOLS
+    return channel.prbs31(words * m.SYMBOLS + 2 * margin, channel.prbs31_state(rng)), margin
+
+
+# =============================================================================
+# Decoding at checkpoints
+# =============================================================================
+
+
+def window_errors(bits, margin, first_word, codes, tables, table_of_word):
+    """Errors and bits of the inner words of one window decoded from its
+    codes, word w with tables[table_of_word[w]]."""
+    count = len(codes) // m.SAMPLES
+    symbols = drift.signed_samples(codes).reshape(count, m.SYMBOLS, m.PHASES)
+    present = np.ones(count, dtype=bool)
+    predecessor, successor = present.copy(), present.copy()
+    predecessor[0] = successor[-1] = False
+    spans = m.word_spans(symbols, predecessor, successor)
+    decisions = np.empty((count, m.SYMBOLS), dtype=np.uint8)
+    table_of_word = np.asarray(table_of_word)
+    for index in np.unique(table_of_word):
+        rows = np.flatnonzero(table_of_word == index)
+        decisions[rows] = m.decode_spans(spans[rows], tables[index], m.L_MAX)
+    first = margin + (first_word + 1) * m.SYMBOLS + DELAY
+    inner = decisions[1:-1].reshape(-1)
+    expected = bits[first:first + len(inner)]
+    return int(np.count_nonzero(inner != expected)), len(inner)
+
+
+def period_study(period, setup, seed, settings, held=False):
+    """BER of the start table, the tracker at each (SHIFT, INTERVAL) and the
+    instant table over one drift period, or over as many symbols with the
+    channel held at the start state."""
+    words = period // m.SYMBOLS
+    bits, margin = line_bits(words, seed)
+    rng = np.random.default_rng(seed + 1)
+    line = dataclasses.replace(setup.drift, period=period)
+    instants = setup.instant
+    if held:
+        start = line.frozen(0)
+        line = dataclasses.replace(line, gamma=start.gamma, gamma_depth=0.0,
+                                   dgd_mean_ps=start.dgd_mean_ps, dgd_depth_ps=0.0)
+        instants = [setup.start] * CHECKPOINTS
+
+    # one tap a word, decisions from the line
+    symbols = margin + np.arange(words) * m.SYMBOLS + (np.arange(words) + drift.TAP_OFFSET) % m.SYMBOLS
+    dgd, gamma = line.state(symbols - margin)
+    taps = drift.TapChannel(LENGTH_KM, setup.drift.dgd_mean_ps + setup.drift.dgd_depth_ps)
+    analog = taps.samples(bits, symbols, dgd, gamma)
+    analog += drift.tap_noise(words, channel.noise_sigma(line.snr_db), rng)
+    samples = drift.signed_samples(setup.converter(analog))
+    patterns = drift.tap_patterns(bits, symbols)
+    del analog, dgd, gamma, symbols
+
+    # windows of the full channel model
+    starts = checkpoint_words(words)
+    windows = []
+    for start in starts:
+        first = margin + start * m.SYMBOLS
+        codes = drift.window_codes(bits, first, WINDOW_WORDS * m.SYMBOLS, line, setup.converter, rng,
+                                   start * m.SYMBOLS)
+        windows.append(codes)
+
+    # errors and bits of each window
+    ones = np.zeros(WINDOW_WORDS, dtype=np.int64)
+    frozen = np.zeros((CHECKPOINTS, 2), dtype=np.int64)
+    instant = np.zeros((CHECKPOINTS, 2), dtype=np.int64)
+    for index, (start, codes) in enumerate(zip(starts, windows)):
+        frozen[index] = window_errors(bits, margin, start, codes, [setup.start], ones)
+        instant[index] = window_errors(bits, margin, start, codes, [instants[index]], ones)
+
+    tracked = {}
+    commits = {}
+    for shift, interval in settings:
+        run = drift.track(setup.start, patterns, samples, shift, interval)
+        counts = np.zeros((CHECKPOINTS, 2), dtype=np.int64)
+        for index, (start, codes) in enumerate(zip(starts, windows)):
+            which = run.table_index(start + np.arange(WINDOW_WORDS))
+            counts[index] = window_errors(bits, margin, start, codes, run.tables, which)
+        tracked[shift, interval] = counts
+        commits[shift, interval] = len(run.tables) - 1
+    return dict(period=period, held=held, frozen=frozen, instant=instant, tracked=tracked,
+                commits=commits)
+
+
+# =============================================================================
+# Cross-check against the block model on every word
+# =============================================================================
 
 
 def run(line, table, words, tracking, shift, interval):
@@ -43,75 +190,170 @@ def run(line, table, words, tracking, shift, interval):
     return case.finish(None), case
 
 
-def segment_errors(output, case, words):
-    """Errors and bits of the live words in each of SEGMENTS equal spans of
-    the line."""
-    errors = np.zeros(SEGMENTS, dtype=np.int64)
-    bits = np.zeros(SEGMENTS, dtype=np.int64)
-    span = words * m.SYMBOLS // SEGMENTS
+def output_errors(output, case, words):
+    """Errors and bits of the unsquelched output words among the first
+    words of the line."""
+    errors = bits = 0
     for word in output:
         if word.squelch or word.accept_cycle not in case.origin:
             continue
         start = case.origin[word.accept_cycle] // m.PHASES
-        if start // span >= SEGMENTS:
+        if start // m.SYMBOLS >= words:
             continue
-        line_bits = case.line.bits[start + DELAY:start + DELAY + m.SYMBOLS]
-        expected = m.bits_to_int(line_bits)
-        errors[start // span] += (expected ^ word.data).bit_count()
-        bits[start // span] += m.SYMBOLS
+        expected = m.bits_to_int(case.line.bits[start + DELAY:start + DELAY + m.SYMBOLS])
+        errors += (expected ^ word.data).bit_count()
+        bits += m.SYMBOLS
     return errors, bits
 
 
-def dgd_range(segment, words, period):
-    """Lowest and highest differential group delay of a segment, in ps."""
-    span = words * m.SYMBOLS / SEGMENTS
-    symbol = np.linspace(segment * span, (segment + 1) * span, 64)
-    dgd = channel.PMD_DGD_MEAN_PS + channel.PMD_DGD_DEPTH_PS * np.sin(2 * math.pi * symbol / period)
-    return dgd.min(), dgd.max()
+class DriftLine(g.Line):
+    """Case line with the study's drift, converted at the study's AGC."""
+
+    def __init__(self, count, line, converter, seed, margin=8):
+        symbols = (count + margin) * m.SYMBOLS
+        bits_rng, noise_rng = np.random.default_rng(seed), np.random.default_rng(seed + 1)
+        total, first = channel.record_layout(symbols)
+        extended = channel.prbs31(total, channel.prbs31_state(bits_rng))
+        config = line.config(0)
+        clean = channel.noiseless_samples(extended, symbols, config)
+        noise = channel.unit_noise_samples(total, symbols, noise_rng)
+        self.bits = extended[first:first + symbols].copy()
+        self.codes = converter(clean + channel.noise_sigma(config.snr_db) * noise)
+        self.position = 0
+
+
+def cross_check(setup, seed, shift, interval):
+    """Tracked BER of one period of CHECK_PERIOD symbols, from the block model
+    on every word and from the faster path on the same samples."""
+    words = CHECK_PERIOD // m.SYMBOLS
+    line = DriftLine(words, dataclasses.replace(setup.drift, period=CHECK_PERIOD), setup.converter, seed)
+    output, case = run(line, setup.start, words, True, shift, interval)
+    model = output_errors(output, case, words)
+
+    # faster path: taps of the same samples with line decisions, every word
+    # decoded with the table the schedule gives it
+    symbols = np.arange(words) * m.SYMBOLS + np.arange(words) % m.SYMBOLS
+    codes = line.codes[:2 * words * m.SYMBOLS].reshape(-1, m.PHASES)
+    samples = drift.signed_samples(codes[symbols])
+    padded = np.concatenate((np.zeros(m.L_MAX, dtype=np.uint8), line.bits))
+    patterns = drift.tap_patterns(padded, symbols + m.L_MAX)
+    tracked = drift.track(setup.start, patterns, samples, shift, interval,
+                          used=np.arange(words) > 0)
+    which = tracked.table_index(np.arange(words))
+    errors, count = window_errors(line.bits, 0, 0, line.codes[:2 * words * m.SYMBOLS],
+                                  tracked.tables, which)
+    return model, (errors, count)
+
+
+# =============================================================================
+# Report
+# =============================================================================
+
+
+def rate(counts):
+    """BER of an (errors, bits) pair or of the rows of such pairs."""
+    counts = np.asarray(counts).reshape(-1, 2)
+    return counts[:, 0].sum() / max(counts[:, 1].sum(), 1)
+
+
+def period_label(result):
+    return "held" if result["held"] else f"2^{int(math.log2(result['period']))}"
+
+
+def quarter_states(line, quarter):
+    """Lowest and highest DGD and gamma over one quarter of a period."""
+    fraction = np.linspace(quarter / 4, (quarter + 1) / 4, 65)
+    dgd, gamma = line.state(fraction * line.period)
+    return dgd.min(), dgd.max(), gamma.min(), gamma.max()
+
+
+def report(results, setup, check):
+    line = setup.drift
+    reset = (SHIFT, INTERVAL)
+    print(f"{LENGTH_KM:g} km, {LEVEL} ({line.snr_db} dB), DGD {line.dgd_mean_ps:g} +- "
+          f"{line.dgd_depth_ps:g} ps (sine), gamma {line.gamma:g} +- {line.gamma_depth:g} (cosine), "
+          f"one period each")
+    print(f"{CHECKPOINTS} windows of {WINDOW_WORDS} words a period; start and instant tables learned "
+          f"from {INSTANT_SYMBOLS} symbols of the channel held at that state; held: the channel stays "
+          f"at the start state")
+    print()
+    print(f"BER at the reset SHIFT {SHIFT} and INTERVAL {INTERVAL}")
+    print(f"{'period':>8} {'time us':>8} {'bits':>9} {'frozen':>9} {'tracked':>9} {'instant':>9} "
+          f"{'commits':>8}")
+    for result in results:
+        micro = result["period"] * channel.SYMBOL_PERIOD_S * 1e6
+        print(f"{period_label(result):>8} {micro:8.0f} {result['tracked'][reset][:, 1].sum():9d} "
+              f"{rate(result['frozen']):9.2e} {rate(result['tracked'][reset]):9.2e} "
+              f"{rate(result['instant']):9.2e} {result['commits'][reset]:8d}")
+
+    print()
+    print("by quarter of the period, reset SHIFT and INTERVAL")
+    print(f"{'period':>8} {'quarter':>8} {'DGD ps':>12} {'gamma':>10} {'frozen':>9} {'tracked':>9} "
+          f"{'instant':>9}")
+    span = CHECKPOINTS // 4
+    for result in results:
+        if result["held"]:
+            continue
+        for quarter in range(4):
+            rows = slice(quarter * span, (quarter + 1) * span)
+            low, high, gamma_low, gamma_high = quarter_states(line, quarter)
+            print(f"{period_label(result):>8} {quarter + 1:8d} {low:5.1f}..{high:5.1f} "
+                  f"{gamma_low:4.2f}..{gamma_high:4.2f} {rate(result['frozen'][rows]):9.2e} "
+                  f"{rate(result['tracked'][reset][rows]):9.2e} {rate(result['instant'][rows]):9.2e}")
+
+    settings = sorted(results[0]["tracked"])
+    shifts = sorted({shift for shift, _ in settings})
+    intervals = sorted({interval for _, interval in settings})
+    if len(settings) > 1:
+        print()
+        print("tracked BER by SHIFT (rows) and INTERVAL (columns)")
+        for result in results:
+            print(f"{period_label(result)}: frozen {rate(result['frozen']):.2e}, "
+                  f"instant {rate(result['instant']):.2e}")
+            print(f"{'SHIFT':>7}" + "".join(f"{interval:>10d}" for interval in intervals))
+            for shift in shifts:
+                cells = [f"{rate(result['tracked'][shift, interval]):10.2e}"
+                         if (shift, interval) in result["tracked"] else f"{'-':>10}"
+                         for interval in intervals]
+                print(f"{shift:7d}" + "".join(cells))
+
+    if check is not None:
+        model, fast = check
+        print()
+        print(f"cross-check, period 2^{int(math.log2(CHECK_PERIOD))}, every word: block model tracked "
+              f"{rate(model):.3e} ({model[1]} bits), faster path on the same samples {rate(fast):.3e} "
+              f"({fast[1]} bits)")
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="BER under PMD drift with and without tracking.")
-    parser.add_argument("--words", type=int, default=channel.PMD_PERIOD_SYMBOLS // m.SYMBOLS)
-    parser.add_argument("--length-km", type=float, default=LENGTH_KM)
-    parser.add_argument("--level", default=LEVEL, choices=channel.NOISE_LEVELS)
-    parser.add_argument("--shift", type=int, default=SHIFT)
-    parser.add_argument("--interval", type=int, default=INTERVAL)
+    parser = argparse.ArgumentParser(description="BER under PMD drift: start, tracked and instant tables.")
+    parser.add_argument("--periods", default=",".join(str(p) for p in PERIODS))
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=41)
+    parser.add_argument("--no-sweep", action="store_true", help="only the reset SHIFT and INTERVAL")
+    parser.add_argument("--no-held", action="store_true", help="skip the held channel")
+    parser.add_argument("--no-check", action="store_true", help="skip the block-model cross-check")
     args = parser.parse_args(argv)
 
     started = time.time()
-    period = channel.PMD_PERIOD_SYMBOLS
-    line = g.Line(args.words, args.length_km, args.level, args.seed, pmd_period=period)
-    table = line.table(LEARN_WORDS)
-    results = {}
-    for tracking in (False, True):
-        output, case = run(line, table, args.words, tracking, args.shift, args.interval)
-        commits = sum(1 for before, after in zip(output, output[1:]) if before.epoch != after.epoch)
-        results[tracking] = segment_errors(output, case, args.words) + (commits,)
-
-    print(f"{args.length_km:g} km, {args.level} ({channel.NOISE_SNR_DB[args.length_km][args.level]} dB), "
-          f"PMD gamma {channel.PMD_GAMMA}, DGD {channel.PMD_DGD_MEAN_PS:g} +- "
-          f"{channel.PMD_DGD_DEPTH_PS:g} ps over {period} symbols")
-    print(f"table learned from the first {LEARN_WORDS} words, tracker SHIFT {args.shift}, "
-          f"INTERVAL {args.interval}")
-    print(f"{'segment':>8} {'DGD ps':>12} {'bits':>9} {'BER frozen':>11} {'BER tracked':>12}")
-    for segment in range(SEGMENTS):
-        low, high = dgd_range(segment, args.words, period)
-        frozen, tracked = results[False], results[True]
-        bits = tracked[1][segment]
-        print(f"{segment:8d} {low:5.1f}..{high:5.1f} {bits:9d} "
-              f"{frozen[0][segment] / max(frozen[1][segment], 1):11.3e} "
-              f"{tracked[0][segment] / max(bits, 1):12.3e}")
-    rates = {}
-    for tracking in (False, True):
-        errors, bits, commits = results[tracking]
-        rates[tracking] = errors.sum() / max(bits.sum(), 1)
-        label = "tracked" if tracking else "frozen"
-        print(f"{label:>8}: {errors.sum()} errors in {bits.sum()} bits, BER {rates[tracking]:.3e}, "
-              f"{commits} epoch changes")
-    if rates[True]:
-        print(f"frozen over tracked BER: {rates[False] / rates[True]:.2f}")
+    periods = [int(text) for text in args.periods.split(",")]
+    settings = [(SHIFT, INTERVAL)]
+    if not args.no_sweep:
+        settings += [(shift, interval) for shift in SWEEP_SHIFTS for interval in SWEEP_INTERVALS
+                     if (shift, interval) != (SHIFT, INTERVAL)]
+    with multiprocessing.Pool(max(1, args.jobs)) as pool:
+        setup = make_setup(periods[0], args.seed, pool)
+        jobs = [(period, setup, args.seed + 1000 * index, settings) for index, period in enumerate(periods)]
+        if not args.no_held:
+            jobs.append((HELD_SYMBOLS, setup, args.seed + 1000 * len(periods), settings, True))
+        # longest first, so that two workers finish together
+        order = sorted(range(len(jobs)), key=lambda index: -jobs[index][0])
+        pending = {index: pool.apply_async(period_study, jobs[index]) for index in order}
+        checking = None if args.no_check else pool.apply_async(
+            cross_check, (setup, args.seed + 77, SHIFT, INTERVAL))
+        results = [pending[index].get() for index in range(len(jobs))]
+        check = None if checking is None else checking.get()
+    report(results, setup, check)
     print(f"run {time.time() - started:.0f} s")
     return 0
 

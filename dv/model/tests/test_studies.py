@@ -28,9 +28,9 @@ def test_error_count_is_aligned_with_the_line():
     table = line.table(120)
     output, case = tracking_ber.run(line, table, words, False, tracking_ber.SHIFT,
                                     tracking_ber.INTERVAL)
-    errors, bits = tracking_ber.segment_errors(output, case, words)
-    assert bits.sum() >= (words - 4) * m.SYMBOLS
-    assert errors.sum() < 0.01 * bits.sum()
+    errors, bits = tracking_ber.output_errors(output, case, words)
+    assert bits >= (words - 4) * m.SYMBOLS
+    assert errors < 0.01 * bits
 
     # flip three decisions that were right
     word = next(word for word in output if not word.squelch)
@@ -39,5 +39,25 @@ def test_error_count_is_aligned_with_the_line():
     right = [k for k in range(m.SYMBOLS) if not wrong >> k & 1][:3]
     for k in right:
         word.data ^= 1 << k
-    flipped, _ = tracking_ber.segment_errors(output, case, words)
-    assert flipped.sum() == errors.sum() + 3
+    flipped, _ = tracking_ber.output_errors(output, case, words)
+    assert flipped == errors + 3
+
+
+def test_window_errors_are_aligned_with_the_line():
+    words = 40
+    line = acquisition.g.Line(words, 12.0, "clean", 8)
+    table = line.table(words)
+    codes = line.codes[:words * m.SAMPLES]
+    which = [0] * words
+    errors, bits = tracking_ber.window_errors(line.bits, 0, 0, codes, [table], which)
+    assert bits == (words - 2) * m.SYMBOLS
+    assert errors < 0.001 * bits
+
+    # one word late, the line no longer matches
+    late, _ = tracking_ber.window_errors(line.bits, m.SYMBOLS, 0, codes, [table], which)
+    assert late > 0.3 * bits
+
+    # a table per word: the reset table on half the words costs errors there
+    half = [word % 2 for word in range(words)]
+    mixed, _ = tracking_ber.window_errors(line.bits, 0, 0, codes, [table, m.reset_table()], half)
+    assert mixed > errors + 20
