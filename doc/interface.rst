@@ -787,7 +787,7 @@ TRAIN_STATUS    1:0      STATE           RO      0          0 idle, 1 lock,
 TRAIN_STATUS    4        FAILED          RO      0          until RETRAIN
 TRAIN_STATUS    5        DONE            RO      0          until RETRAIN
 TRAIN_STATUS    30:12    COUNT           RO      0          tap symbols taken
-TRACK_CTRL      3:0      SHIFT           RW      6          1..12
+TRACK_CTRL      3:0      SHIFT           RW      5          1..12
 TRACK_CTRL      31:16    INTERVAL        RW      256        1..65535
 MON_CTRL        15:0     WINDOW          RW      1024       1..65535
 MON_BITS_LO     31:0     BITS            RO      0

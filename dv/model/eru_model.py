@@ -196,7 +196,7 @@ FIELDS = {
                          "err_max": Field(8, 8, 128),
                          "min_ones": Field(16, 16, 128)},
     ADDR_TRAIN_TIMEOUT: {"train_timeout": Field(0, 16, 4096, 1, 65535)},
-    ADDR_TRACK_CTRL:    {"track_shift": Field(0, 4, 6, 1, 12),
+    ADDR_TRACK_CTRL:    {"track_shift": Field(0, 4, 5, 1, 12),
                          "track_interval": Field(16, 16, 256, 1, 65535)},
     ADDR_MON_CTRL:      {"mon_window": Field(0, 16, 1024, 1, 65535)},
 }

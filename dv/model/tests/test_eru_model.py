@@ -553,7 +553,7 @@ def test_refused_writes_have_no_effect(address, data, strobe):
     case.read(m.ADDR_TRAIN_LOCK)
     case.finish(None)
     reads = [t.read_data for t in case.model.transfers if not t.write]
-    assert reads == [0x01000006, 5, 0x00808004]
+    assert reads == [0x01000005, 5, 0x00808004]
 
 
 def test_reads_and_reserved_bits():
