@@ -324,7 +324,7 @@ ber:
 acquire:
 	$(PYTHON) dv/model/acquisition.py
 
-# Error rate under PMD drift with the tracker on and off
+# Error rate under PMD drift of three periods, frozen, tracked and instant tables
 track-ber:
 	$(PYTHON) dv/model/tracking_ber.py
 

@@ -122,9 +122,7 @@ def period_study(period, setup, seed, settings, held=False):
     line = dataclasses.replace(setup.drift, period=period)
     instants = setup.instant
     if held:
-        start = line.frozen(0)
-        line = dataclasses.replace(line, gamma=start.gamma, gamma_depth=0.0,
-                                   dgd_mean_ps=start.dgd_mean_ps, dgd_depth_ps=0.0)
+        line = held_drift(line)
         instants = [setup.start] * CHECKPOINTS
 
     # one tap a word, decisions from the line
@@ -222,11 +220,20 @@ class DriftLine(g.Line):
         self.position = 0
 
 
-def cross_check(setup, seed, shift, interval):
-    """Tracked BER of one period of CHECK_PERIOD symbols, from the block model
-    on every word and from the faster path on the same samples."""
+def held_drift(line):
+    """The drift held at its start state."""
+    start = line.frozen(0)
+    return dataclasses.replace(line, gamma=start.gamma, gamma_depth=0.0,
+                               dgd_mean_ps=start.dgd_mean_ps, dgd_depth_ps=0.0)
+
+
+def cross_check(setup, seed, shift, interval, held=False):
+    """Tracked BER of one period of CHECK_PERIOD symbols, or as many with the
+    channel held, from the block model on every word and from the faster
+    path on the same samples."""
     words = CHECK_PERIOD // m.SYMBOLS
-    line = DriftLine(words, dataclasses.replace(setup.drift, period=CHECK_PERIOD), setup.converter, seed)
+    line = dataclasses.replace(setup.drift, period=CHECK_PERIOD)
+    line = DriftLine(words, held_drift(line) if held else line, setup.converter, seed)
     output, case = run(line, setup.start, words, True, shift, interval)
     model = output_errors(output, case, words)
 
@@ -267,7 +274,7 @@ def quarter_states(line, quarter):
     return dgd.min(), dgd.max(), gamma.min(), gamma.max()
 
 
-def report(results, setup, check):
+def report(results, setup, checks):
     line = setup.drift
     reset = (SHIFT, INTERVAL)
     print(f"{LENGTH_KM:g} km, {LEVEL} ({line.snr_db} dB), DGD {line.dgd_mean_ps:g} +- "
@@ -317,12 +324,13 @@ def report(results, setup, check):
                          for interval in intervals]
                 print(f"{shift:7d}" + "".join(cells))
 
-    if check is not None:
-        model, fast = check
+    if checks:
         print()
-        print(f"cross-check, period 2^{int(math.log2(CHECK_PERIOD))}, every word: block model tracked "
-              f"{rate(model):.3e} ({model[1]} bits), faster path on the same samples {rate(fast):.3e} "
-              f"({fast[1]} bits)")
+        print(f"cross-check over 2^{int(math.log2(CHECK_PERIOD))} symbols, tracked BER of the block model "
+              f"on every word and of the faster path on the same samples")
+    for (model, fast), label in zip(checks, (f"2^{int(math.log2(CHECK_PERIOD))}", "held")):
+        print(f"{label:>8}: block model {rate(model):.3e} ({model[1]} bits), "
+              f"faster path {rate(fast):.3e} ({fast[1]} bits)")
 
 
 def main(argv=None):
@@ -349,11 +357,12 @@ def main(argv=None):
         # longest first, so that two workers finish together
         order = sorted(range(len(jobs)), key=lambda index: -jobs[index][0])
         pending = {index: pool.apply_async(period_study, jobs[index]) for index in order}
-        checking = None if args.no_check else pool.apply_async(
-            cross_check, (setup, args.seed + 77, SHIFT, INTERVAL))
+        checking = [] if args.no_check else [
+            pool.apply_async(cross_check, (setup, args.seed + 77 + index, SHIFT, INTERVAL, held))
+            for index, held in enumerate((False, True))]
         results = [pending[index].get() for index in range(len(jobs))]
-        check = None if checking is None else checking.get()
-    report(results, setup, check)
+        checks = [job.get() for job in checking]
+    report(results, setup, checks)
     print(f"run {time.time() - started:.0f} s")
     return 0
 
