@@ -52,11 +52,9 @@ class Drift:
 
     def frozen(self, symbol):
         """Channel settings held at the state of one drift symbol."""
-        angle = 2.0 * math.pi * symbol / self.period
+        dgd, gamma = self.state(symbol)
         return channel.ChannelConfig(length_km=self.length_km, snr_db=self.snr_db,
-                                     gamma=self.gamma + self.gamma_depth * math.cos(angle),
-                                     dgd_mean_ps=self.dgd_mean_ps
-                                     + self.dgd_depth_ps * math.sin(angle))
+                                     gamma=float(gamma), dgd_mean_ps=float(dgd))
 
     def state(self, symbol):
         """DGD in ps and gamma at drift symbols."""
