@@ -415,7 +415,7 @@ acquire:
 	$(PYTHON) dv/model/acquisition.py
 	$(PYTHON) dv/model/double_lock.py
 
-# Error rate under PMD drift with the tracker on and off
+# Error rate under PMD drift of three periods, frozen, tracked and instant tables
 track-ber:
 	$(PYTHON) dv/model/tracking_ber.py
 
