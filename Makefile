@@ -19,6 +19,7 @@ export OBJCACHE   ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
 
 include tools/tools.mk
+include dv/formal/formal.mk
 
 # =============================================================================
 # Help
@@ -34,6 +35,7 @@ help:
 	@echo "make mutants  deliberate one-line faults against their catching tests"
 	@echo "make ber      fixed-point against floating-point BER in the model"
 	@echo "make sva      unit testbenches in the second simulator, every SVA operator checked"
+	@echo "make formal   proofs of the metric compare, epochs, egress and reconfiguration bounds"
 	@echo "make clean    remove $(BUILD)/"
 	@echo "Tool commands live in tools/tools.mk, see tools/README.rst."
 

@@ -117,6 +117,10 @@ module eru_egress
   // Assertions
   // ===========================================================================
 
+  // The proof front end takes no implication or delay, so these run in the
+  // simulators only. The proofs in dv/formal hold the same properties.
+`ifndef FORMAL
+
   seq_t expected_seq_r;
 
   always_ff @(posedge i_clk) begin
@@ -149,5 +153,7 @@ module eru_egress
   a_epoch_from_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid |-> o_dec_epoch == o_tap.tag.epoch);
+
+`endif
 
 endmodule

@@ -240,6 +240,10 @@ module eru_trellis
   // Assertions
   // ===========================================================================
 
+  // The proof front end takes no implication or delay, so these run in the
+  // simulators only. The proofs in dv/formal hold the same properties.
+`ifndef FORMAL
+
   a_l_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tag.valid |-> i_tag.l >= l_t'(L_MIN) && i_tag.l <= l_t'(L_MAX));
@@ -283,5 +287,7 @@ module eru_trellis
     a_spread :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_r[2*j+1].valid |-> within_spread);
   end
+
+`endif
 
 endmodule

@@ -155,6 +155,10 @@ module eru_window
   // Assertions
   // ===========================================================================
 
+  // The proof front end takes no implication or delay, so these run in the
+  // simulators only. The proofs in dv/formal hold the same properties.
+`ifndef FORMAL
+
   a_hold_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> age_r <= AGE_W'(HOLD_MAX));
 
@@ -189,5 +193,7 @@ module eru_window
   a_limit_absent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_limit || release_flush |=> o_tag.squelch.absent);
+
+`endif
 
 endmodule

@@ -55,6 +55,8 @@ def read_reasons(path, prefix=""):
 
 
 def testbench_exists(test):
+    if test.startswith("formal_"):
+        return (ROOT / f"dv/formal/{test[7:]}/{test[7:]}.sby").is_file()
     if test.startswith("unit_"):
         return (ROOT / f"dv/unit/{test[5:]}/tb.f").is_file()
     return (ROOT / "dv/tb/tb.f").is_file()
@@ -75,6 +77,8 @@ def run_test(test, source, out, timeout):
     status = out / "result"
     common = [f"SRC={source}", f"OUT={out}", f"VLT_JOBS={VLT_JOBS}"]
     try:
+        if test.startswith("formal_"):
+            return run_proof(test[7:], source, out, timeout)
         if test.startswith("unit_"):
             make("unit-run", f"UNIT={test[5:]}", f"STATUS={status}",
                  f"UNIT_TIMEOUT={timeout}", *common, timeout=timeout + BUILD_LIMIT)
@@ -104,6 +108,18 @@ def run_test(test, source, out, timeout):
         if verdict[0] != "PASS":
             return verdict + (seconds,)
     return "PASS", "", seconds
+
+
+def run_proof(proof, source, out, timeout):
+    """A proof kills a mutant only with a counterexample; an undecided proof,
+    an engine error or a time-out is no verdict."""
+    make("formal-proof", f"PROOF={proof}", f"SRC={source}", f"OUT={out}",
+         f"FORMAL_TIMEOUT={timeout}", timeout=timeout + BUILD_LIMIT)
+    status = out / "formal" / proof
+    word, detail = read_status(status)
+    if word == "FAIL" and not detail.startswith("counterexample"):
+        word = "UNDECIDED"
+    return word, detail, read_seconds(status)
 
 
 def read_seconds(path):
