@@ -4,9 +4,11 @@
 # =============================================================================
 
 import argparse
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -73,6 +75,19 @@ def judge(rc, workdir, log):
 # Main
 # =============================================================================
 
+def run_bounded(command, log, cwd, timeout):
+    """Run sby in a process group of its own, so that a time-out also ends its solvers."""
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
 def run(args):
     source = pathlib.Path(args.src).resolve()
     out = pathlib.Path(args.out).resolve()
@@ -103,12 +118,7 @@ def run(args):
             rc = None
             if remaining > 0:
                 command = ["sby", "-f", "-d", str(workdir / name), str(local)] + ([task] if task else [])
-                try:
-                    with open(log, "w") as handle:
-                        rc = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                            cwd=workdir, timeout=remaining).returncode
-                except subprocess.TimeoutExpired:
-                    rc = None
+                rc = run_bounded(command, log, workdir, remaining)
             verdict = (judge(rc, workdir / name, log) if rc is not None
                        else f"FAIL time-out after {args.timeout} s")
             verdicts.append((task, verdict))

@@ -7,9 +7,9 @@ module compare_harness
 #(
     localparam int TRUE_W = PM_W + 6
 ) (
-    input logic                        i_clk,
-    input logic [3:0][TRUE_W-1:0]      i_true_metrics,
-    input bm4_t [3:0]                  i_bm
+    input logic                   i_clk,
+    input logic [3:0][TRUE_W-1:0] i_true_metrics,
+    input bm4_t [3:0]             i_bm
 );
 
   localparam int BOUND = 2 ** (PM_W - 1);
@@ -20,10 +20,10 @@ module compare_harness
   // True candidates and their spread
   // ===========================================================================
 
-  logic [3:0][TRUE_W-1:0] exact;
-  logic      [TRUE_W-1:0] exact_high;
-  logic      [TRUE_W-1:0] exact_low;
-  logic      [       1:0] best;
+  logic [       3:0][TRUE_W-1:0] exact;
+  logic [TRUE_W-1:0]             exact_high;
+  logic [TRUE_W-1:0]             exact_low;
+  logic [       1:0]             best;
 
   always_comb begin
     exact_high = '0;
@@ -78,9 +78,9 @@ module compare_harness
   // Reference two cycles behind
   // ===========================================================================
 
-  logic [1:0]       filled_r = '0;
-  pm_t  [1:0]       metric_r;
-  logic [1:0][1:0]  best_r;
+  logic [1:0]      filled_r = '0;
+  pm_t  [1:0]      metric_r;
+  logic [1:0][1:0] best_r;
 
   always_ff @(posedge i_clk) begin
     filled_r <= {filled_r[0], 1'b1};

@@ -3,3 +3,5 @@ rtl/eru_ingress.sv
 rtl/eru_window.sv
 rtl/eru_egress.sv
 dv/unit/edge/tb_edge.sv
+dv/formal/egress/egress_check.sv
+dv/formal/egress/egress_bind_window.sv
