@@ -20,7 +20,9 @@ SEED = 20260001
 COLUMNS = ["id", "file", "line", "old", "new", "test", "kind", "operator"]
 HEADER = [
     "# Deliberate test bugs. Each row is applied only to a copy of rtl/ under build/mutants/,",
-    "# never to the sources. Rows are drawn once by dv/mutants/draw.py and later draws only add.",
+    "# never to the sources. Rows are drawn once by dv/mutants/draw.py and later draws only add,",
+    "# except rows whose test is formal_<proof>: these are placed by hand on the property that the",
+    "# proof covers, and only a counterexample of that proof kills them.",
 ]
 EXCLUDED = {"rtl/eru_pkg.sv", "rtl/eru_top.sv", "rtl/eru_clock_gate.sv"}
 
