@@ -154,6 +154,7 @@ module eru_bmu
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
   localparam l_t SHORTEST = l_t'(L_MIN);
   localparam l_t LONGEST = l_t'(L_MAX);
 
@@ -189,5 +190,6 @@ module eru_bmu
             o_step_tags[step].l == $past(o_step_tags[step-1].l, 2));
   end
   // verilog_format: on
+`endif
 
 endmodule

@@ -226,6 +226,7 @@ module eru_bmu_step
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
   localparam l_t SHORTEST = l_t'(L_MIN);
   localparam l_t LONGEST = l_t'(L_MAX);
 
@@ -246,5 +247,7 @@ module eru_bmu_step
 
   a_pair_l_range :
   assert property (disable iff (!i_rst_n) pair_tag_r.valid |-> pair_tag_r.l inside {[SHORTEST : LONGEST]});
+
+`endif
 
 endmodule

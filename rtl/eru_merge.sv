@@ -188,6 +188,7 @@ module eru_merge
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
   // Relative metrics are exact while each direction keeps its spread bound,
   // and then the 15-bit sum cannot wrap.
   logic                                     relative_exact;
@@ -229,5 +230,7 @@ module eru_merge
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tag.valid |-> ##(MERGE_LAT) o_tag.valid);
+
+`endif
 
 endmodule

@@ -108,6 +108,7 @@ module eru_table
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
   localparam l_t SHORTEST = l_t'(L_MIN);
   localparam l_t LONGEST = l_t'(L_MAX);
 
@@ -140,5 +141,7 @@ module eru_table
 
   a_copy_info :
   assert property (disable iff (!i_rst_n) i_ctrl.copy |=> {epoch_r[0], l_r[0]} == {epoch_r[1], l_r[1]});
+
+`endif
 
 endmodule
