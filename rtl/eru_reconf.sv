@@ -473,6 +473,86 @@ module eru_reconf
   a_track_writes_unlocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_table_write.valid && o_table_write.src == SRC_TRACK |-> !locked && !staging_r && !serve);
+  a_track_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_track |-> ##(COMMIT_BOUND - 1) locked ##1 !locked);
+
+  a_copy_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> ##(D_DRAIN+1) copy);
+
+  // A pending request is served in the first free cycle once nothing of
+  // higher priority is pending.
+  a_serve_l_change_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      may_serve && (pend_l_change_r || i_host_req.l_change) |-> serve_l_change);
+
+  a_serve_commit_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      may_serve && !want_l_change && (pend_commit_r || i_host_req.commit) |-> serve_commit);
+
+  a_serve_load_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      may_serve && !want_l_change && !want_commit && i_load_request |-> serve_load);
+
+  a_serve_track_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      may_serve && !want_l_change && !want_commit && !want_load
+      && (pend_track_r || (i_track_request && !staging_r)) |-> serve_track);
+
+  a_l_change_first_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_l_change |=> seq_valid_r && seq_pattern_r == '0);
+
+  a_l_change_ascending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_valid_r && seq_pattern_r != pattern_t'(PATTERNS - 1)
+      |=> seq_valid_r && seq_pattern_r == $past(
+      seq_pattern_r
+  ) + 1'b1);
+
+  a_load_first_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_load |-> ##LOAD_FIRST_WRITE o_table_write.valid && o_table_write.src == SRC_TRAIN
+      && o_table_write.pattern == '0);
+
+  logic     train_written;
+  pattern_t train_pattern_r;
+
+  assign train_written = o_table_write.valid && o_table_write.src == SRC_TRAIN;
+
+  always_ff @(posedge i_clk) begin
+    if (train_written) train_pattern_r <= o_table_write.pattern;
+  end
+
+  a_load_next_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      train_written && o_table_write.pattern != pattern_t'(PATTERNS - 1)
+      |=> !train_written [* (LOAD_SLOT - 1)]
+      ##1 train_written && o_table_write.pattern == train_pattern_r + 1'b1);
+
+  // Shadow port: one writer a cycle, carried whole
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {seq_valid_r, i_train_write.valid && loading, host_write_done, o_track_applied}
+  ));
+
+  a_port_train :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_train_write.valid && loading |-> o_table_write == i_train_write);
+
+  a_port_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_write_done |-> o_table_write == i_host_write);
+
+  a_port_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_track_applied |-> o_table_write == i_track_write);
+
+  a_host_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_host_write.valid && locked |-> busy_cycles_r < $bits(
+      busy_cycles_r
+  )'(LOAD_BOUND - 1));
 `endif
 
 endmodule

@@ -433,6 +433,18 @@ module eru_regs
 
   a_request_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_host_req |=> !(|o_host_req));
+  // Host shadow writes: held while locked, refused while STAGING_LOST
+  a_shadow_held :
+  assert property (@(posedge i_clk)
+      o_host_write.valid && !i_host_write_ready |-> !o_pready && !o_pslverr);
+
+  a_shadow_completes :
+  assert property (@(posedge i_clk) o_host_write.valid && i_host_write_ready |-> o_pready);
+
+  a_shadow_refused :
+  assert property (@(posedge i_clk)
+      access && i_pwrite && shadow_hit && i_reconf_status.staging_lost
+      |-> o_pready && o_pslverr && !o_host_write.valid);
 `endif
 
 endmodule

@@ -317,4 +317,73 @@ module eru_top
       .o_events    (mon_events)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // A word carries the active bank, epoch and L of the cycle before its
+  // release.
+  logic   active_bank_r;
+  epoch_t active_epoch_r;
+  l_t     active_l_r;
+
+  always_ff @(posedge i_clk) begin
+    active_bank_r  <= table_info.bank;
+    active_epoch_r <= table_info.active_epoch;
+    active_l_r     <= table_info.active_l;
+  end
+
+  a_stamp_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      window_tag.valid |-> window_tag.bank == active_bank_r
+      && window_tag.epoch == active_epoch_r && window_tag.l == active_l_r);
+
+  // One table epoch per word: no bank that a released word still reads
+  // takes a write, every step reports the word's bank, epoch and L, and the
+  // word leaves with its epoch. Index d holds the word released d cycles ago.
+  localparam int LAST_READ = 2 * (STEPS - 1);
+
+  step_tag_t                    released;
+  step_tag_t [RELEASE_TO_OUT:0] released_by_delay;
+  step_tag_t [RELEASE_TO_OUT:1] released_r;
+  logic      [             1:0] bank_written;
+
+  always_comb begin
+    released.valid = window_tag.valid && i_rst_n;
+    released.bank  = window_tag.bank;
+    released.epoch = window_tag.epoch;
+    released.l     = window_tag.l;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) released_r <= '0;
+    else released_r <= released_by_delay[RELEASE_TO_OUT-1:0];
+  end
+
+  assign released_by_delay = {released_r, released};
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_written
+    assign bank_written[bank] = (table_info.bank != 1'(bank))
+        && (table_write.valid || table_ctrl.copy || table_ctrl.swap);
+  end
+
+  for (genvar depth = 0; depth <= LAST_READ; depth++) begin : g_read_assert
+    a_bank_unwritten :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        released_by_delay[depth].valid |-> !bank_written[released_by_delay[depth].bank]);
+  end
+
+  for (genvar step = 0; step < STEPS; step++) begin : g_step_assert
+    a_step_epoch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        step_tags[step].valid |-> step_tags[step] == released_by_delay[2*step+BMU_LAT]);
+  end
+
+  a_output_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_valid |-> released_r[RELEASE_TO_OUT].valid
+      && o_dec_epoch == released_r[RELEASE_TO_OUT].epoch);
+`endif
+
 endmodule

@@ -729,6 +729,28 @@ module eru_train
   a_fail_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_events[IRQ_TRAIN_FAIL] |=> state_r == TRAIN_IDLE && failed_r);
+  // RETRAIN and the load handshake
+  a_retrain_withdraws :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retrain && o_load_request && !i_load_grant |=> !o_load_request && state_r == TRAIN_LOCK);
+
+  a_load_runs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      served_r && !i_load_done |=> state_r == TRAIN_LOAD && served_r);
+
+  a_load_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_done && served_r && (retrain_pending_r || i_retrain)
+      |=> state_r == TRAIN_LOCK && !done_r && !served_r);
+
+  a_load_finish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_done && served_r && !retrain_pending_r && !i_retrain
+      |=> state_r == TRAIN_IDLE && done_r && !served_r);
+
+  a_retrain_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retrain && (grant || served_r) && !i_load_done |=> retrain_pending_r);
 `endif
 
 endmodule
