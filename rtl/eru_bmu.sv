@@ -154,7 +154,10 @@ module eru_bmu
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
+  // The proof front end takes no implication or delay, so these run in the
+  // simulators only. The proofs in dv/formal hold the same properties.
+`ifndef FORMAL
+
   localparam l_t SHORTEST = l_t'(L_MIN);
   localparam l_t LONGEST = l_t'(L_MAX);
 

@@ -117,7 +117,6 @@ module eru_egress
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
   seq_t expected_seq_r;
 
   always_ff @(posedge i_clk) begin
@@ -150,7 +149,5 @@ module eru_egress
   a_epoch_from_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid |-> o_dec_epoch == o_tap.tag.epoch);
-
-`endif
 
 endmodule

@@ -188,7 +188,6 @@ module eru_merge
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
   // Relative metrics are exact while each direction keeps its spread bound,
   // and then the 15-bit sum cannot wrap.
   logic                                     relative_exact;
@@ -230,7 +229,5 @@ module eru_merge
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tag.valid |-> ##(MERGE_LAT) o_tag.valid);
-
-`endif
 
 endmodule

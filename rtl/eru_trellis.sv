@@ -240,7 +240,6 @@ module eru_trellis
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
   a_l_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tag.valid |-> i_tag.l >= l_t'(L_MIN) && i_tag.l <= l_t'(L_MAX));
@@ -284,7 +283,5 @@ module eru_trellis
     a_spread :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_r[2*j+1].valid |-> within_spread);
   end
-
-`endif
 
 endmodule

@@ -155,7 +155,6 @@ module eru_window
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
   a_hold_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> age_r <= AGE_W'(HOLD_MAX));
 
@@ -190,7 +189,5 @@ module eru_window
   a_limit_absent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_limit || release_flush |=> o_tag.squelch.absent);
-
-`endif
 
 endmodule
