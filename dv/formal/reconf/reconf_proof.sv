@@ -1,0 +1,416 @@
+// =============================================================================
+// reconf_proof.sv : reconfiguration bounds and load handshake, proof harness
+// =============================================================================
+
+module reconf_proof
+  import eru_pkg::*;
+(
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input cfg_t         i_cfg,
+    input host_req_t    i_host_req,
+    input table_write_t i_host_write,
+    input tap_t         i_tap,
+    input logic         i_track_request,
+    input table_write_t i_track_write
+);
+
+  // ===========================================================================
+  // Bounds of the specification
+  // ===========================================================================
+
+`ifdef ERU_REDUCED
+  localparam int SPEC_COMMIT = 38;
+  localparam int SPEC_L_CHANGE = 54;
+  localparam int SPEC_LOAD = 242;
+  localparam int SPEC_DRAIN = 36;
+`else
+  localparam int SPEC_COMMIT = 42;
+  localparam int SPEC_L_CHANGE = 106;
+  localparam int SPEC_LOAD = 822;
+  localparam int SPEC_DRAIN = 40;
+`endif
+
+  // swap cycles counted from the serve cycle
+  localparam int SWAP_L_CHANGE = PATTERNS;
+  localparam int FIRST_LOAD_WRITE = 24;
+  localparam int LOAD_WRITE_GAP = 12;
+  localparam int SWAP_LOAD = FIRST_LOAD_WRITE + LOAD_WRITE_GAP * (PATTERNS - 1);
+  localparam int AGE_W = $clog2(SPEC_LOAD + 2);
+
+  localparam logic [1:0] KIND_COMMIT = 2'd0;
+  localparam logic [1:0] KIND_L_CHANGE = 2'd1;
+  localparam logic [1:0] KIND_LOAD = 2'd2;
+  localparam logic [1:0] KIND_TRACK = 2'd3;
+
+  // ===========================================================================
+  // Design under proof
+  // ===========================================================================
+
+  table_t         [1:0] banks;
+  table_info_t          table_info;
+  epoch_t         [1:0] epochs;
+  table_write_t         table_write;
+  table_ctrl_t          table_ctrl;
+  reconf_status_t       status;
+  logic                 host_write_ready;
+  logic                 load_request;
+  logic                 load_grant;
+  table_write_t         train_write;
+  train_status_t        train_status;
+  logic                 train_idle;
+  irq_t                 train_events;
+  logic                 track_applied;
+  logic                 serve;
+  irq_t                 events;
+
+  eru_table u_table (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(1'b0),
+      .i_write  (table_write),
+      .i_ctrl   (table_ctrl),
+      .o_banks  (banks),
+      .o_epochs (epochs),
+      .o_info   (table_info)
+  );
+
+  eru_reconf u_reconf (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_host_req        (i_host_req),
+      .i_host_write      (i_host_write),
+      .o_host_write_ready(host_write_ready),
+      .i_load_request    (load_request),
+      .o_load_grant      (load_grant),
+      .i_train_write     (train_write),
+      .i_track_request   (i_track_request),
+      .i_track_write     (i_track_write),
+      .o_track_applied   (track_applied),
+      .i_banks           (banks),
+      .i_table_info      (table_info),
+      .o_table_write     (table_write),
+      .o_table_ctrl      (table_ctrl),
+      .o_status          (status),
+      .o_serve           (serve),
+      .o_events          (events)
+  );
+
+  eru_train u_train (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_retrain     (i_host_req.retrain),
+      .i_tap         (i_tap),
+      .i_table_info  (table_info),
+      .i_banks       (banks),
+      .o_load_request(load_request),
+      .i_load_grant  (load_grant),
+      .i_load_done   (events[IRQ_TRAIN_DONE]),
+      .o_table_write (train_write),
+      .o_status      (train_status),
+      .o_idle        (train_idle),
+      .o_events      (train_events)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  logic first_r = 1'b1;
+
+  always_ff @(posedge i_clk) first_r <= 1'b0;
+
+  // The register file accepts only L_MIN to L_MAX in L_NEXT, and its host
+  // shadow write names its own source.
+  always_comb begin
+    if (first_r) assume (!i_rst_n);
+    assume (i_cfg.next_l >= l_t'(L_MIN) && i_cfg.next_l <= l_t'(L_MAX));
+    assume (i_host_write.src == SRC_HOST);
+  end
+
+  // ===========================================================================
+  // Operation in progress
+  // ===========================================================================
+
+  logic [3:0] served;
+  logic [1:0] serve_kind;
+
+  assign served = {
+    u_reconf.serve_track, u_reconf.serve_load, u_reconf.serve_commit, u_reconf.serve_l_change
+  };
+  logic             operating_r;
+  logic [      1:0] kind_r;
+  logic [AGE_W-1:0] age_r;
+  logic             retrain_seen_r;
+  logic [AGE_W-1:0] bound;
+  logic [AGE_W-1:0] swap_age;
+
+  always_comb begin
+    serve_kind = KIND_COMMIT;
+    if (u_reconf.serve_l_change) serve_kind = KIND_L_CHANGE;
+    if (u_reconf.serve_load) serve_kind = KIND_LOAD;
+    if (u_reconf.serve_track) serve_kind = KIND_TRACK;
+  end
+
+  always_comb begin
+    case (kind_r)
+      KIND_L_CHANGE: begin
+        bound    = AGE_W'(SPEC_L_CHANGE);
+        swap_age = AGE_W'(SWAP_L_CHANGE);
+      end
+      KIND_LOAD: begin
+        bound    = AGE_W'(SPEC_LOAD);
+        swap_age = AGE_W'(SWAP_LOAD);
+      end
+      default: begin
+        bound    = AGE_W'(SPEC_COMMIT);
+        swap_age = '0;
+      end
+    endcase
+  end
+
+  // Age 0 is the serve cycle. A RETRAIN that reaches the trainer from the
+  // serve cycle of a load on is kept until the load's last busy cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      operating_r    <= 1'b0;
+      kind_r         <= KIND_COMMIT;
+      age_r          <= '0;
+      retrain_seen_r <= 1'b0;
+    end else if (serve) begin
+      operating_r    <= 1'b1;
+      kind_r         <= serve_kind;
+      age_r          <= AGE_W'(1);
+      retrain_seen_r <= i_host_req.retrain;
+    end else if (operating_r) begin
+      age_r          <= age_r + 1'b1;
+      retrain_seen_r <= retrain_seen_r || (i_host_req.retrain && age_r < bound);
+      if (age_r == bound) operating_r <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Properties: one operation and its bound
+  // ===========================================================================
+
+  logic busy_end;
+  logic write_age;
+  logic [AGE_W-1:0] load_offset;
+
+  assign busy_end = operating_r && age_r == bound;
+  assign load_offset = age_r - AGE_W'(FIRST_LOAD_WRITE);
+  assign write_age   = age_r >= AGE_W'(FIRST_LOAD_WRITE) && age_r <= AGE_W'(SWAP_LOAD)
+      && (load_offset % LOAD_WRITE_GAP) == 0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      // no serve while an operation runs, one kind at a time
+      a_serve_idle : assert (!(serve && operating_r && !busy_end));
+      a_serve_one : assert ((served & (served - 1'b1)) == '0);
+      a_serve_unlocked : assert (!(serve && status.busy));
+
+      // BUSY from the end of the serve cycle to the bound, and no longer
+      if (operating_r && age_r < bound) a_busy : assert (status.busy);
+      if (busy_end) a_unlocked : assert (!status.busy);
+      if (!operating_r) a_idle : assert (!status.busy);
+
+      // swap, copy and the done event in their cycles
+      if (serve)
+        a_serve_swap :
+        assert (table_ctrl.swap == (serve_kind == KIND_COMMIT || serve_kind == KIND_TRACK));
+      if (operating_r && age_r < bound) begin
+        a_swap : assert (table_ctrl.swap == (age_r == swap_age));
+        a_copy : assert (table_ctrl.copy == (age_r == swap_age + AGE_W'(SPEC_DRAIN + 1)));
+        a_done_event :
+        assert (
+            events[IRQ_COMMIT_DONE] == (age_r == bound - 1'b1 && kind_r == KIND_COMMIT)
+            && events[IRQ_L_CHANGE_DONE] == (age_r == bound - 1'b1 && kind_r == KIND_L_CHANGE)
+            && events[IRQ_TRAIN_DONE] == (age_r == bound - 1'b1 && kind_r == KIND_LOAD)
+            && events[IRQ_TRACK_COMMIT] == (age_r == bound - 1'b1 && kind_r == KIND_TRACK));
+      end
+      if (!operating_r && !serve) begin
+        a_idle_swap : assert (!table_ctrl.swap && !table_ctrl.copy);
+      end
+    end
+  end
+
+  // L change writes in s+1 .. s+PATTERNS in ascending order, and a load
+  // writes pattern q in s+24+12q.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r && operating_r && age_r < bound) begin
+      if (kind_r == KIND_L_CHANGE) begin
+        a_l_change_write :
+        assert ((table_write.valid && table_write.src == SRC_SEQUENCER)
+            == (age_r <= AGE_W'(PATTERNS)));
+        if (age_r <= AGE_W'(PATTERNS))
+          a_l_change_pattern : assert (table_write.pattern == pattern_t'(age_r - 1'b1));
+      end else begin
+        a_sequencer_quiet : assert (!(table_write.valid && table_write.src == SRC_SEQUENCER));
+      end
+      if (kind_r == KIND_LOAD) begin
+        a_load_write : assert ((table_write.valid && table_write.src == SRC_TRAIN) == write_age);
+        if (write_age)
+          a_load_pattern :
+          assert (table_write.pattern == pattern_t'(load_offset / AGE_W'(LOAD_WRITE_GAP)));
+      end else begin
+        a_train_quiet : assert (!(table_write.valid && table_write.src == SRC_TRAIN));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties: pending requests
+  // ===========================================================================
+
+  // A request counts as pending from its arrival, and a host shadow write in
+  // its access phase holds off every serve.
+  logic want_l_change;
+  logic want_commit;
+  logic want_load;
+  logic want_track;
+  logic free;
+
+  assign want_l_change = status.pend_l_change || i_host_req.l_change;
+  assign want_commit   = status.pend_commit || i_host_req.commit;
+  assign want_load     = load_request;
+  assign want_track    = status.pend_track || (i_track_request && !status.staging);
+  assign free          = !status.busy && !i_host_write.valid;
+
+  logic [3:0] waiting;
+  logic [3:0][AGE_W-1:0] wait_r;
+
+  assign waiting[0] = want_l_change;
+  assign waiting[1] = want_commit && !want_l_change;
+  assign waiting[2] = want_load && !want_l_change && !want_commit;
+  assign waiting[3] = want_track && !want_l_change && !want_commit && !want_load;
+
+  always_ff @(posedge i_clk) begin
+    for (int kind = 0; kind < 4; kind++) begin
+      if (!i_rst_n || !waiting[kind] || served[kind] || i_host_write.valid) wait_r[kind] <= '0;
+      else wait_r[kind] <= wait_r[kind] + 1'b1;
+    end
+  end
+
+  // Served at once when unlocked, and never later than the longest bound.
+  for (genvar kind = 0; kind < 4; kind++) begin : g_wait
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n && !first_r) begin
+        if (waiting[kind] && free) a_served_when_free : assert (served[kind]);
+        a_wait_bound : assert (wait_r[kind] <= AGE_W'(SPEC_LOAD));
+        h_wait : assert (wait_r[kind] <= (operating_r ? age_r : '0));
+      end
+    end
+  end
+
+  // PEND_LOAD reads 1 while the load request waits and falls with the serve.
+  logic load_waiting_r;
+
+  always_ff @(posedge i_clk) load_waiting_r <= i_rst_n && load_request && !load_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      a_grant_on_request : assert (!load_grant || load_request);
+      a_pend_load : assert (status.pend_load == load_waiting_r);
+    end
+  end
+
+  // ===========================================================================
+  // Properties: trainer handshake and RETRAIN
+  // ===========================================================================
+
+  logic retrain_waiting;
+  logic retrain_waiting_r;
+
+  assign retrain_waiting = i_host_req.retrain && load_request && !load_grant;
+
+  always_ff @(posedge i_clk) retrain_waiting_r <= i_rst_n && retrain_waiting;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      // a RETRAIN while the request waits withdraws it at once
+      if (retrain_waiting_r) begin
+        a_retrain_withdraws : assert (!load_request && train_status.state == TRAIN_LOCK);
+      end
+
+      // the load runs to its end whatever RETRAIN does
+      if (operating_r && kind_r == KIND_LOAD && age_r < bound) begin
+        a_load_holds : assert (train_status.state == TRAIN_LOAD && !load_request);
+      end
+
+      // after the load the trainer is idle and done, or restarted by a RETRAIN
+      if (busy_end && kind_r == KIND_LOAD) begin
+        if (retrain_seen_r)
+          a_load_restart :
+          assert (train_status.state == TRAIN_LOCK && !train_status.done);
+          else a_load_finish : assert (train_status.state == TRAIN_IDLE && train_status.done);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Helper invariants
+  // ===========================================================================
+
+  // These tie the sequencer's and the trainer's counters to the harness's
+  // age, so that induction closes in a few steps. They are proved with the
+  // rest and assumed by nothing.
+  localparam logic [1:0] PHASE_IDLE = 2'd0;
+  localparam logic [1:0] PHASE_WRITE = 2'd1;
+  localparam logic [1:0] PHASE_DRAIN = 2'd2;
+  localparam logic [1:0] PHASE_LOAD = 2'd3;
+
+  logic in_operation;
+  logic in_load;
+  logic before_swap;
+
+  assign in_operation = operating_r && age_r < bound;
+  assign in_load      = in_operation && kind_r == KIND_LOAD;
+  assign before_swap  = age_r <= swap_age;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      h_age : assert (!operating_r || (age_r != '0 && age_r <= bound));
+      if (in_operation) begin
+        h_kind : assert (u_reconf.kind_r == kind_r);
+        if (kind_r == KIND_L_CHANGE && before_swap) begin
+          h_write_phase : assert (u_reconf.phase_r == PHASE_WRITE && u_reconf.count_r == age_r);
+        end else if (kind_r == KIND_LOAD && before_swap) begin
+          h_load_phase : assert (u_reconf.phase_r == PHASE_LOAD && u_reconf.count_r == age_r);
+        end else begin
+          h_drain_phase :
+          assert (u_reconf.phase_r == PHASE_DRAIN && u_reconf.count_r == age_r - swap_age);
+        end
+        h_sequencer_write :
+        assert (u_reconf.seq_valid_r == (kind_r == KIND_L_CHANGE && age_r <= AGE_W'(PATTERNS)));
+      end else begin
+        h_idle_phase :
+        assert (u_reconf.phase_r == PHASE_IDLE && u_reconf.count_r == '0 && !u_reconf.seq_valid_r);
+      end
+
+      if (in_load) begin
+        h_train_served : assert (u_train.served_r && u_train.retrain_pending_r == retrain_seen_r);
+        h_train_loading : assert (u_train.loading_r == (age_r < AGE_W'(SWAP_LOAD)));
+        if (age_r < AGE_W'(SWAP_LOAD)) begin
+          h_train_slot :
+          assert (u_train.position_r < LOAD_WRITE_GAP
+                                 && AGE_W'(u_train.slot_r) * AGE_W'(LOAD_WRITE_GAP)
+                                 + AGE_W'(u_train.position_r) == age_r);
+          if (u_train.slot_r != '0)
+            h_train_divide :
+            assert (AGE_W'(u_train.divide_pattern_r) == AGE_W'(u_train.slot_r) - 1'b1);
+        end
+        h_train_write : assert (train_write.valid == write_age);
+        if (write_age)
+          h_train_pattern :
+          assert (train_write.pattern == pattern_t'(load_offset / AGE_W'(LOAD_WRITE_GAP)));
+      end else begin
+        h_train_rest :
+        assert (!u_train.served_r && !u_train.loading_r
+                               && !u_train.retrain_pending_r && !train_write.valid);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,302 @@
+// =============================================================================
+// shadow_proof.sv : shadow port ownership and one operation, proof harness
+// =============================================================================
+
+module shadow_proof
+  import eru_pkg::*;
+(
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    // APB4
+    input logic                             i_psel,
+    input logic                             i_penable,
+    input logic                             i_pwrite,
+    input logic          [  APB_ADDR_W-1:0] i_paddr,
+    input logic          [  APB_DATA_W-1:0] i_pwdata,
+    input logic          [APB_DATA_W/8-1:0] i_pstrb,
+    // trainer and tracker
+    input logic                             i_load_request,
+    input table_write_t                     i_train_write,
+    input logic                             i_track_request,
+    input table_write_t                     i_track_write,
+    // status of other units
+    input train_status_t                    i_train_status,
+    input mon_counters_t                    i_mon_counters,
+    input logic                             i_mon_locked,
+    input logic                             i_ingress_los,
+    input logic                             i_ingress_stuck,
+    input irq_t                             i_events
+);
+
+`ifdef ERU_REDUCED
+  localparam int SPEC_LOAD = 242;
+`else
+  localparam int SPEC_LOAD = 822;
+`endif
+  localparam int WAIT_W = $clog2(SPEC_LOAD + 1);
+  localparam logic [APB_ADDR_W-1:0] SHADOW_BASE = 12'h500;
+
+  // ===========================================================================
+  // Design under proof
+  // ===========================================================================
+
+  logic                            pready;
+  logic           [APB_DATA_W-1:0] prdata;
+  logic                            pslverr;
+  logic                            irq;
+  cfg_t                            cfg;
+  host_req_t                       host_req;
+  table_write_t                    host_write;
+  logic                            host_write_ready;
+  table_t         [           1:0] banks;
+  epoch_t         [           1:0] epochs;
+  table_info_t                     table_info;
+  table_write_t                    table_write;
+  table_ctrl_t                     table_ctrl;
+  reconf_status_t                  status;
+  logic                            load_grant;
+  logic                            track_applied;
+  logic                            serve;
+  irq_t                            reconf_events;
+
+  eru_regs u_regs (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .i_pprot           (3'b000),
+      .o_pready          (pready),
+      .o_prdata          (prdata),
+      .o_pslverr         (pslverr),
+      .o_irq             (irq),
+      .o_cfg             (cfg),
+      .o_host_req        (host_req),
+      .o_host_write      (host_write),
+      .i_host_write_ready(host_write_ready),
+      .i_banks           (banks),
+      .i_table_info      (table_info),
+      .i_reconf_status   (status),
+      .i_train_status    (i_train_status),
+      .i_mon_counters    (i_mon_counters),
+      .i_mon_locked      (i_mon_locked),
+      .i_ingress_los     (i_ingress_los),
+      .i_ingress_stuck   (i_ingress_stuck),
+      .i_events          (i_events | reconf_events)
+  );
+
+  eru_table u_table (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(1'b0),
+      .i_write  (table_write),
+      .i_ctrl   (table_ctrl),
+      .o_banks  (banks),
+      .o_epochs (epochs),
+      .o_info   (table_info)
+  );
+
+  eru_reconf u_reconf (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_host_req        (host_req),
+      .i_host_write      (host_write),
+      .o_host_write_ready(host_write_ready),
+      .i_load_request    (i_load_request),
+      .o_load_grant      (load_grant),
+      .i_train_write     (i_train_write),
+      .i_track_request   (i_track_request),
+      .i_track_write     (i_track_write),
+      .o_track_applied   (track_applied),
+      .i_banks           (banks),
+      .i_table_info      (table_info),
+      .o_table_write     (table_write),
+      .o_table_ctrl      (table_ctrl),
+      .o_status          (status),
+      .o_serve           (serve),
+      .o_events          (reconf_events)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  logic first_r = 1'b1;
+  logic held_r;
+  logic [APB_ADDR_W-1:0] held_addr_r;
+  logic [APB_DATA_W-1:0] held_data_r;
+  logic [APB_DATA_W/8-1:0] held_strobes_r;
+  logic held_write_r;
+  logic setup_r;
+
+  always_ff @(posedge i_clk) begin
+    first_r        <= 1'b0;
+    held_r         <= i_psel && i_penable && !pready;
+    held_addr_r    <= i_paddr;
+    held_data_r    <= i_pwdata;
+    held_strobes_r <= i_pstrb;
+    held_write_r   <= i_pwrite;
+    setup_r        <= i_psel && !(i_penable && !pready);
+  end
+
+  // APB4 master: a setup cycle before every access, and an access that is
+  // not ready is held unchanged. The trainer and tracker name their sources.
+  always_comb begin
+    if (first_r) assume (!i_rst_n);
+    if (i_penable) assume (i_psel);
+    if (i_psel && i_penable && !held_r) assume (setup_r && !first_r);
+    if (held_r) begin
+      assume (i_psel && i_penable && i_paddr == held_addr_r && i_pwdata == held_data_r
+              && i_pstrb == held_strobes_r && i_pwrite == held_write_r);
+    end
+    assume (i_train_write.src == SRC_TRAIN);
+    assume (i_track_write.src == SRC_TRACK);
+  end
+
+  // ===========================================================================
+  // Writers
+  // ===========================================================================
+
+  logic access;
+  logic shadow_write;
+  logic sequencer_writes;
+  logic train_writes;
+  logic host_writes;
+  logic track_writes;
+  logic [2:0] writers;
+
+  assign access = i_psel && i_penable && u_regs.live_r;
+  assign shadow_write = access && i_pwrite && i_paddr[1:0] == 2'b00 && &i_pstrb
+      && i_paddr >= SHADOW_BASE && i_paddr < SHADOW_BASE + APB_ADDR_W'(4 * PATTERNS);
+
+  assign sequencer_writes = u_reconf.seq_valid_r;
+  assign train_writes = i_train_write.valid && u_reconf.loading;
+  assign host_writes = host_write.valid && pready;
+  assign track_writes = track_applied;
+  assign writers = 3'(sequencer_writes) + 3'(train_writes) + 3'(host_writes) + 3'(track_writes);
+
+  logic [WAIT_W-1:0] wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(access && !pready)) wait_r <= '0;
+    else wait_r <= wait_r + 1'b1;
+  end
+
+  // ===========================================================================
+  // Properties: the shadow port
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      // one writer a cycle, and the port carries that writer whole
+      a_one_writer : assert (writers <= 3'd1);
+      a_port_owned : assert (table_write.valid == (writers == 3'd1));
+      if (sequencer_writes) a_port_sequencer : assert (table_write.src == SRC_SEQUENCER);
+      if (train_writes) a_port_train : assert (table_write == i_train_write);
+      if (host_writes) a_port_host : assert (table_write == host_write);
+      if (track_writes) a_port_track : assert (table_write == i_track_write);
+
+      // sequencer and trainer only while locked, host and tracker only while unlocked
+      if (sequencer_writes || train_writes) a_locked_writers : assert (status.busy);
+      if (host_writes || track_writes) a_unlocked_writers : assert (!status.busy);
+
+      // a host shadow write waits with PREADY low while locked, completes at
+      // the first unlocked cycle, and is refused while STAGING_LOST
+      if (shadow_write && !status.staging_lost) begin
+        a_host_held : assert (pready == !status.busy && !pslverr);
+        a_host_completes : assert (host_writes == !status.busy);
+      end
+      if (shadow_write && status.staging_lost) begin
+        a_host_refused : assert (pready && pslverr && !host_write.valid);
+      end
+      if (!shadow_write) a_host_quiet : assert (!host_write.valid);
+      a_wait_bound : assert (wait_r < WAIT_W'(SPEC_LOAD));
+
+      // the tracker yields to the host, staging and a serve
+      if (track_writes) a_track_yields : assert (!host_write.valid && !status.staging && !serve);
+    end
+  end
+
+  // ===========================================================================
+  // Properties: one operation at a time
+  // ===========================================================================
+
+  logic [3:0] served;
+  logic locked_r;
+  logic serve_r;
+  logic copy_r;
+
+  assign served = {
+    u_reconf.serve_track, u_reconf.serve_load, u_reconf.serve_commit, u_reconf.serve_l_change
+  };
+
+  always_ff @(posedge i_clk) begin
+    locked_r <= i_rst_n && status.busy;
+    serve_r  <= i_rst_n && serve;
+    copy_r   <= i_rst_n && table_ctrl.copy;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      a_one_kind : assert ((served & (served - 1'b1)) == '0);
+      a_serve_unlocked : assert (!(serve && status.busy));
+      a_serve_no_host_write : assert (!(serve && host_write.valid));
+      a_grant_is_serve : assert (load_grant == u_reconf.serve_load);
+      // BUSY rises only after a serve and falls only after a copy
+      if (status.busy && !locked_r) a_lock_by_serve : assert (serve_r);
+      if (!status.busy && locked_r) a_unlock_by_copy : assert (copy_r);
+      if (serve_r) a_serve_locks : assert (status.busy);
+    end
+  end
+
+  // ===========================================================================
+  // Helper invariants
+  // ===========================================================================
+
+  // These tie the sequencer's phase and count to the cycles since its serve,
+  // so that induction closes in a few steps. They are proved with the rest.
+  localparam logic [1:0] PHASE_IDLE = 2'd0;
+  localparam logic [1:0] PHASE_WRITE = 2'd1;
+  localparam logic [1:0] PHASE_DRAIN = 2'd2;
+  localparam logic [1:0] PHASE_LOAD = 2'd3;
+  localparam logic [1:0] KIND_L_CHANGE = 2'd1;
+  localparam logic [1:0] KIND_LOAD = 2'd2;
+  localparam int DRAIN_LAST = D_DRAIN + 1;
+
+  logic [WAIT_W-1:0] elapsed;
+  logic [WAIT_W-1:0] elapsed_r;
+
+  always_ff @(posedge i_clk) elapsed_r <= elapsed;
+
+  always_comb begin
+    elapsed = WAIT_W'(u_reconf.count_r);
+    if (u_reconf.phase_r == PHASE_DRAIN && u_reconf.kind_r == KIND_L_CHANGE)
+      elapsed = WAIT_W'(u_reconf.count_r) + WAIT_W'(PATTERNS);
+    if (u_reconf.phase_r == PHASE_DRAIN && u_reconf.kind_r == KIND_LOAD)
+      elapsed = WAIT_W'(u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      case (u_reconf.phase_r)
+        PHASE_IDLE: h_idle : assert (u_reconf.count_r == '0);
+        PHASE_WRITE:
+        h_write :
+        assert (u_reconf.kind_r == KIND_L_CHANGE
+            && u_reconf.count_r != '0 && u_reconf.count_r <= PATTERNS);
+        PHASE_LOAD:
+        h_load :
+        assert (u_reconf.kind_r == KIND_LOAD
+            && u_reconf.count_r != '0 && u_reconf.count_r <= LOAD_SWAP);
+        default: h_drain : assert (u_reconf.count_r != '0 && u_reconf.count_r <= DRAIN_LAST);
+      endcase
+      h_sequencer_write : assert (u_reconf.seq_valid_r == (u_reconf.phase_r == PHASE_WRITE));
+      h_wait : assert (wait_r <= (locked_r ? elapsed_r : '0));
+    end
+  end
+
+endmodule
