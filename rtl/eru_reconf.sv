@@ -553,6 +553,17 @@ module eru_reconf
       i_host_write.valid && locked |-> busy_cycles_r < $bits(
       busy_cycles_r
   )'(LOAD_BOUND - 1));
+  // Host staging
+  a_staging_no_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) staging_r |-> !pend_track_r && !serve_track);
+
+  a_host_write_stages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_write_done |=> staging_r && !pend_track_r);
+
+  a_staging_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lose_staging |=> staging_lost_r && !staging_r && !pend_commit_r);
 `endif
 
 endmodule

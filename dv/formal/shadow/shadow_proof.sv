@@ -229,6 +229,8 @@ module shadow_proof
   logic locked_r;
   logic serve_r;
   logic copy_r;
+  logic host_writes_r;
+  logic staged_loss_r;
 
   assign served = {
     u_reconf.serve_track, u_reconf.serve_load, u_reconf.serve_commit, u_reconf.serve_l_change
@@ -236,8 +238,10 @@ module shadow_proof
 
   always_ff @(posedge i_clk) begin
     locked_r <= i_rst_n && status.busy;
-    serve_r  <= i_rst_n && serve;
-    copy_r   <= i_rst_n && table_ctrl.copy;
+    serve_r <= i_rst_n && serve;
+    copy_r <= i_rst_n && table_ctrl.copy;
+    host_writes_r <= i_rst_n && host_writes;
+    staged_loss_r <= i_rst_n && status.staging && (u_reconf.serve_l_change || u_reconf.serve_load);
   end
 
   always_ff @(posedge i_clk) begin
@@ -250,6 +254,14 @@ module shadow_proof
       if (status.busy && !locked_r) a_lock_by_serve : assert (serve_r);
       if (!status.busy && locked_r) a_unlock_by_copy : assert (copy_r);
       if (serve_r) a_serve_locks : assert (status.busy);
+
+      // host staging: no tracker commit while it lasts, and an L change or
+      // a load served during it discards it
+      if (status.staging) a_staging_no_track : assert (!status.pend_track && !u_reconf.serve_track);
+      if (host_writes_r) a_host_write_stages : assert (status.staging && !status.pend_track);
+      if (staged_loss_r) begin
+        a_staging_lost : assert (status.staging_lost && !status.staging && !status.pend_commit);
+      end
     end
   end
 
