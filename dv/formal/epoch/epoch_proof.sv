@@ -150,11 +150,11 @@ module epoch_proof
   // Environment
   // ===========================================================================
 
-  // The register file accepts only L_MIN to L_MAX in L_NEXT.
   logic first_r = 1'b1;
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
 
+  // Reset first. The register file accepts only L_MIN to L_MAX in L_NEXT.
   always_comb begin
     if (first_r) assume (!i_rst_n);
     assume (i_cfg.next_l >= l_t'(L_MIN) && i_cfg.next_l <= l_t'(L_MAX));
