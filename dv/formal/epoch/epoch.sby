@@ -1,10 +1,17 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+reach: mode cover
+reach: depth 40
 
 [engines]
-smtbmc yices
-abc pdr
+prove: smtbmc yices
+prove: abc pdr
+reach: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --top epoch_proof eru_pkg.sv eru_clock_gate.sv eru_table.sv eru_window.sv eru_bmu_step.sv eru_bmu.sv eru_acs4.sv eru_trellis.sv eru_merge.sv eru_egress.sv eru_reconf.sv epoch_proof.sv

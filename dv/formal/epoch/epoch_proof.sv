@@ -361,4 +361,22 @@ module epoch_proof
     end
   end
 
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+
+  // The followed word leaves after a swap during its reads.
+  logic swapped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) swapped_r <= 1'b0;
+    else if (reading && table_ctrl.swap) swapped_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && following_r) begin
+      if (age_r == AGE_W'(RELEASE_TO_OUT)) c_out_after_swap : cover (swapped_r);
+    end
+  end
+
 endmodule

@@ -1,10 +1,17 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+reach: mode cover
+reach: depth 250
 
 [engines]
-smtbmc yices
-abc pdr
+prove: smtbmc yices
+prove: abc pdr
+reach: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DERU_REDUCED --top reconf_proof eru_pkg.sv eru_clock_gate.sv eru_table.sv eru_prbs31.sv eru_train_divide.sv eru_train.sv eru_reconf.sv reconf_proof.sv

@@ -413,4 +413,23 @@ module reconf_proof
     end
   end
 
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+
+  // Every kind runs to its unlock, a load also with a RETRAIN during it, and
+  // a RETRAIN withdraws a waiting request.
+  for (genvar kind = 0; kind < 4; kind++) begin : g_reach
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n && !first_r) c_unlock : cover (busy_end && kind_r == 2'(kind));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      c_load_retrain : cover (busy_end && kind_r == KIND_LOAD && retrain_seen_r);
+      c_withdraw : cover (retrain_waiting_r);
+    end
+  end
+
 endmodule

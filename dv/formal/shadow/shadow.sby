@@ -1,10 +1,17 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+reach: mode cover
+reach: depth 45
 
 [engines]
-smtbmc yices
-abc pdr
+prove: smtbmc yices
+prove: abc pdr
+reach: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DERU_REDUCED --top shadow_proof eru_pkg.sv eru_clock_gate.sv eru_regs.sv eru_table.sv eru_reconf.sv shadow_proof.sv

@@ -311,4 +311,20 @@ module shadow_proof
     end
   end
 
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+
+  // Every writer takes the port, a host write waits out a lock, and staging
+  // is lost.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      c_sequencer_writes : cover (sequencer_writes);
+      c_train_writes : cover (train_writes);
+      c_track_writes : cover (track_writes);
+      c_host_waited : cover (host_writes && wait_r > WAIT_W'(2));
+      c_staging_lost : cover (staged_loss_r);
+    end
+  end
+
 endmodule
