@@ -154,6 +154,10 @@ module eru_bmu
   // Assertions
   // ===========================================================================
 
+  // The proof front end takes no implication or delay, so these run in the
+  // simulators only. The proofs in dv/formal hold the same properties.
+`ifndef FORMAL
+
   localparam l_t SHORTEST = l_t'(L_MIN);
   localparam l_t LONGEST = l_t'(L_MAX);
 
@@ -189,5 +193,6 @@ module eru_bmu
             o_step_tags[step].l == $past(o_step_tags[step-1].l, 2));
   end
   // verilog_format: on
+`endif
 
 endmodule

@@ -226,6 +226,10 @@ module eru_bmu_step
   // Assertions
   // ===========================================================================
 
+  // The proof front end takes no implication or delay, so these run in the
+  // simulators only. The proofs in dv/formal hold the same properties.
+`ifndef FORMAL
+
   localparam l_t SHORTEST = l_t'(L_MIN);
   localparam l_t LONGEST = l_t'(L_MAX);
 
@@ -246,5 +250,7 @@ module eru_bmu_step
 
   a_pair_l_range :
   assert property (disable iff (!i_rst_n) pair_tag_r.valid |-> pair_tag_r.l inside {[SHORTEST : LONGEST]});
+
+`endif
 
 endmodule

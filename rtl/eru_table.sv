@@ -137,6 +137,10 @@ module eru_table
   // Assertions
   // ===========================================================================
 
+  // The proof front end takes no implication or delay, so these run in the
+  // simulators only. The proofs in dv/formal hold the same properties.
+`ifndef FORMAL
+
   localparam l_t SHORTEST = l_t'(L_MIN);
   localparam l_t LONGEST = l_t'(L_MAX);
 
@@ -173,5 +177,7 @@ module eru_table
 
   a_copy_info :
   assert property (disable iff (!i_rst_n) i_ctrl.copy |=> {epoch_r[0], l_r[0]} == {epoch_r[1], l_r[1]});
+
+`endif
 
 endmodule
