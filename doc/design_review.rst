@@ -34,7 +34,8 @@ it.
      - The merge takes each direction's metrics relative to state 0, modulo
        2^14 read as signed, and adds those in 15 bits (interface
        Section 4.5).
-     - trellis unit test, wrap case (``make test``)
+     - trellis unit test, wrap case (``make test``), and the merge proof
+       at full size, every L (``merge``, ``make formal``)
    * - R2
      - Starting from equal metrics with B = 2,046 on the windows into state
        0's cone for three steps, the candidate spread reaches 8,184. A width
@@ -42,7 +43,8 @@ it.
      - medium
      - PM_W is sized from the candidate spread 4B, which gives 14 bits
        (interface Section 4.4).
-     - trellis unit test, cone case (``make test``)
+     - trellis unit test, cone case (``make test``), and the proof of the
+       compare leaf at PM_W = 14 (``compare``, ``make formal``)
    * - R3
      - With ENABLE low or no input, a commit waits for a released word that
        never comes, and a following shadow write holds PREADY low for ever.
@@ -50,7 +52,8 @@ it.
      - The bank pointer swaps in the serve cycle. The next word released
        carries the new bank, and the drain counts from the swap.
      - top-level cases for commit with ENABLE low and with valid low
-       (``make test``)
+       (``make test``), and the bound and shadow proofs at the reduced
+       build (``reconf``, ``shadow``, ``make formal``)
    * - R4
      - A training load merges and divides for L = 5, an L change to 3 is
        served first, and L = 5 entries are loaded into an L = 3 table.
@@ -58,7 +61,9 @@ it.
      - The trainer merges and divides only after its load is granted.
      - top-level cases with an L change during accumulation, in the cycle
        of the load request, after it and during the divide
-       (``train_l_change_*``, ``make test``)
+       (``train_l_change_*``, ``make test``), and the proofs that the
+       sequencer runs one operation at a time and that every bound holds
+       with the load handshake (``shadow``, ``reconf``, ``make formal``)
    * - R5
      - An ADC stuck at a rail or a long run of zeros seeds the PRBS checker
        with zeros, a fixed point, so training locks on a dead link.
@@ -78,7 +83,8 @@ it.
        sequencer serves nothing in a cycle with a host shadow write.
      - top-level drift case with host writes in the cycle of a tracker
        commit request and one cycle apart (``track_drift_races``,
-       ``make test``)
+       ``make test``), and the shadow proof of staging and the port
+       (``shadow``, ``make formal``)
    * - R7
      - The copy after each drain rewrote every entry and cleared the
        tracker's fractions, so small errors never moved an entry.
@@ -94,7 +100,8 @@ it.
      - The shadow is locked from serve to unlock, and a tracker update is
        applied only for a word of the active epoch.
      - top-level case stepping L 5, 3, 5 with tracking on and gaps in the
-       input (``track_l_steps``, ``make test``)
+       input (``track_l_steps``, ``make test``), and the shadow and epoch
+       proofs (``shadow``, ``epoch``, ``make formal``)
    * - R9
      - A word followed by a gap of 24 cycles or more leaves later than 64
        cycles, and never leaves if input stops.
@@ -102,7 +109,8 @@ it.
      - A word whose successor has not arrived within HOLD_MAX = 23 cycles is
        released squelched (interface Section 5.1).
      - top-level gap cases of 1, 23 and 24 cycles and a stopped input
-       (``make test``)
+       (``make test``), and the egress proof that every accepted word
+       leaves once and in order (``egress``, ``make formal``)
    * - R10
      - About a million flip-flops and several million cells. Full-size
        training does not fit a ten-minute test run.
@@ -143,7 +151,8 @@ it.
        bank, sets STAGING_LOST and refuses host table writes and commits
        until it is cleared (interface Section 7.5).
      - top-level staging-lost cases for an L change and a training load
-       (``staging_lost``, ``train_staging_lost``, ``make test``)
+       (``staging_lost``, ``train_staging_lost``, ``make test``), and the
+       shadow proof (``shadow``, ``make formal``)
    * - C4
      - With the reset table keyed by b(k-2) alone, about 25 % of the raw
        decisions are wrong at 12 and 15 km whatever the noise, fewer than
