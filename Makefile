@@ -28,12 +28,13 @@ include tools/tools.mk
 help:
 	@echo "make lint     Verilator and slang on the shipped and reduced builds, format check"
 	@echo "make test     model tests, unit testbenches, top-level register and replay tests"
+	@echo "make coverage line and branch coverage of every test, cover points, at least 90 %"
 	@echo "make elab     elaboration check for latches, loops, undriven and multiply driven nets"
 	@echo "make synth    unit-by-unit synthesis at 388.8 MHz, slow corner"
 	@echo "make pnr-units  layout of the widest units alone, slow and fast corners"
 	@echo "make mutants  deliberate one-line faults against their catching tests"
 	@echo "make ber      fixed-point against floating-point BER in the model"
-	@echo "make sva      unit testbenches in the second simulator, every SVA operator checked"
+	@echo "make sva      every testbench and replay case in the second simulator, for the release"
 	@echo "make clean    remove $(BUILD)/"
 	@echo "Tool commands live in tools/tools.mk, see tools/README.rst."
 
@@ -127,11 +128,14 @@ VLT_UNIT_OPT  := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 RUN_ARGS       = +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 TOP_RUNNER    := $(wildcard dv/tb/run_top.sh)
 
-# COVERAGE=1 adds line and branch coverage to the one full-size build, and
-# every top-level run then writes its own file to $(OUT)/top/coverage, ready
-# for merging. The tests are the same with or without it.
-COVERAGE      ?=
-COVERAGE_ARGS  = $(if $(COVERAGE),+verilator+coverage+file+$(abspath $(OUT))/top/coverage/$(TEST_NAME).dat)
+# COVERAGE=1 adds line, branch and cover-point coverage to the one full-size
+# build and to every unit build, and every run then writes its own file to
+# $(COVERAGE_DATA), ready for merging. Asked for with the coverage target it is
+# on by default. The tests are the same with or without it.
+COVERAGE      ?= $(if $(filter coverage,$(MAKECMDGOALS)),1)
+COVERAGE_DATA  = $(OUT)/coverage
+COVERAGE_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user)
+COVERAGE_ARGS  = $(if $(COVERAGE),+verilator+coverage+file+$(abspath $(COVERAGE_DATA))/$(1).dat)
 
 # Sources come from SRC and objects go to OUT, so that the mutant runner can
 # build a patched copy of rtl/ with the same rules. Runs start in the
@@ -158,10 +162,10 @@ endef
 # and the second simulator fill the other cores.
 .PHONY: test test-all test-model test-units test-top test-top-runs
 test:
-	@rm -rf $(STATUS_DIR) && mkdir -p $(STATUS_DIR)
-	@$(MAKE) --no-print-directory -j$(JOBS) $(if $(LINT_BESIDE_TESTS),lint-beside) test-all || true
+	@rm -rf $(STATUS_DIR) $(COVERAGE_DATA) && mkdir -p $(STATUS_DIR) $(if $(COVERAGE),$(COVERAGE_DATA))
+	@$(MAKE) --no-print-directory -j$(JOBS) COVERAGE=$(COVERAGE) $(if $(LINT_BESIDE_TESTS),lint-beside) test-all || true
 	@$(PYTHON) dv/test_summary.py $(STATUS_DIR) $(KNOWN_ISSUES) $(TEST_REQUIRED) $(if $(LINT_BESIDE_TESTS),lint) \
-	  --cases $(CASE_DIR)/tests.txt --case-prefix top_ --case-prefix sva_top_
+	  --cases $(CASE_DIR)/tests.txt --case-prefix top_
 
 TEST_REQUIRED  = model top_cases top_build $(addprefix top_,$(TOP_DIRECTED)) $(addprefix unit_,$(UNITS)) \
                  $(SVA_REQUIRED)
@@ -185,12 +189,13 @@ unit-%:
 unit-build:
 	@mkdir -p $(OUT)/unit/$(UNIT) $(dir $(STATUS))
 	@rm -f $(STATUS).status $(STATUS).seconds $(OUT)/unit/$(UNIT)/Vtb_$(UNIT)
-	@(cd $(SRC) && $(LOW_PRIORITY) $(VERILATOR) $(VLT_FLAGS) $(VLT_UNIT_OPT) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
+	@(cd $(SRC) && $(LOW_PRIORITY) $(VERILATOR) $(VLT_FLAGS) $(VLT_UNIT_OPT) $(COVERAGE_FLAGS) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
 	    --Mdir $(abspath $(OUT))/unit/$(UNIT) -o Vtb_$(UNIT)) > $(OUT)/unit/$(UNIT)/build.log 2>&1 \
 	  || echo "BUILD_ERROR see $(OUT)/unit/$(UNIT)/build.log" > $(STATUS).status
 
 unit-run: unit-build
-	@test -f $(STATUS).status || { $(call judge,$(abspath $(OUT))/unit/$(UNIT)/Vtb_$(UNIT) $(RUN_ARGS),$(STATUS),$(UNIT_TIMEOUT),tb_$(UNIT)); }
+	@$(if $(COVERAGE),mkdir -p $(COVERAGE_DATA))
+	@test -f $(STATUS).status || { $(call judge,$(abspath $(OUT))/unit/$(UNIT)/Vtb_$(UNIT) $(RUN_ARGS) $(call COVERAGE_ARGS,unit_$(UNIT)),$(STATUS),$(UNIT_TIMEOUT),tb_$(UNIT)); }
 	@echo "unit_$(UNIT): $$(cat $(STATUS).status)"
 
 # Top-level testbench
@@ -235,10 +240,34 @@ top-run-%:
 .PHONY: top-run
 top-run:
 	@if grep -qx PASS $(STATUS_DIR)/top_build.status 2>/dev/null; then \
-	  $(if $(COVERAGE),mkdir -p $(OUT)/top/coverage;) \
-	  $(call judge,$(abspath $(OUT))/top/obj/tb_top $(TEST_ARGS) $(RUN_ARGS) $(COVERAGE_ARGS),$(STATUS_DIR)/top_$(TEST_NAME),$(TOP_TIMEOUT),); \
+	  $(if $(COVERAGE),mkdir -p $(COVERAGE_DATA);) \
+	  $(call judge,$(abspath $(OUT))/top/obj/tb_top $(TEST_ARGS) $(RUN_ARGS) $(call COVERAGE_ARGS,top_$(TEST_NAME)),$(STATUS_DIR)/top_$(TEST_NAME),$(TOP_TIMEOUT),); \
 	else echo "BUILD_ERROR top-level testbench did not build" > $(STATUS_DIR)/top_$(TEST_NAME).status; fi
 	@echo "top_$(TEST_NAME): $$(cat $(STATUS_DIR)/top_$(TEST_NAME).status)"
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+# Line and branch figures come from the merged data of every unit and
+# top-level run of the test target, which runs first with COVERAGE on. The
+# exclusions list names code that the shipped build cannot reach, each with
+# its reason, and the cover-point list names the test meant to hit each point.
+COVERAGE_DIR    := $(BUILD)/coverage
+COVERAGE_TOOL   ?= verilator_coverage
+COVERAGE_EXCL   := dv/coverage/exclusions.txt
+COVERAGE_POINTS := dv/coverage/cover_points.txt
+RTL_UNITS        = $(basename $(notdir $(shell sed -e 's/\#.*//' $(RTL_LIST) | grep -E '\.s?v$$')))
+COVER_POINTS     = $(shell sed -e 's/\#.*//' $(COVERAGE_POINTS) | awk 'NF {print $$1}')
+
+.PHONY: coverage
+coverage: test
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/status
+	@$(PYTHON) dv/coverage/report.py $(COVERAGE_DATA) $(COVERAGE_DIR) --rtl $(RTL_LIST) \
+	  --exclusions $(COVERAGE_EXCL) --points $(COVERAGE_POINTS) --tool $(COVERAGE_TOOL) \
+	  | tee $(COVERAGE_DIR)/report.txt || echo "FAIL report exit $$?" > $(COVERAGE_DIR)/status/coverage_report.status
+	@$(PYTHON) dv/test_summary.py $(COVERAGE_DIR)/status $(KNOWN_ISSUES) --label coverage \
+	  coverage_report coverage_total $(addprefix coverage_,$(RTL_UNITS)) $(addprefix cover_,$(COVER_POINTS))
 
 # =============================================================================
 # Elaboration check
@@ -332,16 +361,19 @@ track-ber:
 # SVA in the second simulator
 # =============================================================================
 
-# Every unit testbench and every top-level test run in the second simulator
-# too, which checks every SVA operator. The runs are part of make test, and
-# make sva runs them alone into their own status folder.
+# Every unit testbench and the directed top-level tests run in the second
+# simulator too, which checks every SVA operator, as part of make test. The
+# replay cases run there only under make sva, which the release runs, because
+# on two cores they would take the test command past its time limit. make sva
+# runs every one of these runs alone, into its own status folder.
 SVA_STATUS    := $(SVA_DIR)/status
 SVA_REQUIRED  := $(addprefix sva_unit_,$(UNITS)) $(addprefix sva_top_,$(TOP_DIRECTED))
+SVA_CASES     ?=
 
 .PHONY: sva test-sva sva-top sva-top-runs
 sva:
 	@rm -rf $(SVA_STATUS) && mkdir -p $(SVA_STATUS)
-	@$(MAKE) --no-print-directory -j$(JOBS) STATUS_DIR=$(abspath $(SVA_STATUS)) test-sva || true
+	@$(MAKE) --no-print-directory -j$(JOBS) STATUS_DIR=$(abspath $(SVA_STATUS)) SVA_CASES=1 test-sva || true
 	@$(PYTHON) dv/test_summary.py $(SVA_STATUS) $(KNOWN_ISSUES) top_cases $(SVA_REQUIRED) \
 	  --cases $(CASE_DIR)/tests.txt --case-prefix sva_top_
 
@@ -350,11 +382,11 @@ test-sva: sva-top $(addprefix sva-unit-,$(UNITS))
 
 # The first top-level run fills the simulator's cache and the others start
 # from it.
-sva-top: top-cases
+sva-top: $(if $(SVA_CASES),top-cases)
 	@$(MAKE) --no-print-directory sva-top-run-$(firstword $(TOP_DIRECTED))
 	@$(MAKE) --no-print-directory sva-top-runs
 
-sva-top-runs: $(addprefix sva-top-run-,$(wordlist 2,$(words $(TOP_DIRECTED)),$(TOP_DIRECTED)) $(TOP_CASES))
+sva-top-runs: $(addprefix sva-top-run-,$(wordlist 2,$(words $(TOP_DIRECTED)),$(TOP_DIRECTED)) $(if $(SVA_CASES),$(TOP_CASES)))
 
 $(addprefix sva-top-run-,$(TOP_DIRECTED)): sva-top-run-%:
 	@$(MAKE) --no-print-directory sva-top-run TEST_NAME=$* TEST_ARGS="+test=$*"

@@ -33,6 +33,7 @@ def main():
     parser.add_argument("--cases", type=pathlib.Path, help="tests.txt whose cases must have run")
     parser.add_argument("--case-prefix", action="append", dest="case_prefixes",
                         help="status name of a case is this prefix and the case, top_ by default")
+    parser.add_argument("--label", default="test", help="name on the closing line")
     args = parser.parse_args()
 
     status_dir = args.status_dir
@@ -68,7 +69,7 @@ def main():
         print(f"FAIL   {problem}")
 
     print(f"known issues that failed: {expected}, new failures: {failed}")
-    print(f"test: {passed} passed, {failed + expected} failed")
+    print(f"{args.label}: {passed} passed, {failed + expected} failed")
     return 1 if failed else 0
 
 
