@@ -3,4 +3,5 @@ dv/tb/tb_pkg.sv
 dv/tb/tb_if.sv
 dv/tb/tb_env_pkg.sv
 dv/tb/tb_apb_checker.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_top.sv

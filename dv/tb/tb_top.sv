@@ -64,6 +64,14 @@ module tb_top;
       .i_dec_data   (bus.dec_data)
   );
 
+  tb_cover u_cover (
+      .i_clk    (clk),
+      .i_rst_n  (bus.rst_n),
+      .i_psel   (bus.psel),
+      .i_penable(bus.penable),
+      .i_pwrite (bus.pwrite)
+  );
+
   // ===========================================================================
   // Clock and watchdog
   // ===========================================================================

@@ -1,0 +1,213 @@
+// =============================================================================
+// tb_cover.sv : cover points of the test plan
+// =============================================================================
+
+module tb_cover
+  import eru_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_psel,
+    input logic i_penable,
+    input logic i_pwrite
+);
+
+  localparam logic [1:0] PHASE_IDLE = 2'd0;
+  localparam logic [1:0] PHASE_WRITE = 2'd1;
+  localparam logic [1:0] PHASE_DRAIN = 2'd2;
+  localparam logic [1:0] PHASE_LOAD = 2'd3;
+
+  // ===========================================================================
+  // Reset history
+  // ===========================================================================
+
+  // Every flop starts random, so nothing counts before the first reset. A
+  // reset then hits a phase or state when its first cycle finds the design
+  // running.
+  logic armed_r;
+  logic running_r;
+  logic live;
+  logic reset_entry;
+  logic after_reset;
+
+  initial begin
+    armed_r   = 1'b0;
+    running_r = 1'b0;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) armed_r <= 1'b1;
+    running_r <= armed_r && i_rst_n;
+  end
+
+  assign live        = armed_r && i_rst_n;
+  assign reset_entry = running_r && !i_rst_n;
+  assign after_reset = armed_r && !running_r && i_rst_n;
+
+  // ===========================================================================
+  // Design signals
+  // ===========================================================================
+
+  logic               tap_valid;
+  squelch_t           squelch;
+  l_t                 tap_l;
+  logic         [1:0] phase;
+  logic               serve_commit;
+  logic               serve_l_change;
+  logic               serve_load;
+  logic               serve_track;
+  l_t                 l_old;
+  l_t                 l_next;
+  train_state_t       train_state;
+  logic               retrain;
+  logic               restart;
+  logic               retrain_kept;
+
+  assign tap_valid      = tb_top.u_dut.u_egress.o_tap.valid;
+  assign squelch        = tb_top.u_dut.u_egress.o_tap.tag.squelch;
+  assign tap_l          = tb_top.u_dut.u_egress.o_tap.tag.l;
+  assign phase          = tb_top.u_dut.u_reconf.phase_r;
+  assign serve_commit   = tb_top.u_dut.u_reconf.serve_commit;
+  assign serve_l_change = tb_top.u_dut.u_reconf.serve_l_change;
+  assign serve_load     = tb_top.u_dut.u_reconf.serve_load;
+  assign serve_track    = tb_top.u_dut.u_reconf.serve_track;
+  assign l_old          = tb_top.u_dut.u_reconf.l_old;
+  assign l_next         = tb_top.u_dut.u_reconf.i_cfg.next_l;
+  assign train_state    = tb_top.u_dut.u_train.state_r;
+  assign retrain        = tb_top.u_dut.u_train.i_retrain;
+  assign restart        = tb_top.u_dut.u_train.restart;
+  assign retrain_kept   = tb_top.u_dut.u_train.retrain_kept;
+
+  // ===========================================================================
+  // Squelch causes
+  // ===========================================================================
+
+  c_squelch_absent :
+  cover property (@(posedge i_clk) live && tap_valid && squelch.absent);
+  c_squelch_los :
+  cover property (@(posedge i_clk) live && tap_valid && squelch.los);
+  c_squelch_stuck :
+  cover property (@(posedge i_clk) live && tap_valid && squelch.stuck);
+  c_squelch_holdoff :
+  cover property (@(posedge i_clk) live && tap_valid && squelch.holdoff);
+  c_squelch_acquire :
+  cover property (@(posedge i_clk) live && tap_valid && squelch.acquire);
+
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  c_serve_commit :
+  cover property (@(posedge i_clk) live && serve_commit);
+  c_serve_l_change :
+  cover property (@(posedge i_clk) live && serve_l_change);
+  c_serve_load :
+  cover property (@(posedge i_clk) live && serve_load);
+  c_serve_track :
+  cover property (@(posedge i_clk) live && serve_track);
+
+  // requests that meet in one cycle
+  c_meet_commit_l_change :
+  cover property (@(posedge i_clk) live && serve_l_change && tb_top.u_dut.u_reconf.want_commit);
+  c_meet_commit_retrain :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_reconf.i_host_req.commit && retrain);
+  c_meet_load_staging :
+  cover property (@(posedge i_clk) live && serve_load && tb_top.u_dut.u_reconf.staging_r);
+  c_meet_track_first_write :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_reconf.i_track_request
+      && tb_top.u_dut.u_reconf.host_write_done && !tb_top.u_dut.u_reconf.staging_r);
+
+  // ===========================================================================
+  // Memory length
+  // ===========================================================================
+
+  c_l_2 :
+  cover property (@(posedge i_clk) live && tap_valid && tap_l == 3'd2);
+  c_l_3 :
+  cover property (@(posedge i_clk) live && tap_valid && tap_l == 3'd3);
+  c_l_4 :
+  cover property (@(posedge i_clk) live && tap_valid && tap_l == 3'd4);
+  c_l_5 :
+  cover property (@(posedge i_clk) live && tap_valid && tap_l == 3'd5);
+
+  c_l_change_3_4 :
+  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd3 && l_next == 3'd4);
+  c_l_change_3_5 :
+  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd3 && l_next == 3'd5);
+  c_l_change_4_3 :
+  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd4 && l_next == 3'd3);
+  c_l_change_4_5 :
+  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd4 && l_next == 3'd5);
+  c_l_change_5_3 :
+  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd5 && l_next == 3'd3);
+  c_l_change_5_4 :
+  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd5 && l_next == 3'd4);
+
+  // ===========================================================================
+  // Trainer
+  // ===========================================================================
+
+  c_train_lock :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.lock && !restart);
+  c_train_timeout :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.timeout && !restart);
+  c_train_unusable_word :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.drop
+      && !tb_top.u_dut.u_train.word_usable_r && !restart);
+  c_train_failed_group :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.group_failed && !restart);
+  c_train_count_full :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.count_full && !restart);
+  c_train_load_done :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.finish);
+
+  c_retrain_idle :
+  cover property (@(posedge i_clk) live && retrain && train_state == TRAIN_IDLE);
+  c_retrain_lock :
+  cover property (@(posedge i_clk) live && retrain && train_state == TRAIN_LOCK);
+  c_retrain_accumulate :
+  cover property (@(posedge i_clk) live && retrain && train_state == TRAIN_ACCUMULATE);
+  c_retrain_load :
+  cover property (@(posedge i_clk) live && retrain && train_state == TRAIN_LOAD && !retrain_kept);
+  c_retrain_load_served :
+  cover property (@(posedge i_clk) live && retrain_kept);
+
+  // ===========================================================================
+  // Window release
+  // ===========================================================================
+
+  c_release_hold_limit :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_window.release_limit);
+  c_release_flush :
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_window.release_flush);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  c_reset_phase_idle :
+  cover property (@(posedge i_clk) reset_entry && phase == PHASE_IDLE);
+  c_reset_phase_write :
+  cover property (@(posedge i_clk) reset_entry && phase == PHASE_WRITE);
+  c_reset_phase_drain :
+  cover property (@(posedge i_clk) reset_entry && phase == PHASE_DRAIN);
+  c_reset_phase_load :
+  cover property (@(posedge i_clk) reset_entry && phase == PHASE_LOAD);
+
+  c_reset_train_idle :
+  cover property (@(posedge i_clk) reset_entry && train_state == TRAIN_IDLE);
+  c_reset_train_lock :
+  cover property (@(posedge i_clk) reset_entry && train_state == TRAIN_LOCK);
+  c_reset_train_accumulate :
+  cover property (@(posedge i_clk) reset_entry && train_state == TRAIN_ACCUMULATE);
+  c_reset_train_load :
+  cover property (@(posedge i_clk) reset_entry && train_state == TRAIN_LOAD);
+
+  // APB setup in the first cycle after reset
+  c_apb_read_after_reset :
+  cover property (@(posedge i_clk) after_reset && i_psel && !i_penable && !i_pwrite);
+  c_apb_write_after_reset :
+  cover property (@(posedge i_clk) after_reset && i_psel && !i_penable && i_pwrite);
+
+endmodule
