@@ -17,6 +17,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import channel  # noqa: E402
 import learn_table  # noqa: E402
 import eru_model as m  # noqa: E402
+import cases_cover  # noqa: E402
 
 IDLE_LINE = "1 0 0 - -"
 DATA_DIGITS = m.SAMPLES * m.SAMPLE_W // 4
@@ -1907,6 +1908,7 @@ def generate(folder):
                  track_races_case, track_fractions_case, track_l_steps_case,
                  mon_noisy_case, mon_injected_case,
                  lambda f: stuck_training_case(f, "mon_stuck_runs", True, 2330)]
+    builders += cases_cover.BUILDERS
     names = []
     problems = []
     total = 0
