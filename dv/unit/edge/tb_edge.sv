@@ -729,6 +729,11 @@ module tb_edge;
     stim_cfg.stuck_words = 8'd0;
     repeat (4) send_word(1'b0, DATA_LOW);
     send_word();
+
+    // railed run past the run counter's limit, at the largest STUCK_WORDS
+    stim_cfg.stuck_words = 8'(RUN_MAX);
+    repeat (RUN_MAX + 8) send_word(1'b0, DATA_HIGH);
+    repeat (2) send_word();
     default_settings();
 
     // disable in the cycle a LOS word is presented
