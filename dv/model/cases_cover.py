@@ -98,9 +98,14 @@ def l_steps_case(folder):
     for memory in (4, 3, 4, 5):
         case.note(f"L change to {memory} in traffic, tables read back")
         case.write(m.ADDR_L_NEXT, memory)
-        case.ctrl(enable=1, l_change=1)
+        if memory == 5:
+            case.note("with a commit in the same write")
+            case.ctrl(enable=1, commit=1, l_change=1)
+        else:
+            case.ctrl(enable=1, l_change=1)
         case.stream_while_apb(feed)
         case.stream(g.take(feed, m.L_CHANGE_BOUND + 4))
+        case.read(m.ADDR_STATUS)
         case.read(m.ADDR_ACTIVE_INFO)
         case.read_active_table()
         case.stream_while_apb(feed)
