@@ -85,6 +85,51 @@ def reset_states_case(folder):
 
 
 # =============================================================================
+# Trainer causes
+# =============================================================================
+
+def train_causes_case(folder):
+    case = g.Case("train_retrain_and_failed_group")
+    case.line = g.Line(900, g.SHORT, "clean", 2420)
+    case.watch = True
+    case.reset()
+    case.write(m.ADDR_TRAIN_COUNT, 4 * TRAIN_WORDS)
+    case.pulse(retrain=1)
+    case.feed_while_apb()
+
+    case.note("RETRAIN in the lock state")
+    case.feed(2)
+    case.read_training()
+    case.pulse(retrain=1)
+    case.feed_while_apb()
+
+    case.note("RETRAIN in the accumulate state")
+    case.feed_until(lambda c: c.train_state() == m.TRAIN_ACCUMULATE, 400, "accumulate state")
+    case.feed(4)
+    case.read_training()
+    case.pulse(retrain=1)
+    case.feed_while_apb()
+
+    case.note("random words in accumulation fail a check group")
+    case.feed_until(lambda c: c.train_state() == m.TRAIN_ACCUMULATE, 400, "accumulate state")
+    case.feed(8)
+    prbs = case.line
+    case.line = g.Line(16, g.SHORT, "clean", 2421, source="random")
+    case.feed(8)
+    case.line = prbs
+    case.feed_until(lambda c: c.train_state() == m.TRAIN_LOCK, m.RELEASE_TO_OUT + 40, "failed group")
+    case.read_training()
+    case.feed_while_apb()
+
+    case.note("lock again on the line")
+    case.feed_until(lambda c: c.train_state() == m.TRAIN_ACCUMULATE, 400, "accumulate state")
+    case.read_training()
+    case.feed_while_apb()
+    case.finish_line(4)
+    return case.finish(folder), case
+
+
+# =============================================================================
 # L changes between 3, 4 and 5
 # =============================================================================
 
@@ -114,4 +159,4 @@ def l_steps_case(folder):
     return case.finish(folder), case
 
 
-BUILDERS = [reset_states_case, l_steps_case]
+BUILDERS = [reset_states_case, train_causes_case, l_steps_case]
