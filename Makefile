@@ -137,6 +137,10 @@ COVERAGE_DATA  = $(OUT)/coverage
 COVERAGE_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user)
 COVERAGE_ARGS  = $(if $(COVERAGE),+verilator+coverage+file+$(abspath $(COVERAGE_DATA))/$(1).dat)
 
+# The mutant runner's unit builds then take the flags of the test's builds,
+# so that its baselines can come from the compiler cache.
+export COVERAGE
+
 # Sources come from SRC and objects go to OUT, so that the mutant runner can
 # build a patched copy of rtl/ with the same rules. Runs start in the
 # repository root whatever SRC is.
