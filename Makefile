@@ -270,8 +270,9 @@ coverage: test
 	@$(PYTHON) dv/coverage/report.py $(COVERAGE_DATA) $(COVERAGE_DIR) --rtl $(RTL_LIST) \
 	  --exclusions $(COVERAGE_EXCL) --points $(COVERAGE_POINTS) --tool $(COVERAGE_TOOL) \
 	  | tee $(COVERAGE_DIR)/report.txt || echo "FAIL report exit $$?" > $(COVERAGE_DIR)/status/coverage_report.status
-	@$(PYTHON) dv/test_summary.py $(COVERAGE_DIR)/status $(KNOWN_ISSUES) --label coverage \
-	  coverage_report coverage_total $(addprefix coverage_,$(RTL_UNITS)) $(addprefix cover_,$(COVER_POINTS))
+	@$(PYTHON) dv/test_summary.py $(COVERAGE_DIR)/status $(KNOWN_ISSUES) \
+	  coverage_report coverage_total $(addprefix coverage_,$(RTL_UNITS)) $(addprefix cover_,$(COVER_POINTS)) \
+	  --label coverage
 
 # =============================================================================
 # Elaboration check
