@@ -23,6 +23,7 @@ if __name__ == "__main__" and "--reduced" in sys.argv[1:]:
 import channel  # noqa: E402
 import learn_table  # noqa: E402
 import eru_model as m  # noqa: E402
+import cases_cover  # noqa: E402
 
 IDLE_LINE = "1 0 0 - -"
 DATA_DIGITS = m.SAMPLES * m.SAMPLE_W // 4
@@ -2102,6 +2103,7 @@ def generate(folder, reduced=False):
                  lambda f: stuck_training_case(f, "mon_stuck_runs", True, 2330)]
     builders += [lambda f, p=position: hold_tap_case(f, p) for position in range(m.L_MAX + 1)]
     builders += [disable_hold_case, reenable_hold_case]
+    builders += cases_cover.BUILDERS
     return write_cases(folder, builders)
 
 
