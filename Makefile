@@ -30,6 +30,7 @@ help:
 	@echo "make test     model tests, unit testbenches, top-level register and replay tests"
 	@echo "make elab     elaboration check for latches, loops, undriven and multiply driven nets"
 	@echo "make synth    unit-by-unit synthesis at 388.8 MHz, slow corner"
+	@echo "make pnr      layout of every unit alone, slow and fast corners, and equivalence of the routed netlists"
 	@echo "make pnr-units  layout of the widest units alone, slow and fast corners"
 	@echo "make mutants  deliberate one-line faults against their catching tests"
 	@echo "make ber      fixed-point against floating-point BER in the model"
@@ -279,25 +280,52 @@ synth:
 # =============================================================================
 
 PNR_DIR       := $(BUILD)/pnr
-PNR_UNITS     := eru_trellis eru_trellis_backward eru_bmu_step
 PNR_SDC       := syn/layout/eru.sdc
 PNR_CONFIG    := syn/layout/config.mk
 PNR_THREADS   ?= 4
+
+# Every unit of the top, smallest first, then the BMU at the reduced build
+# and the three widest units, which take longest
+PNR_UNITS     := eru_regs eru_egress eru_reconf eru_mon eru_table eru_track eru_merge eru_window eru_train \
+                 eru_ingress eru_bmu_reduced eru_bmu_step eru_trellis eru_trellis_backward
+PNR_WIDE      := eru_bmu_step eru_trellis eru_trellis_backward
 
 # The backward trellis has its own window mux and two more survivor bits, so
 # it is laid out as well.
 PNR_TOP_eru_trellis_backward    := eru_trellis
 PNR_PARAMS_eru_trellis_backward := FORWARD=0
 
+# The whole BMU at full size is about four million cells. Its steps and
+# table are laid out at full size alone, and its own logic, the skew line
+# and the tag delays, is laid out with them in the reduced build.
+PNR_TOP_eru_bmu_reduced         := eru_bmu
+PNR_SOURCES_eru_bmu_reduced     := syn/layout/reduced.sv
+
 # The platform's barred cells, less the clock gate that the design places
 PNR_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
-# Units are laid out one at a time, smallest first, to bound memory.
-.PHONY: pnr-units
+# Units are laid out one at a time to bound memory, and each routed netlist
+# is then checked against its RTL.
+.PHONY: pnr pnr-units pnr-summary
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || true; \
+	  $(MAKE) --no-print-directory pnr-eq-$$unit || true; \
+	done
+	@$(MAKE) --no-print-directory pnr-summary
+
 pnr-units:
 	@mkdir -p $(PNR_DIR)
-	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit-$$unit || true; done
-	@$(PYTHON) syn/layout/summary.py $(PNR_DIR) $(PNR_UNITS)
+	@for unit in $(PNR_WIDE); do $(MAKE) --no-print-directory pnr-unit-$$unit || true; done
+	@$(PYTHON) syn/layout/summary.py $(PNR_DIR) $(PNR_WIDE)
+
+# The fast library gives the XOR2 and XNOR2 cells arcs that the slow one
+# lacks, and the summary reads it for the hold margin of those cells.
+PNR_FAST_LIB  := $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
+
+pnr-summary:
+	@$(PYTHON) syn/layout/summary.py --equivalence --fast-library $(PNR_FAST_LIB) $(PNR_DIR) $(PNR_UNITS)
 
 # =============================================================================
 # Mutants

@@ -36,58 +36,266 @@ set capture_hold     10
 # Reset and test enable, which fan out over the whole equalizer
 set tree_max         600
 
-# Logic that the receiving unit has in front of its first register, slow
-# corner, as that unit is built now. The ACS add is that of the backward
-# trellis after layout, which has the longer path of the two directions, and
-# the merge sum is that of merge synthesis, for the metrics and for the L of
-# the tag alike. A port that goes straight into a register has none.
+# Ports of the equalizer itself get a quarter of the period, as in the
+# synthesis constraints.
+set host_budget      [expr {0.25 * $clock_period}]
+
+# Logic between a register and the unit boundary in a neighbour, slow
+# corner. The ACS add is that of the backward trellis after layout and the
+# merge sum that of merge synthesis. The other figures are estimates read
+# from the RTL of the neighbour, not timed.
 array set logic {
   register           0
+  gate               150
+  bank_select        150
   acs_add            1350
   merge_sum          1600
+  register_read      500
+  host_decode        500
+  write_select       200
+  table_write        400
+  track_update       700
+  tap_use            800
 }
+
+# Arrival of each input kind after the launching clock edge, and the time
+# each output kind must leave before the capturing edge. A chain through
+# several units adds a route for each hop.
+array set arrival [list \
+  register      [expr {$launch_max + $route_max}] \
+  tree          [expr {$launch_max + $tree_max}] \
+  host          $host_budget \
+  gate          [expr {$launch_max + $logic(gate) + $route_max}] \
+  bank_select   [expr {$launch_max + $logic(bank_select) + $route_max}] \
+  events        [expr {$launch_max + 2 * $logic(gate) + $route_max}] \
+  host_write    [expr {$host_budget + $logic(host_decode) + $route_max}] \
+  track_write   [expr {$launch_max + $logic(track_update) + $route_max}] \
+  track_applied [expr {$launch_max + $logic(bank_select) + $logic(gate) + 2 * $route_max
+                       + $logic(gate) + $route_max}] \
+  track_request [expr {$launch_max + $logic(gate) + $route_max + $logic(gate) + $route_max}] \
+  table_write   [expr {$host_budget + $logic(host_decode) + $route_max + $logic(write_select) + $route_max}] \
+  table_ctrl    [expr {$launch_max + $logic(bank_select) + $route_max + 2 * $logic(gate) + $route_max}] \
+]
+
+array set required [list \
+  register      [expr {$route_max + $capture_setup}] \
+  host          $host_budget \
+  gate          [expr {$route_max + $logic(gate) + $capture_setup}] \
+  acs_add       [expr {$route_max + $logic(acs_add) + $capture_setup}] \
+  merge_sum     [expr {$route_max + $logic(merge_sum) + $capture_setup}] \
+  register_read [expr {$route_max + $logic(register_read) + $host_budget}] \
+  write_ready   [expr {$route_max + $logic(gate) + $host_budget}] \
+  table_write   [expr {$route_max + $logic(table_write) + $capture_setup}] \
+  write_request [expr {$route_max + $logic(write_select) + $route_max + $logic(table_write) + $capture_setup}] \
+  trainer_idle  [expr {$route_max + $logic(gate) + $route_max + $logic(write_select) + $route_max
+                       + $logic(table_write) + $capture_setup}] \
+  table_info    [expr {$route_max + $logic(gate) + $route_max + $logic(write_select) + $route_max
+                       + $logic(table_write) + $capture_setup}] \
+  config        [expr {$route_max + $logic(track_update) + $route_max + $logic(write_select) + $route_max
+                       + $logic(table_write) + $capture_setup}] \
+  tap           [expr {$route_max + $logic(tap_use) + $capture_setup}] \
+]
 
 # =============================================================================
 # Drivers and receivers
 # =============================================================================
 
-# Input kinds: register (driven straight from a register of the neighbour)
-# and tree. Output kinds: a key of the logic table.
+# Inputs take a key of the arrival table and outputs one of the required
+# table, for the worst neighbour on the port. The clock ports are not listed.
 array set port_kind {
+  eru_regs {
+    i_rst_n             tree
+    i_psel              host
+    i_penable           host
+    i_pwrite            host
+    i_paddr             host
+    i_pwdata            host
+    i_pstrb             host
+    i_pprot             host
+    i_host_write_ready  gate
+    i_banks             register
+    i_table_info        bank_select
+    i_reconf_status     gate
+    i_train_status      gate
+    i_mon_counters      gate
+    i_mon_locked        gate
+    i_ingress_los       register
+    i_ingress_stuck     register
+    i_events            events
+    o_cfg               config
+    o_pready            host
+    o_prdata            host
+    o_pslverr           host
+    o_irq               host
+    o_host_req          gate
+    o_host_write        write_request
+  }
+  eru_ingress {
+    i_rst_n             tree
+    i_adc_valid         host
+    i_adc_los           host
+    i_adc_data          host
+    i_cfg               register
+    o_valid             gate
+    o_samples           gate
+    o_flags             gate
+    o_clip_count        gate
+    o_flush             gate
+    o_los               register_read
+    o_stuck             register_read
+    o_events            gate
+  }
+  eru_window {
+    i_rst_n             tree
+    i_valid             register
+    i_samples           register
+    i_flags             register
+    i_flush             register
+    i_table_info        bank_select
+    i_acquired          register
+    o_blocks            register
+    o_tag               gate
+  }
+  eru_table {
+    i_rst_n             tree
+    i_test_en           tree
+    i_write             table_write
+    i_ctrl              table_ctrl
+    o_banks             register_read
+    o_epochs            register
+    o_info              table_info
+  }
+  eru_bmu {
+    i_rst_n             tree
+    i_test_en           tree
+    i_blocks            register
+    i_tag               register
+    i_table_write       table_write
+    i_table_ctrl        table_ctrl
+    o_banks             register_read
+    o_table_info        table_info
+    o_bm                acs_add
+    o_step_tags         register
+    o_tag               register
+  }
   eru_bmu_step {
-    i_rst_n          tree
-    i_test_en        tree
-    i_banks          register
-    i_epochs         register
-    i_valid          register
-    i_bank           register
-    i_l              register
-    i_samples        register
-    o_bm             acs_add
-    o_tag            register
+    i_rst_n             tree
+    i_test_en           tree
+    i_banks             register
+    i_epochs            register
+    i_valid             register
+    i_bank              register
+    i_l                 register
+    i_samples           register
+    o_bm                acs_add
+    o_tag               register
   }
   eru_trellis {
-    i_rst_n          tree
-    i_test_en        tree
-    i_bm             register
-    i_step_tags      register
-    i_tag            register
-    o_metrics        merge_sum
-    o_survivors      register
-    o_tag            merge_sum
+    i_rst_n             tree
+    i_test_en           tree
+    i_bm                register
+    i_step_tags         register
+    i_tag               register
+    o_metrics           merge_sum
+    o_survivors         register
+    o_tag               merge_sum
+  }
+  eru_merge {
+    i_rst_n             tree
+    i_fwd_metrics       register
+    i_fwd_survivors     register
+    i_bwd_metrics       register
+    i_bwd_survivors     register
+    i_tag               register
+    o_bits              gate
+    o_tag               gate
+  }
+  eru_egress {
+    i_rst_n             tree
+    i_bits              register
+    i_tag               register
+    o_dec_valid         host
+    o_dec_squelch       host
+    o_dec_epoch         host
+    o_dec_data          host
+    o_tap               tap
+  }
+  eru_reconf {
+    i_rst_n             tree
+    i_cfg               register
+    i_host_req          register
+    i_table_info        bank_select
+    i_host_write        host_write
+    i_load_request      gate
+    i_train_write       register
+    i_track_request     track_request
+    i_track_write       track_write
+    i_banks             register
+    o_host_write_ready  write_ready
+    o_load_grant        gate
+    o_track_applied     gate
+    o_table_write       table_write
+    o_table_ctrl        table_write
+    o_status            register_read
+    o_serve             gate
+    o_events            gate
+  }
+  eru_train {
+    i_rst_n             tree
+    i_cfg               register
+    i_tap               register
+    i_table_info        bank_select
+    i_retrain           register
+    i_banks             register
+    i_load_grant        gate
+    i_load_done         gate
+    o_load_request      gate
+    o_table_write       write_request
+    o_status            register_read
+    o_idle              trainer_idle
+    o_events            gate
+  }
+  eru_track {
+    i_rst_n             tree
+    i_cfg               register
+    i_tap               register
+    i_table_info        bank_select
+    i_trainer_idle      gate
+    i_staging           register
+    i_serve             gate
+    i_table_write       table_write
+    i_applied           track_applied
+    o_write             write_request
+    o_commit_request    gate
+  }
+  eru_mon {
+    i_rst_n             tree
+    i_cfg               register
+    i_snapshot          register
+    i_tap               register
+    i_banks             register
+    i_clip_valid        register
+    i_clip_count        register
+    o_counters          register_read
+    o_locked            register_read
+    o_events            gate
   }
 }
 
-# The unit is the one whose ports are all in the design
+# The unit is the one whose ports are exactly those of the design
+set design_ports [delete_from_list [concat [all_inputs] [all_outputs]] [get_ports -quiet {i_clk i_*_clk}]]
 set units {}
 foreach candidate [lsort [array names port_kind]] {
-  set present 1
+  set matched {}
   foreach {name kind} $port_kind($candidate) {
-    if {[llength [get_ports -quiet [list $name "$name\[*\]"]]] == 0} {
-      set present 0
+    set ports [get_ports -quiet [list $name "$name\[*\]"]]
+    if {[llength $ports] == 0} {
+      set matched {}
+      break
     }
+    set matched [concat $matched $ports]
   }
-  if {$present} {
+  if {[llength $matched] > 0 && [llength [delete_from_list $design_ports $matched]] == 0} {
     lappend units $candidate
   }
 }
@@ -104,20 +312,28 @@ set driving_cell BUFx2_ASAP7_75t_R
 set output_load  2.0
 set covered      $clock_ports
 
-# Delays count from the clock pin of the register behind the unit's first
-# output, so that they follow the tree at every corner as the neighbour's
-# registers do. A virtual clock cannot stand in, because its latency is the
-# same at every corner. Synthesis times ideal clocks, where the reference
-# changes nothing, and its script sets for_synthesis to leave it out.
+# Delays count from the clock pin of the register behind the first output
+# that comes straight from one register, so that they follow the tree at
+# every corner as the neighbour's registers do. A virtual clock cannot stand
+# in, because its latency is the same at every corner. Synthesis times ideal
+# clocks, where the reference changes nothing, and its script sets
+# for_synthesis to leave it out.
 set reference {}
 if {![info exists ::for_synthesis]} {
-  set first [lsearch -inline -glob [dict keys $port_kind($unit)] o_*]
-  set start [get_fanin -to [lindex [get_ports -quiet [list $first "$first\[*\]"]] 0] \
-               -startpoints_only -flat]
-  if {[llength $start] != 1 || [llength [get_ports -quiet [get_full_name $start]]] > 0} {
-    error "eru.sdc: $first of $unit does not come straight from one register"
+  foreach {name kind} $port_kind($unit) {
+    if {![string match o_* $name]} {
+      continue
+    }
+    set start [get_fanin -to [lindex [get_ports -quiet [list $name "$name\[*\]"]] 0] \
+                 -startpoints_only -flat]
+    if {[llength $start] == 1 && [llength [get_ports -quiet [get_full_name $start]]] == 0} {
+      set reference [list -reference_pin $start]
+      break
+    }
   }
-  set reference [list -reference_pin $start]
+  if {[llength $reference] == 0} {
+    error "eru.sdc: no output of $unit comes straight from one register"
+  }
 }
 
 foreach {name kind} $port_kind($unit) {
@@ -128,17 +344,17 @@ foreach {name kind} $port_kind($unit) {
   set covered [concat $covered $ports]
 
   if {[string match i_* $name]} {
-    switch -- $kind {
-      register { set input_max [expr {$launch_max + $route_max}] }
-      tree     { set input_max [expr {$launch_max + $tree_max}] }
-      default  { error "eru.sdc: unknown input kind $kind" }
+    if {![info exists arrival($kind)]} {
+      error "eru.sdc: unknown input kind $kind of $name"
     }
-    set_input_delay -max $input_max  -clock core_clock {*}$reference $ports
-    set_input_delay -min $launch_min -clock core_clock {*}$reference $ports
+    set_input_delay -max $arrival($kind) -clock core_clock {*}$reference $ports
+    set_input_delay -min $launch_min     -clock core_clock {*}$reference $ports
     set_driving_cell -lib_cell $driving_cell -pin Y $ports
   } else {
-    set output_max [expr {$logic($kind) + $route_max + $capture_setup}]
-    set_output_delay -max $output_max             -clock core_clock {*}$reference $ports
+    if {![info exists required($kind)]} {
+      error "eru.sdc: unknown output kind $kind of $name"
+    }
+    set_output_delay -max $required($kind)     -clock core_clock {*}$reference $ports
     set_output_delay -min [expr {-$capture_hold}] -clock core_clock {*}$reference $ports
     set_load $output_load $ports
   }

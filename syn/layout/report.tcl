@@ -91,4 +91,69 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# =============================================================================
+# XOR2 and XNOR2 at the fast corner
+# =============================================================================
+
+# The fast library gives these cells an unconditional arc from each input
+# that the slow library lacks, and the timer drops it at both corners. Hold
+# is then timed on the conditional arcs of the fast library, which must be
+# there for every input of every master in use, and the worst hold slack
+# through the cells is reported for the margin that covers the dropped arc.
+set xor_cells [concat [get_cells -quiet -filter "ref_name =~ XOR2*" *] \
+                      [get_cells -quiet -filter "ref_name =~ XNOR2*" *]]
+puts $report "xor_cells       [llength $xor_cells]"
+
+set masters {}
+set uses    {}
+foreach cell $xor_cells {
+  set master [get_property $cell ref_name]
+  if {![dict exists $masters $master]} {
+    dict set masters $master [get_full_name $cell]
+  }
+  dict incr uses $master
+}
+foreach master [lsort [dict keys $uses]] {
+  puts $report "xor_master      $master [dict get $uses $master]"
+}
+set arcs   0
+set timed  0
+foreach master [lsort [dict keys $masters]] {
+  set name [dict get $masters $master]
+  foreach input {A B} {
+    sta::redirect_string_begin
+    report_edges -from [get_pins $name/$input] -to [get_pins $name/Y]
+    set edges [sta::redirect_string_end]
+    foreach line [split $edges "\n"] {
+      if {![regexp {^\s*[\^v] -> [\^v] (\S+)$} $line -> values]} {
+        continue
+      }
+      incr arcs
+      set numbers [split $values :]
+      set fine [expr {[llength $numbers] == 2 * [llength $::env(CORNERS)]}]
+      foreach number $numbers {
+        if {![string is double -strict $number]} {
+          set fine 0
+        }
+      }
+      incr timed $fine
+    }
+  }
+}
+puts $report "xor_arcs        $arcs"
+puts $report "xor_arcs_timed  $timed"
+
+set xor_outputs [get_pins -quiet -of_objects $xor_cells -filter "direction == output"]
+foreach corner $::env(CORNERS) {
+  set hold none
+  if {[llength $xor_outputs] > 0} {
+    set ends [find_timing_paths -path_delay min -corner $corner -through $xor_outputs \
+                -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $ends] > 0} {
+      set hold [format %.1f [get_property [lindex $ends 0] slack]]
+    }
+  }
+  puts $report [format "xor_hold_ps     %-4s %s" $corner $hold]
+}
+
 close $report

@@ -8,9 +8,13 @@ import pathlib
 import re
 import sys
 
+from xor_arcs import Unparsed as LibraryUnparsed
+from xor_arcs import excess_by_arc
+
 CORNERS = ["WC", "BC"]
-SINGLE = ["nets_needed", "nets_unrouted", "cells", "flops", "area_um2"]
-BY_CORNER = ["setup_ps", "hold_ps", "setup_tns_ps", "hold_tns_ps"]
+SINGLE = ["nets_needed", "nets_unrouted", "cells", "flops", "area_um2", "xor_cells", "xor_arcs",
+          "xor_arcs_timed"]
+BY_CORNER = ["setup_ps", "hold_ps", "setup_tns_ps", "hold_tns_ps", "xor_hold_ps"]
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.$")
 
@@ -20,13 +24,17 @@ class Unparsed(Exception):
 
 
 def read_results(path):
-    single, by_corner = {}, {}
+    single, by_corner, masters = {}, {}, {}
     for line in path.read_text().splitlines():
         words = line.split()
         if len(words) == 2 and words[0] in SINGLE:
             single[words[0]] = float(words[1])
+        elif len(words) == 3 and words[0] == "xor_hold_ps" and words[1] in CORNERS and words[2] == "none":
+            by_corner[(words[0], words[1])] = None
         elif len(words) == 3 and words[0] in BY_CORNER and words[1] in CORNERS:
             by_corner[(words[0], words[1])] = float(words[2])
+        elif len(words) == 3 and words[0] == "xor_master":
+            masters[words[1]] = int(words[2])
         elif len(words) == 2 and words[0] == "unrouted_net":
             continue
         else:
@@ -34,9 +42,11 @@ def read_results(path):
     missing = [key for key in SINGLE if key not in single]
     missing += [f"{key} {corner}" for key in BY_CORNER for corner in CORNERS
                 if (key, corner) not in by_corner]
+    if sum(masters.values()) != single.get("xor_cells", -1):
+        missing.append("xor_master lines for every XOR2 and XNOR2 cell")
     if missing:
         raise Unparsed(f"{path.name} lacks {', '.join(missing)}")
-    return single, by_corner
+    return single, by_corner, masters
 
 
 # Each step's log ends with the time and memory that the step took.
@@ -57,7 +67,7 @@ def count_violations(path):
     return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
 
 
-def read_unit(folder, unit):
+def read_unit(folder, unit, check_equivalence):
     status = folder / unit / "status.txt"
     if not status.is_file():
         raise Unparsed("did not run")
@@ -70,15 +80,27 @@ def read_unit(folder, unit):
     for path in (results, drc):
         if not path.is_file():
             raise Unparsed(f"no {path.name}")
-    single, by_corner = read_results(results)
+    single, by_corner, masters = read_results(results)
 
     seconds, peak, steps = read_cost((folder / unit / "logs" / base).glob("*.log"))
     synth_seconds, synth_peak, synth_steps = read_cost([folder / unit / "synth" / "time.txt"])
     if steps == 0 or synth_steps != 1:
         raise Unparsed("no run time in the logs")
+    equivalence, proof_minutes = None, None
+    if check_equivalence:
+        verdict = folder / unit / "eq" / "status.txt"
+        equivalence = verdict.read_text().strip() if verdict.is_file() else "fail: not run"
+        timing = folder / unit / "eq" / "time.txt"
+        if timing.is_file():
+            proof_seconds, _, proof_steps = read_cost([timing])
+            if proof_steps == 1:
+                proof_minutes = proof_seconds / 60
     return {
         "single": single,
         "by_corner": by_corner,
+        "masters": masters,
+        "equivalence": equivalence,
+        "proof_minutes": proof_minutes,
         "violations": count_violations(drc),
         "minutes": (seconds + synth_seconds) / 60,
         "peak_gb": max(peak, synth_peak) / 2**20,
@@ -89,25 +111,57 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", type=pathlib.Path)
     parser.add_argument("units", nargs="+")
+    parser.add_argument("--equivalence", action="store_true", help="the routed netlist must be proved too")
+    parser.add_argument("--fast-library", help="fast-corner Liberty file of the XOR2 and XNOR2 cells")
     args = parser.parse_args()
 
-    header = ["unit", "corner", "setup (ps)", "hold (ps)", "nets routed", "DRC", "cells",
-              "flip-flops", "area (um2)", "run time (min)", "peak memory (GB)", "result"]
+    # Hold through an XOR2 or XNOR2 at the fast corner must cover the most by
+    # which a kept arc of the master can be slower than the arc that the
+    # timer drops.
+    excess = {}
+    if args.fast_library:
+        try:
+            excess = excess_by_arc(args.fast_library)
+        except (LibraryUnparsed, OSError, ValueError) as error:
+            print(f"pnr: fast library unread: {error}")
+            return 1
+
+    header = ["unit", "corner", "setup (ps)", "hold (ps)", "XOR hold (ps)", "nets routed", "DRC", "cells",
+              "flip-flops", "area (um2)", "run time (min)", "peak memory (GB)"]
+    if args.equivalence:
+        header += ["equivalence", "proof (min)"]
+    header.append("result")
     rows = []
+    notes = []
     failures = 0
     for unit in args.units:
         try:
-            values = read_unit(args.folder, unit)
+            values = read_unit(args.folder, unit, args.equivalence)
         except (Unparsed, OSError, ValueError) as error:
-            rows.append([unit, "-"] + ["-"] * 9 + [f"FAIL {error}"])
+            rows.append([unit, "-"] + ["-"] * (len(header) - 3) + [f"FAIL {error}"])
             failures += 1
             continue
 
         single = values["single"]
         needed, unrouted = int(single["nets_needed"]), int(single["nets_unrouted"])
+        margin, unread = 0.0, []
+        for master in values["masters"]:
+            for pin in ("A", "B"):
+                figure = excess.get((master, pin), "not in the fast library" if args.fast_library else None)
+                if isinstance(figure, str):
+                    unread.append(f"{master} {pin}: {figure}")
+                elif figure is not None:
+                    margin = max(margin, figure)
+        if values["masters"]:
+            notes.append(f"{unit}: {int(single['xor_cells']):,} XOR2 and XNOR2 cells "
+                         f"({', '.join(f'{name} {count}' for name, count in sorted(values['masters'].items()))}), "
+                         f"{int(single['xor_arcs_timed'])} of {int(single['xor_arcs'])} arcs timed at both corners, "
+                         f"hold margin {margin:.1f} ps")
+
         for corner in CORNERS:
             setup = values["by_corner"][("setup_ps", corner)]
             hold = values["by_corner"][("hold_ps", corner)]
+            xor_hold = values["by_corner"][("xor_hold_ps", corner)]
             faults = []
             if unrouted:
                 faults.append(f"{unrouted} nets unrouted")
@@ -117,17 +171,29 @@ def main():
                 faults.append("setup")
             if hold < 0:
                 faults.append("hold")
+            if single["xor_arcs_timed"] != single["xor_arcs"]:
+                faults.append("XOR arcs untimed")
+            if unread:
+                faults.append(f"XOR arcs unread ({unread[0]})")
+            if xor_hold is not None and xor_hold < margin:
+                faults.append(f"XOR hold under {margin:.1f}")
+            if args.equivalence and values["equivalence"] != "pass":
+                faults.append(f"equivalence {values['equivalence']}")
             failures += bool(faults)
-            rows.append([unit, corner, f"{setup:.1f}", f"{hold:.1f}", f"{needed - unrouted}/{needed}",
-                         str(values["violations"]), f"{int(single['cells']):,}",
-                         f"{int(single['flops']):,}", f"{single['area_um2']:,.0f}",
-                         f"{values['minutes']:.1f}", f"{values['peak_gb']:.1f}",
-                         "FAIL " + ", ".join(faults) if faults else "met"])
+            row = [unit, corner, f"{setup:.1f}", f"{hold:.1f}", "-" if xor_hold is None else f"{xor_hold:.1f}",
+                   f"{needed - unrouted}/{needed}", str(values["violations"]), f"{int(single['cells']):,}",
+                   f"{int(single['flops']):,}", f"{single['area_um2']:,.0f}",
+                   f"{values['minutes']:.1f}", f"{values['peak_gb']:.1f}"]
+            if args.equivalence:
+                row.append(values["equivalence"] if values["equivalence"] == "pass" else "fail")
+                row.append("-" if values["proof_minutes"] is None else f"{values['proof_minutes']:.1f}")
+            row.append("FAIL " + ", ".join(faults) if faults else "met")
+            rows.append(row)
 
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
              for row in [header] + rows]
-    text = "\n".join(lines) + "\n"
+    text = "\n".join(lines + [""] + notes) + "\n"
     (args.folder / "summary.txt").write_text(text)
     print(text, end="")
     print(f"pnr: {len(rows) - failures} passed, {failures} failed")
