@@ -324,15 +324,25 @@ if {![info exists ::for_synthesis]} {
     if {![string match o_* $name]} {
       continue
     }
-    set start [get_fanin -to [lindex [get_ports -quiet [list $name "$name\[*\]"]] 0] \
-                 -startpoints_only -flat]
-    if {[llength $start] == 1 && [llength [get_ports -quiet [get_full_name $start]]] == 0} {
-      set reference [list -reference_pin $start]
+    foreach port [get_ports -quiet [list $name "$name\[*\]"]] {
+      set start [get_fanin -to $port -startpoints_only -flat]
+      if {[llength $start] == 1 && [llength [get_ports -quiet [get_full_name $start]]] == 0} {
+        set reference [list -reference_pin $start]
+        break
+      }
+    }
+    if {[llength $reference] > 0} {
       break
     }
   }
+  # A unit whose outputs all pass through logic takes the clock pin of its
+  # first register, which the balanced tree puts at the same latency.
   if {[llength $reference] == 0} {
-    error "eru.sdc: no output of $unit comes straight from one register"
+    set clock_pins [all_registers -edge_triggered -clock_pins]
+    if {[llength $clock_pins] == 0} {
+      error "eru.sdc: $unit has no register to count port delays from"
+    }
+    set reference [list -reference_pin [lindex $clock_pins 0]]
   }
 }
 
