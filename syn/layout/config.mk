@@ -58,6 +58,11 @@ export GDS_ALLOW_EMPTY     = fake.*
 # =============================================================================
 
 export PRE_CTS_TCL           = $(LAYOUT_DIR)/time_reset.tcl
+
+# Hold is repaired to 15 ps above zero. The skew line of the BMU shifts
+# between registers behind different clock gates with no logic between
+# them, and routing moved those trees by a few picoseconds after repair.
+export HOLD_SLACK_MARGIN     = 15
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/report.tcl
 
 # IR drop is not part of unit sign-off and takes long on blocks this size.
