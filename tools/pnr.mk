@@ -110,7 +110,7 @@ pnr-eq-%:
 	    echo "budget_rss_gb: $(PNR_EQ_RSS_GB)"; \
 	    echo "report_json: 'report.json'"; } > $$eq/job.yaml; \
 	  rc=0; ( cd $$eq && ulimit -v $(PNR_MEMORY_KB) && $(TIME_STEP) -o time.txt $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 ) || rc=$$?; \
-	  verdict=$$(grep -m1 -o 'Verdict: .*' $$eq/eqcheck.log | cut -c1-160); \
+	  verdict=$$(grep -m1 -o 'Verdict: .*' $$eq/eqcheck.log | cut -c1-160 || true); \
 	  [ $$rc -eq 0 ] || fail "exit $$rc: $${verdict:-no verdict}"; \
 	  grep -q 'Verdict: EQUIVALENT (exit 0)' $$eq/eqcheck.log || fail "exit 0 without an equivalent verdict"; \
 	  echo pass > $$eq/status.txt; cat $$eq/status.txt
