@@ -155,7 +155,7 @@ module eru_bmu
   // ===========================================================================
 
   // The proof front end takes no implication or delay, so these run in the
-  // simulators only. The proofs in dv/formal hold the same properties.
+  // simulators only.
 `ifndef FORMAL
 
   localparam l_t SHORTEST = l_t'(L_MIN);

@@ -118,7 +118,7 @@ module eru_egress
   // ===========================================================================
 
   // The proof front end takes no implication or delay, so these run in the
-  // simulators only. The proofs in dv/formal hold the same properties.
+  // simulators only.
 `ifndef FORMAL
 
   seq_t expected_seq_r;

@@ -189,7 +189,7 @@ module eru_merge
   // ===========================================================================
 
   // The proof front end takes no implication or delay, so these run in the
-  // simulators only. The proofs in dv/formal hold the same properties.
+  // simulators only.
 `ifndef FORMAL
 
   // Relative metrics are exact while each direction keeps its spread bound,

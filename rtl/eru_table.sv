@@ -138,7 +138,7 @@ module eru_table
   // ===========================================================================
 
   // The proof front end takes no implication or delay, so these run in the
-  // simulators only. The proofs in dv/formal hold the same properties.
+  // simulators only.
 `ifndef FORMAL
 
   localparam l_t SHORTEST = l_t'(L_MIN);

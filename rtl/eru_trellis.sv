@@ -241,7 +241,7 @@ module eru_trellis
   // ===========================================================================
 
   // The proof front end takes no implication or delay, so these run in the
-  // simulators only. The proofs in dv/formal hold the same properties.
+  // simulators only.
 `ifndef FORMAL
 
   a_l_range :

@@ -161,7 +161,7 @@ module eru_window
   // ===========================================================================
 
   // The proof front end takes no implication or delay, so these run in the
-  // simulators only. The proofs in dv/formal hold the same properties.
+  // simulators only.
 `ifndef FORMAL
 
   a_hold_bound :
