@@ -94,6 +94,8 @@ def train_causes_case(folder):
     case.watch = True
     case.reset()
     case.write(m.ADDR_TRAIN_COUNT, 4 * TRAIN_WORDS)
+    case.note("commit of the reset table, so that words leave unsquelched")
+    case.pulse(commit=1)
     case.pulse(retrain=1)
     case.feed_while_apb()
 
