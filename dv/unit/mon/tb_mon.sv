@@ -242,6 +242,7 @@ module tb_mon;
   longint unused_words;
   longint unused_saturated;
   longint unused_window_ends;
+  longint long_group_losses;
   longint meets              [   MEETS];
   longint saturation_reached [COUNTERS];
   longint saturation_held    [COUNTERS];
@@ -348,6 +349,7 @@ module tb_mon;
         model_state = STATE_UNSEEDED;
         model_add(COUNTER_LOSSES, 1);
         model_loss = 1'b1;
+        if (check_words > 128) long_group_losses++;
         losses++;
       end
       model_group_words  = 0;
@@ -843,6 +845,20 @@ module tb_mon;
     segment.snapshot_percent = 25;
     plan.push_back(segment);
 
+    // groups past 128 words, locked and then lost
+    segment = make_segment("long check groups", 600, SOURCE_PRBS);
+    segment.check_words = 200;
+    segment.err_max = 255;
+    segment.min_ones = SYMBOLS;
+    plan.push_back(segment);
+
+    segment = make_segment("long group loss", 300, SOURCE_PRBS);
+    segment.check_words = 200;
+    segment.err_max = 255;
+    segment.min_ones = SYMBOLS;
+    segment.burst_percent = 60;
+    plan.push_back(segment);
+
     segment = make_segment("bursts and rule changes", 2500, SOURCE_PRBS);
     segment.error_permille = 5;
     segment.burst_percent = 8;
@@ -1040,6 +1056,7 @@ module tb_mon;
     if (saturated_words == 0) $fatal(1, "no saturated tap metric");
     if (unused_saturated == 0) $fatal(1, "no saturated tap metric on an unused tap");
     if (unused_window_ends == 0) $fatal(1, "no unused tap where a used one ends a window");
+    if (long_group_losses == 0) $fatal(1, "no lock loss in a check group over 128 words");
     if (back_to_back == 0 || after_gap == 0)
       $fatal(1, "words not both back to back and after gaps");
     if (resets == 0) $fatal(1, "no reset in traffic");
