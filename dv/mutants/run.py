@@ -75,7 +75,9 @@ def run_test(test, source, out, timeout):
     """Build and run one test on the sources in source; return (verdict, detail, run seconds)."""
     out.mkdir(parents=True, exist_ok=True)
     status = out / "result"
-    common = [f"SRC={source}", f"OUT={out}", f"VLT_JOBS={VLT_JOBS}"]
+    # Mutant builds carry no coverage, which only slows them, even when the
+    # test command asks for coverage of its own runs.
+    common = [f"SRC={source}", f"OUT={out}", f"VLT_JOBS={VLT_JOBS}", "COVERAGE="]
     try:
         if test.startswith("formal_"):
             return run_proof(test[7:], source, out, timeout)
