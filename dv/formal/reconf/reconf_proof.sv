@@ -5,14 +5,19 @@
 module reconf_proof
   import eru_pkg::*;
 (
-    input logic         i_clk,
-    input logic         i_rst_n,
-    input cfg_t         i_cfg,
-    input host_req_t    i_host_req,
-    input table_write_t i_host_write,
-    input tap_t         i_tap,
-    input logic         i_track_request,
-    input table_write_t i_track_write
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_test_en,
+    input logic                        i_adc_valid,
+    input logic                        i_adc_los,
+    input logic [SAMPLES*SAMPLE_W-1:0] i_adc_data,
+    input logic                        i_psel,
+    input logic                        i_penable,
+    input logic                        i_pwrite,
+    input logic [      APB_ADDR_W-1:0] i_paddr,
+    input logic [      APB_DATA_W-1:0] i_pwdata,
+    input logic [    APB_DATA_W/8-1:0] i_pstrb,
+    input logic [                 2:0] i_pprot
 );
 
   // ===========================================================================
@@ -47,72 +52,65 @@ module reconf_proof
   // Design under proof
   // ===========================================================================
 
-  table_t         [1:0] banks;
-  table_info_t          table_info;
-  epoch_t         [1:0] epochs;
-  table_write_t         table_write;
-  table_ctrl_t          table_ctrl;
-  reconf_status_t       status;
-  logic                 host_write_ready;
-  logic                 load_request;
-  logic                 load_grant;
-  table_write_t         train_write;
-  train_status_t        train_status;
-  logic                 train_idle;
-  irq_t                 train_events;
-  logic                 track_applied;
-  logic                 serve;
-  irq_t                 events;
+  logic                    dec_valid;
+  logic                    dec_squelch;
+  epoch_t                  dec_epoch;
+  logic   [   SYMBOLS-1:0] dec_data;
+  logic                    pready;
+  logic   [APB_DATA_W-1:0] prdata;
+  logic                    pslverr;
+  logic                    irq;
 
-  eru_table u_table (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_test_en(1'b0),
-      .i_write  (table_write),
-      .i_ctrl   (table_ctrl),
-      .o_banks  (banks),
-      .o_epochs (epochs),
-      .o_info   (table_info)
+  eru_top u_top (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_adc_valid  (i_adc_valid),
+      .i_adc_los    (i_adc_los),
+      .i_adc_data   (i_adc_data),
+      .o_dec_valid  (dec_valid),
+      .o_dec_squelch(dec_squelch),
+      .o_dec_epoch  (dec_epoch),
+      .o_dec_data   (dec_data),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .o_irq        (irq)
   );
 
-  eru_reconf u_reconf (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg             (i_cfg),
-      .i_host_req        (i_host_req),
-      .i_host_write      (i_host_write),
-      .o_host_write_ready(host_write_ready),
-      .i_load_request    (load_request),
-      .o_load_grant      (load_grant),
-      .i_train_write     (train_write),
-      .i_track_request   (i_track_request),
-      .i_track_write     (i_track_write),
-      .o_track_applied   (track_applied),
-      .i_banks           (banks),
-      .i_table_info      (table_info),
-      .o_table_write     (table_write),
-      .o_table_ctrl      (table_ctrl),
-      .o_status          (status),
-      .o_serve           (serve),
-      .o_events          (events)
-  );
+  // Nets of the top read by the properties
+  host_req_t      host_req;
+  table_write_t   host_write;
+  table_write_t   table_write;
+  table_ctrl_t    table_ctrl;
+  reconf_status_t status;
+  logic           serve;
+  irq_t           events;
+  logic           load_request;
+  logic           load_grant;
+  table_write_t   train_write;
+  train_status_t  train_status;
+  logic           track_request;
 
-  eru_train u_train (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
-      .i_retrain     (i_host_req.retrain),
-      .i_tap         (i_tap),
-      .i_table_info  (table_info),
-      .i_banks       (banks),
-      .o_load_request(load_request),
-      .i_load_grant  (load_grant),
-      .i_load_done   (events[IRQ_TRAIN_DONE]),
-      .o_table_write (train_write),
-      .o_status      (train_status),
-      .o_idle        (train_idle),
-      .o_events      (train_events)
-  );
+  assign host_req      = u_top.host_req;
+  assign host_write    = u_top.host_write;
+  assign table_write   = u_top.table_write;
+  assign table_ctrl    = u_top.table_ctrl;
+  assign status        = u_top.reconf_status;
+  assign serve         = u_top.serve;
+  assign events        = u_top.events;
+  assign load_request  = u_top.load_request;
+  assign load_grant    = u_top.load_grant;
+  assign train_write   = u_top.train_write;
+  assign train_status  = u_top.train_status;
+  assign track_request = u_top.track_request;
 
   // ===========================================================================
   // Environment
@@ -122,12 +120,12 @@ module reconf_proof
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
 
-  // The register file accepts only L_MIN to L_MAX in L_NEXT, and its host
-  // shadow write names its own source.
+  // The register file's outputs are cut to free values. It accepts only
+  // L_MIN to L_MAX in L_NEXT, and its host shadow write names its own source.
   always_comb begin
     if (first_r) assume (!i_rst_n);
-    assume (i_cfg.next_l >= l_t'(L_MIN) && i_cfg.next_l <= l_t'(L_MAX));
-    assume (i_host_write.src == SRC_HOST);
+    assume (u_top.cfg.next_l >= l_t'(L_MIN) && u_top.cfg.next_l <= l_t'(L_MAX));
+    assume (host_write.src == SRC_HOST);
   end
 
   // ===========================================================================
@@ -138,7 +136,10 @@ module reconf_proof
   logic [1:0] serve_kind;
 
   assign served = {
-    u_reconf.serve_track, u_reconf.serve_load, u_reconf.serve_commit, u_reconf.serve_l_change
+    u_top.u_reconf.serve_track,
+    u_top.u_reconf.serve_load,
+    u_top.u_reconf.serve_commit,
+    u_top.u_reconf.serve_l_change
   };
   logic             operating_r;
   logic [      1:0] kind_r;
@@ -149,9 +150,9 @@ module reconf_proof
 
   always_comb begin
     serve_kind = KIND_COMMIT;
-    if (u_reconf.serve_l_change) serve_kind = KIND_L_CHANGE;
-    if (u_reconf.serve_load) serve_kind = KIND_LOAD;
-    if (u_reconf.serve_track) serve_kind = KIND_TRACK;
+    if (u_top.u_reconf.serve_l_change) serve_kind = KIND_L_CHANGE;
+    if (u_top.u_reconf.serve_load) serve_kind = KIND_LOAD;
+    if (u_top.u_reconf.serve_track) serve_kind = KIND_TRACK;
   end
 
   always_comb begin
@@ -183,10 +184,10 @@ module reconf_proof
       operating_r    <= 1'b1;
       kind_r         <= serve_kind;
       age_r          <= AGE_W'(1);
-      retrain_seen_r <= i_host_req.retrain;
+      retrain_seen_r <= host_req.retrain;
     end else if (operating_r) begin
       age_r          <= age_r + 1'b1;
-      retrain_seen_r <= retrain_seen_r || (i_host_req.retrain && age_r < bound);
+      retrain_seen_r <= retrain_seen_r || (host_req.retrain && age_r < bound);
       if (age_r == bound) operating_r <= 1'b0;
     end
   end
@@ -272,11 +273,11 @@ module reconf_proof
   logic want_track;
   logic free;
 
-  assign want_l_change = status.pend_l_change || i_host_req.l_change;
-  assign want_commit   = status.pend_commit || i_host_req.commit;
+  assign want_l_change = status.pend_l_change || host_req.l_change;
+  assign want_commit   = status.pend_commit || host_req.commit;
   assign want_load     = load_request;
-  assign want_track    = status.pend_track || (i_track_request && !status.staging);
-  assign free          = !status.busy && !i_host_write.valid;
+  assign want_track    = status.pend_track || (track_request && !status.staging);
+  assign free          = !status.busy && !host_write.valid;
 
   logic [3:0] waiting;
   logic [3:0][AGE_W-1:0] wait_r;
@@ -288,7 +289,7 @@ module reconf_proof
 
   always_ff @(posedge i_clk) begin
     for (int kind = 0; kind < 4; kind++) begin
-      if (!i_rst_n || !waiting[kind] || served[kind] || i_host_write.valid) wait_r[kind] <= '0;
+      if (!i_rst_n || !waiting[kind] || served[kind] || host_write.valid) wait_r[kind] <= '0;
       else wait_r[kind] <= wait_r[kind] + 1'b1;
     end
   end
@@ -323,7 +324,7 @@ module reconf_proof
   logic retrain_waiting;
   logic retrain_waiting_r;
 
-  assign retrain_waiting = i_host_req.retrain && load_request && !load_grant;
+  assign retrain_waiting = host_req.retrain && load_request && !load_grant;
 
   always_ff @(posedge i_clk) retrain_waiting_r <= i_rst_n && retrain_waiting;
 
@@ -373,33 +374,36 @@ module reconf_proof
     if (i_rst_n && !first_r) begin
       h_age : assert (!operating_r || (age_r != '0 && age_r <= bound));
       if (in_operation) begin
-        h_kind : assert (u_reconf.kind_r == kind_r);
+        h_kind : assert (u_top.u_reconf.kind_r == kind_r);
         if (kind_r == KIND_L_CHANGE && before_swap) begin
-          h_write_phase : assert (u_reconf.phase_r == PHASE_WRITE && u_reconf.count_r == age_r);
+          h_write_phase :
+          assert (u_top.u_reconf.phase_r == PHASE_WRITE && u_top.u_reconf.count_r == age_r);
         end else if (kind_r == KIND_LOAD && before_swap) begin
-          h_load_phase : assert (u_reconf.phase_r == PHASE_LOAD && u_reconf.count_r == age_r);
+          h_load_phase :
+          assert (u_top.u_reconf.phase_r == PHASE_LOAD && u_top.u_reconf.count_r == age_r);
         end else begin
           h_drain_phase :
-          assert (u_reconf.phase_r == PHASE_DRAIN && u_reconf.count_r == age_r - swap_age);
+          assert (u_top.u_reconf.phase_r == PHASE_DRAIN && u_top.u_reconf.count_r == age_r - swap_age);
         end
         h_sequencer_write :
-        assert (u_reconf.seq_valid_r == (kind_r == KIND_L_CHANGE && age_r <= AGE_W'(PATTERNS)));
+        assert (u_top.u_reconf.seq_valid_r == (kind_r == KIND_L_CHANGE && age_r <= AGE_W'(PATTERNS)));
       end else begin
         h_idle_phase :
-        assert (u_reconf.phase_r == PHASE_IDLE && u_reconf.count_r == '0 && !u_reconf.seq_valid_r);
+        assert (u_top.u_reconf.phase_r == PHASE_IDLE && u_top.u_reconf.count_r == '0 && !u_top.u_reconf.seq_valid_r);
       end
 
       if (in_load) begin
-        h_train_served : assert (u_train.served_r && u_train.retrain_pending_r == retrain_seen_r);
-        h_train_loading : assert (u_train.loading_r == (age_r < AGE_W'(SWAP_LOAD)));
+        h_train_served :
+        assert (u_top.u_train.served_r && u_top.u_train.retrain_pending_r == retrain_seen_r);
+        h_train_loading : assert (u_top.u_train.loading_r == (age_r < AGE_W'(SWAP_LOAD)));
         if (age_r < AGE_W'(SWAP_LOAD)) begin
           h_train_slot :
-          assert (u_train.position_r < LOAD_WRITE_GAP
-                                 && AGE_W'(u_train.slot_r) * AGE_W'(LOAD_WRITE_GAP)
-                                 + AGE_W'(u_train.position_r) == age_r);
-          if (u_train.slot_r != '0)
+          assert (u_top.u_train.position_r < LOAD_WRITE_GAP
+                                 && AGE_W'(u_top.u_train.slot_r) * AGE_W'(LOAD_WRITE_GAP)
+                                 + AGE_W'(u_top.u_train.position_r) == age_r);
+          if (u_top.u_train.slot_r != '0)
             h_train_divide :
-            assert (AGE_W'(u_train.divide_pattern_r) == AGE_W'(u_train.slot_r) - 1'b1);
+            assert (AGE_W'(u_top.u_train.divide_pattern_r) == AGE_W'(u_top.u_train.slot_r) - 1'b1);
         end
         h_train_write : assert (train_write.valid == write_age);
         if (write_age)
@@ -407,8 +411,8 @@ module reconf_proof
           assert (train_write.pattern == pattern_t'(load_offset / AGE_W'(LOAD_WRITE_GAP)));
       end else begin
         h_train_rest :
-        assert (!u_train.served_r && !u_train.loading_r
-                               && !u_train.retrain_pending_r && !train_write.valid);
+        assert (!u_top.u_train.served_r && !u_top.u_train.loading_r
+                               && !u_top.u_train.retrain_pending_r && !train_write.valid);
       end
     end
   end
