@@ -5,27 +5,19 @@
 module shadow_proof
   import eru_pkg::*;
 (
-    input logic                             i_clk,
-    input logic                             i_rst_n,
-    // APB4
-    input logic                             i_psel,
-    input logic                             i_penable,
-    input logic                             i_pwrite,
-    input logic          [  APB_ADDR_W-1:0] i_paddr,
-    input logic          [  APB_DATA_W-1:0] i_pwdata,
-    input logic          [APB_DATA_W/8-1:0] i_pstrb,
-    // trainer and tracker
-    input logic                             i_load_request,
-    input table_write_t                     i_train_write,
-    input logic                             i_track_request,
-    input table_write_t                     i_track_write,
-    // status of other units
-    input train_status_t                    i_train_status,
-    input mon_counters_t                    i_mon_counters,
-    input logic                             i_mon_locked,
-    input logic                             i_ingress_los,
-    input logic                             i_ingress_stuck,
-    input irq_t                             i_events
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_test_en,
+    input logic                        i_adc_valid,
+    input logic                        i_adc_los,
+    input logic [SAMPLES*SAMPLE_W-1:0] i_adc_data,
+    input logic                        i_psel,
+    input logic                        i_penable,
+    input logic                        i_pwrite,
+    input logic [      APB_ADDR_W-1:0] i_paddr,
+    input logic [      APB_DATA_W-1:0] i_pwdata,
+    input logic [    APB_DATA_W/8-1:0] i_pstrb,
+    input logic [                 2:0] i_pprot
 );
 
 `ifdef ERU_REDUCED
@@ -40,86 +32,59 @@ module shadow_proof
   // Design under proof
   // ===========================================================================
 
-  logic                            pready;
-  logic           [APB_DATA_W-1:0] prdata;
-  logic                            pslverr;
-  logic                            irq;
-  cfg_t                            cfg;
-  host_req_t                       host_req;
-  table_write_t                    host_write;
-  logic                            host_write_ready;
-  table_t         [           1:0] banks;
-  epoch_t         [           1:0] epochs;
-  table_info_t                     table_info;
-  table_write_t                    table_write;
-  table_ctrl_t                     table_ctrl;
-  reconf_status_t                  status;
-  logic                            load_grant;
-  logic                            track_applied;
-  logic                            serve;
-  irq_t                            reconf_events;
+  logic                    dec_valid;
+  logic                    dec_squelch;
+  epoch_t                  dec_epoch;
+  logic   [   SYMBOLS-1:0] dec_data;
+  logic                    pready;
+  logic   [APB_DATA_W-1:0] prdata;
+  logic                    pslverr;
+  logic                    irq;
 
-  eru_regs u_regs (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_psel            (i_psel),
-      .i_penable         (i_penable),
-      .i_pwrite          (i_pwrite),
-      .i_paddr           (i_paddr),
-      .i_pwdata          (i_pwdata),
-      .i_pstrb           (i_pstrb),
-      .i_pprot           (3'b000),
-      .o_pready          (pready),
-      .o_prdata          (prdata),
-      .o_pslverr         (pslverr),
-      .o_irq             (irq),
-      .o_cfg             (cfg),
-      .o_host_req        (host_req),
-      .o_host_write      (host_write),
-      .i_host_write_ready(host_write_ready),
-      .i_banks           (banks),
-      .i_table_info      (table_info),
-      .i_reconf_status   (status),
-      .i_train_status    (i_train_status),
-      .i_mon_counters    (i_mon_counters),
-      .i_mon_locked      (i_mon_locked),
-      .i_ingress_los     (i_ingress_los),
-      .i_ingress_stuck   (i_ingress_stuck),
-      .i_events          (i_events | reconf_events)
+  eru_top u_top (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_adc_valid  (i_adc_valid),
+      .i_adc_los    (i_adc_los),
+      .i_adc_data   (i_adc_data),
+      .o_dec_valid  (dec_valid),
+      .o_dec_squelch(dec_squelch),
+      .o_dec_epoch  (dec_epoch),
+      .o_dec_data   (dec_data),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .o_irq        (irq)
   );
 
-  eru_table u_table (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_test_en(1'b0),
-      .i_write  (table_write),
-      .i_ctrl   (table_ctrl),
-      .o_banks  (banks),
-      .o_epochs (epochs),
-      .o_info   (table_info)
-  );
+  // Nets of the top read by the properties
+  table_write_t   host_write;
+  table_write_t   table_write;
+  table_ctrl_t    table_ctrl;
+  reconf_status_t status;
+  logic           serve;
+  logic           load_grant;
+  table_write_t   train_write;
+  table_write_t   track_write;
+  logic           track_applied;
 
-  eru_reconf u_reconf (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg             (cfg),
-      .i_host_req        (host_req),
-      .i_host_write      (host_write),
-      .o_host_write_ready(host_write_ready),
-      .i_load_request    (i_load_request),
-      .o_load_grant      (load_grant),
-      .i_train_write     (i_train_write),
-      .i_track_request   (i_track_request),
-      .i_track_write     (i_track_write),
-      .o_track_applied   (track_applied),
-      .i_banks           (banks),
-      .i_table_info      (table_info),
-      .o_table_write     (table_write),
-      .o_table_ctrl      (table_ctrl),
-      .o_status          (status),
-      .o_serve           (serve),
-      .o_events          (reconf_events)
-  );
+  assign host_write    = u_top.host_write;
+  assign table_write   = u_top.table_write;
+  assign table_ctrl    = u_top.table_ctrl;
+  assign status        = u_top.reconf_status;
+  assign serve         = u_top.serve;
+  assign load_grant    = u_top.load_grant;
+  assign train_write   = u_top.train_write;
+  assign track_write   = u_top.track_write;
+  assign track_applied = u_top.track_applied;
 
   // ===========================================================================
   // Environment
@@ -144,7 +109,8 @@ module shadow_proof
   end
 
   // APB4 master: a setup cycle before every access, and an access that is
-  // not ready is held unchanged. The trainer and tracker name their sources.
+  // not ready is held unchanged. The outputs of the trainer and tracker are
+  // cut to free values, and each names its own source.
   always_comb begin
     if (first_r) assume (!i_rst_n);
     if (i_penable) assume (i_psel);
@@ -153,8 +119,8 @@ module shadow_proof
       assume (i_psel && i_penable && i_paddr == held_addr_r && i_pwdata == held_data_r
               && i_pstrb == held_strobes_r && i_pwrite == held_write_r);
     end
-    assume (i_train_write.src == SRC_TRAIN);
-    assume (i_track_write.src == SRC_TRACK);
+    assume (train_write.src == SRC_TRAIN);
+    assume (track_write.src == SRC_TRACK);
   end
 
   // ===========================================================================
@@ -169,12 +135,12 @@ module shadow_proof
   logic track_writes;
   logic [2:0] writers;
 
-  assign access = i_psel && i_penable && u_regs.live_r;
+  assign access = i_psel && i_penable && u_top.u_regs.live_r;
   assign shadow_write = access && i_pwrite && i_paddr[1:0] == 2'b00 && &i_pstrb
       && i_paddr >= SHADOW_BASE && i_paddr < SHADOW_BASE + APB_ADDR_W'(4 * PATTERNS);
 
-  assign sequencer_writes = u_reconf.seq_valid_r;
-  assign train_writes = i_train_write.valid && u_reconf.loading;
+  assign sequencer_writes = u_top.u_reconf.seq_valid_r;
+  assign train_writes = train_write.valid && u_top.u_reconf.loading;
   assign host_writes = host_write.valid && pready;
   assign track_writes = track_applied;
   assign writers = 3'(sequencer_writes) + 3'(train_writes) + 3'(host_writes) + 3'(track_writes);
@@ -196,9 +162,9 @@ module shadow_proof
       a_one_writer : assert (writers <= 3'd1);
       a_port_owned : assert (table_write.valid == (writers == 3'd1));
       if (sequencer_writes) a_port_sequencer : assert (table_write.src == SRC_SEQUENCER);
-      if (train_writes) a_port_train : assert (table_write == i_train_write);
+      if (train_writes) a_port_train : assert (table_write == train_write);
       if (host_writes) a_port_host : assert (table_write == host_write);
-      if (track_writes) a_port_track : assert (table_write == i_track_write);
+      if (track_writes) a_port_track : assert (table_write == track_write);
 
       // sequencer and trainer only while locked, host and tracker only while unlocked
       if (sequencer_writes || train_writes) a_locked_writers : assert (status.busy);
@@ -233,7 +199,10 @@ module shadow_proof
   logic staged_loss_r;
 
   assign served = {
-    u_reconf.serve_track, u_reconf.serve_load, u_reconf.serve_commit, u_reconf.serve_l_change
+    u_top.u_reconf.serve_track,
+    u_top.u_reconf.serve_load,
+    u_top.u_reconf.serve_commit,
+    u_top.u_reconf.serve_l_change
   };
 
   always_ff @(posedge i_clk) begin
@@ -241,7 +210,7 @@ module shadow_proof
     serve_r <= i_rst_n && serve;
     copy_r <= i_rst_n && table_ctrl.copy;
     host_writes_r <= i_rst_n && host_writes;
-    staged_loss_r <= i_rst_n && status.staging && (u_reconf.serve_l_change || u_reconf.serve_load);
+    staged_loss_r <= i_rst_n && status.staging && (u_top.u_reconf.serve_l_change || u_top.u_reconf.serve_load);
   end
 
   always_ff @(posedge i_clk) begin
@@ -249,7 +218,7 @@ module shadow_proof
       a_one_kind : assert ((served & (served - 1'b1)) == '0);
       a_serve_unlocked : assert (!(serve && status.busy));
       a_serve_no_host_write : assert (!(serve && host_write.valid));
-      a_grant_is_serve : assert (load_grant == u_reconf.serve_load);
+      a_grant_is_serve : assert (load_grant == u_top.u_reconf.serve_load);
       // BUSY rises only after a serve and falls only after a copy
       if (status.busy && !locked_r) a_lock_by_serve : assert (serve_r);
       if (!status.busy && locked_r) a_unlock_by_copy : assert (copy_r);
@@ -257,7 +226,8 @@ module shadow_proof
 
       // host staging: no tracker commit while it lasts, and an L change or
       // a load served during it discards it
-      if (status.staging) a_staging_no_track : assert (!status.pend_track && !u_reconf.serve_track);
+      if (status.staging)
+        a_staging_no_track : assert (!status.pend_track && !u_top.u_reconf.serve_track);
       if (host_writes_r) a_host_write_stages : assert (status.staging && !status.pend_track);
       if (staged_loss_r) begin
         a_staging_lost : assert (status.staging_lost && !status.staging && !status.pend_commit);
@@ -285,28 +255,30 @@ module shadow_proof
   always_ff @(posedge i_clk) elapsed_r <= elapsed;
 
   always_comb begin
-    elapsed = WAIT_W'(u_reconf.count_r);
-    if (u_reconf.phase_r == PHASE_DRAIN && u_reconf.kind_r == KIND_L_CHANGE)
-      elapsed = WAIT_W'(u_reconf.count_r) + WAIT_W'(PATTERNS);
-    if (u_reconf.phase_r == PHASE_DRAIN && u_reconf.kind_r == KIND_LOAD)
-      elapsed = WAIT_W'(u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
+    elapsed = WAIT_W'(u_top.u_reconf.count_r);
+    if (u_top.u_reconf.phase_r == PHASE_DRAIN && u_top.u_reconf.kind_r == KIND_L_CHANGE)
+      elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(PATTERNS);
+    if (u_top.u_reconf.phase_r == PHASE_DRAIN && u_top.u_reconf.kind_r == KIND_LOAD)
+      elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
-      case (u_reconf.phase_r)
-        PHASE_IDLE: h_idle : assert (u_reconf.count_r == '0);
+      case (u_top.u_reconf.phase_r)
+        PHASE_IDLE: h_idle : assert (u_top.u_reconf.count_r == '0);
         PHASE_WRITE:
         h_write :
-        assert (u_reconf.kind_r == KIND_L_CHANGE
-            && u_reconf.count_r != '0 && u_reconf.count_r <= PATTERNS);
+        assert (u_top.u_reconf.kind_r == KIND_L_CHANGE
+            && u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= PATTERNS);
         PHASE_LOAD:
         h_load :
-        assert (u_reconf.kind_r == KIND_LOAD
-            && u_reconf.count_r != '0 && u_reconf.count_r <= LOAD_SWAP);
-        default: h_drain : assert (u_reconf.count_r != '0 && u_reconf.count_r <= DRAIN_LAST);
+        assert (u_top.u_reconf.kind_r == KIND_LOAD
+            && u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= LOAD_SWAP);
+        default:
+        h_drain : assert (u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= DRAIN_LAST);
       endcase
-      h_sequencer_write : assert (u_reconf.seq_valid_r == (u_reconf.phase_r == PHASE_WRITE));
+      h_sequencer_write :
+      assert (u_top.u_reconf.seq_valid_r == (u_top.u_reconf.phase_r == PHASE_WRITE));
       h_wait : assert (wait_r <= (locked_r ? elapsed_r : '0));
     end
   end
