@@ -321,6 +321,10 @@ module eru_ingress
   // Assertions
   // ===========================================================================
 
+  // The proof front end takes no implication or delay, so these run in the
+  // simulators only.
+`ifndef FORMAL
+
   // a flush marks a cycle in which no word was accepted
   a_flush_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_flush));
@@ -345,5 +349,7 @@ module eru_ingress
 
   a_accept_to_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##INGRESS_LAT o_valid);
+
+`endif
 
 endmodule
