@@ -6,7 +6,7 @@ reach
 prove: mode prove
 prove: depth 4
 reach: mode cover
-reach: depth 40
+reach: depth 44
 
 [engines]
 prove: smtbmc yices
@@ -14,12 +14,12 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --blackboxed-module eru_ingress --top epoch_proof eru_pkg.sv eru_clock_gate.sv eru_regs.sv eru_ingress.sv eru_window.sv eru_table.sv eru_bmu_step.sv eru_bmu.sv eru_acs4.sv eru_trellis.sv eru_merge.sv eru_egress.sv eru_prbs31.sv eru_train_divide.sv eru_train.sv eru_track.sv eru_mon_counter.sv eru_mon.sv eru_reconf.sv eru_top.sv epoch_proof.sv
+read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --top epoch_proof eru_pkg.sv eru_clock_gate.sv eru_regs.sv eru_ingress.sv eru_window.sv eru_table.sv eru_bmu_step.sv eru_bmu.sv eru_acs4.sv eru_trellis.sv eru_merge.sv eru_egress.sv eru_prbs31.sv eru_train_divide.sv eru_train.sv eru_track.sv eru_mon_counter.sv eru_mon.sv eru_reconf.sv eru_top.sv epoch_proof.sv
 hierarchy -top epoch_proof
 proc
 flatten
-# The ingress and the ACS leaves are read as black boxes, so their outputs
-# become free values here.
+# The ACS leaves are read as black boxes, so their outputs become free values
+# here.
 cutpoint -blackbox
 cutpoint w:*u_table.g_bank*.entries_r
 cutpoint w:u_top.u_egress.word_bits_r
