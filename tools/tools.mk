@@ -93,6 +93,36 @@ synth-top-%:
 	  else echo pass > $(SYN_DIR)/$*/status.txt; fi
 
 # =============================================================================
+# Whole-path timing
+# =============================================================================
+
+# The shipped netlist is timed whole by laypnr's static timer, linked from
+# Liberty alone with ideal clocks and no wire load. Linked whole it needs more
+# than the memory bound, so each neighbourhood of the neighbourhood file is
+# linked with the other units boxed, and every path is timed whole in at
+# least one of them.
+synth-timing-%:
+	@mkdir -p $(TIMING_DIR)/$*
+	@rm -f $(TIMING_DIR)/$*/{status,timing,paths,time}.txt $(TIMING_DIR)/$*/netlist.v
+	@echo "synth timing $*"
+	@set -f; fail() { echo "fail: $$1" > $(TIMING_DIR)/$*/status.txt; cat $(TIMING_DIR)/$*/status.txt; exit 1; }; \
+	  grep -qx pass $(TIMING_SOURCE)/status.txt 2>/dev/null && test -f $(TIMING_NETLIST) || fail "no shipped netlist"; \
+	  rules=$$(sed -e 's/#.*//' $(TIMING_HOODS) | awk -v name=$* '$$1 == name {$$1 = ""; print}'); \
+	  [ -n "$$rules" ] || fail "no neighbourhood $*"; \
+	  rc=0; $(PYTHON) syn/neighbourhood.py $(TIMING_NETLIST) eru_top $(TIMING_DIR)/$*/netlist.v $$rules \
+	    > $(TIMING_DIR)/$*/units.txt 2>&1 || rc=$$?; \
+	  [ $$rc -eq 0 ] || fail "netlist not stitched, exit $$rc"; \
+	  rc=0; ( ulimit -v $(TIMING_MEMORY_KB); env MALLOC_ARENA_MAX=1 TIMING_TOP=eru_top \
+	    TIMING_NETLIST=$(TIMING_DIR)/$*/netlist.v TIMING_SDC=$(SYN_SDC) TIMING_LIBS="$(SYN_LIBS)" \
+	    TIMING_BORDERS=$(SYN_BOUNDARIES_shipped) TIMING_BUDGETS=$(PNR_SDC) TIMING_PORT_PATHS=$(TIMING_PORT_PATHS) \
+	    TIMING_OUT=$(TIMING_DIR)/$* TIMING_THREADS=$(TIMING_THREADS) \
+	    $(SYN_TIME) -o $(TIMING_DIR)/$*/time.txt $(LAYPNR) -exit syn/timing.tcl \
+	    > $(TIMING_DIR)/$*/timing.log 2>&1 ) || rc=$$?; \
+	  [ $$rc -eq 0 ] || fail "timer exit $$rc, see $(TIMING_DIR)/$*/timing.log"; \
+	  test -s $(TIMING_DIR)/$*/timing.txt || fail "no timing report"; \
+	  echo pass > $(TIMING_DIR)/$*/status.txt; cat $(TIMING_DIR)/$*/status.txt
+
+# =============================================================================
 # Netlist simulation
 # =============================================================================
 
