@@ -32,6 +32,7 @@ help:
 	@echo "make coverage line and branch coverage of every test, cover points, at least 90 %"
 	@echo "make elab     elaboration check for latches, loops, undriven and multiply driven nets"
 	@echo "make synth    unit synthesis and the hierarchical top at 388.8 MHz, slow corner"
+	@echo "make synth-timing  whole paths of the shipped top netlist across unit borders"
 	@echo "make gatesim  reduced top netlist from X in the simulator: reset and replay"
 	@echo "make pnr      layout of every unit alone, slow and fast corners, and equivalence of the routed netlists"
 	@echo "make pnr-units  layout of the widest units alone, slow and fast corners"
@@ -342,14 +343,30 @@ SYN_KEEP_reduced        = $(SYN_KEEP)
 SYN_DEFINES_reduced    := ERU_REDUCED
 SYN_BOUNDARIES_reduced := syn/eru_top.boundaries
 
-# Units run in parallel, then the hierarchical runs one at a time to bound
-# memory.
-.PHONY: synth
+# Whole-path timing of the shipped netlist, by neighbourhood
+TIMING_DIR       = $(SYN_DIR)/timing
+TIMING_SOURCE    = $(SYN_DIR)/shipped
+TIMING_NETLIST   = $(TIMING_SOURCE)/eru_top.v
+TIMING_HOODS    := syn/eru_top.neighbourhoods
+TIMING_THREADS  ?= 3
+TIMING_MEMORY_KB ?= 12000000
+TIMING_PORT_PATHS ?= 20
+NEIGHBOURHOODS   = $(shell sed -e 's/\#.*//' $(TIMING_HOODS) | awk 'NF {print $$1}')
+
+# Units run in parallel, then the hierarchical runs and the neighbourhoods
+# one at a time to bound memory.
+.PHONY: synth synth-timing
 synth:
 	@rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
 	@$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS))
 	@for top in $(SYN_TOPS); do $(MAKE) --no-print-directory synth-top-$$top || true; done
-	@$(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS) --tops $(SYN_TOPS)
+	@rc=0; $(MAKE) --no-print-directory synth-timing || rc=1; \
+	  $(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS) --tops $(SYN_TOPS) || rc=1; exit $$rc
+
+synth-timing:
+	@rm -rf $(TIMING_DIR) && mkdir -p $(TIMING_DIR)
+	@for hood in $(NEIGHBOURHOODS); do $(MAKE) --no-print-directory synth-timing-$$hood || true; done
+	@$(PYTHON) syn/borders.py $(TIMING_DIR) $(TIMING_HOODS) $(SYN_BOUNDARIES_shipped)
 
 # =============================================================================
 # Netlist simulation
