@@ -282,6 +282,69 @@ array set port_kind {
   }
 }
 
+# Ports whose neighbours need more than their kind allows, from the
+# whole-path timing of the shipped top: the latest arrival at an input, and
+# the time that the paths need beyond an output. The top is timed without
+# wires, so one route is added to each figure.
+array set top_need {
+  eru_bmu.i_table_ctrl         1080
+  eru_bmu.o_table_info         1732
+  eru_bmu.o_tag                1299
+  eru_egress.i_tag              499
+  eru_egress.o_tap             1153
+  eru_ingress.o_clip_count     1691
+  eru_ingress.o_flags           434
+  eru_ingress.o_flush          1253
+  eru_ingress.o_valid          1709
+  eru_merge.i_bwd_metrics       365
+  eru_merge.i_fwd_metrics       376
+  eru_merge.o_tag               545
+  eru_mon.i_tap                 750
+  eru_reconf.o_events           568
+  eru_reconf.o_load_grant       529
+  eru_reconf.o_table_ctrl       958
+  eru_reconf.o_track_applied    610
+  eru_regs.i_events            1102
+  eru_regs.o_host_req          1373
+  eru_regs.o_host_write        1179
+  eru_table.i_ctrl             1080
+  eru_table.o_info             1732
+  eru_track.i_applied          1178
+  eru_track.i_serve            1075
+  eru_track.i_tap               750
+  eru_track.o_commit_request    956
+  eru_train.i_load_grant        990
+  eru_train.i_tap               750
+  eru_train.o_load_request      948
+  eru_window.o_tag              441
+}
+
+# Budget of each port, that of its kind unless the top needs more
+foreach candidate [array names port_kind] {
+  foreach {name kind} $port_kind($candidate) {
+    if {[string match i_* $name]} {
+      if {![info exists arrival($kind)]} {
+        error "eru.sdc: unknown input kind $kind of $candidate $name"
+      }
+      set budget $arrival($kind)
+    } else {
+      if {![info exists required($kind)]} {
+        error "eru.sdc: unknown output kind $kind of $candidate $name"
+      }
+      set budget $required($kind)
+    }
+    if {[info exists top_need($candidate.$name)]} {
+      set budget [expr {max($budget, $top_need($candidate.$name) + $route_max)}]
+    }
+    set port_budget($candidate.$name) $budget
+  }
+}
+foreach key [array names top_need] {
+  if {![info exists port_budget($key)]} {
+    error "eru.sdc: no port $key for the need of the top"
+  }
+}
+
 # The unit is the one whose ports are exactly those of the design
 set design_ports [delete_from_list [concat [all_inputs] [all_outputs]] [get_ports -quiet {i_clk i_*_clk}]]
 set units {}
@@ -354,17 +417,11 @@ foreach {name kind} $port_kind($unit) {
   set covered [concat $covered $ports]
 
   if {[string match i_* $name]} {
-    if {![info exists arrival($kind)]} {
-      error "eru.sdc: unknown input kind $kind of $name"
-    }
-    set_input_delay -max $arrival($kind) -clock core_clock {*}$reference $ports
+    set_input_delay -max $port_budget($unit.$name) -clock core_clock {*}$reference $ports
     set_input_delay -min $launch_min     -clock core_clock {*}$reference $ports
     set_driving_cell -lib_cell $driving_cell -pin Y $ports
   } else {
-    if {![info exists required($kind)]} {
-      error "eru.sdc: unknown output kind $kind of $name"
-    }
-    set_output_delay -max $required($kind)     -clock core_clock {*}$reference $ports
+    set_output_delay -max $port_budget($unit.$name) -clock core_clock {*}$reference $ports
     set_output_delay -min [expr {-$capture_hold}] -clock core_clock {*}$reference $ports
     set_load $output_load $ports
   }
