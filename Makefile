@@ -128,8 +128,17 @@ VLT_FAIL      := %(Error|Fatal)|Assertion failed
 LOW_PRIORITY  := nice -n 10
 
 # Unit testbenches run for seconds, so -O1 is used. It compiles in about a
-# third of the time of the default -Os and the models run no slower.
-VLT_UNIT_OPT  := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# third of the time of the default -Os and the models run no slower. The
+# mutant runner asks for -O0, which halves the compile again and leaves every
+# unit run within seconds.
+UNIT_OPT      ?= -O1
+VLT_UNIT_OPT   = -MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# VLT_UNIT_GROUPS=0 compiles every generated file on its own instead of in
+# one group a build job. The mutant runner sets it, so that the compiler
+# cache holds every unchanged file of a patched copy.
+VLT_UNIT_GROUPS ?=
+VLT_UNIT_SPLIT = $(if $(VLT_UNIT_GROUPS),--output-groups $(VLT_UNIT_GROUPS))
 RUN_ARGS       = +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 TOP_RUNNER    := $(wildcard dv/tb/run_top.sh)
 
@@ -198,7 +207,7 @@ unit-%:
 unit-build:
 	@mkdir -p $(OUT)/unit/$(UNIT) $(dir $(STATUS))
 	@rm -f $(STATUS).status $(STATUS).seconds $(OUT)/unit/$(UNIT)/Vtb_$(UNIT)
-	@(cd $(SRC) && $(LOW_PRIORITY) $(VERILATOR) $(VLT_FLAGS) $(VLT_UNIT_OPT) $(COVERAGE_FLAGS) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
+	@(cd $(SRC) && $(LOW_PRIORITY) $(VERILATOR) $(VLT_FLAGS) $(VLT_UNIT_OPT) $(VLT_UNIT_SPLIT) $(COVERAGE_FLAGS) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
 	    --Mdir $(abspath $(OUT))/unit/$(UNIT) -o Vtb_$(UNIT)) > $(OUT)/unit/$(UNIT)/build.log 2>&1 \
 	  || echo "BUILD_ERROR see $(OUT)/unit/$(UNIT)/build.log" > $(STATUS).status
 

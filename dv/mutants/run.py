@@ -4,12 +4,13 @@
 # =============================================================================
 
 import argparse
-import concurrent.futures
+import heapq
 import os
 import pathlib
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -77,7 +78,11 @@ def run_test(test, source, out, timeout):
     status = out / "result"
     # Mutant builds carry no coverage, which only slows them, even when the
     # test command asks for coverage of its own runs.
-    common = [f"SRC={source}", f"OUT={out}", f"VLT_JOBS={VLT_JOBS}", "COVERAGE="]
+    # Every generated file is compiled on its own and without optimization, so
+    # that a mutant build finds the unchanged objects of its baseline in the
+    # compiler cache and compiles the rest quickly.
+    common = [f"SRC={source}", f"OUT={out}", f"VLT_JOBS={VLT_JOBS}", "VLT_UNIT_GROUPS=0", "UNIT_OPT=-O0",
+              "COVERAGE="]
     try:
         if test.startswith("formal_"):
             return run_proof(test[7:], source, out, timeout)
@@ -181,6 +186,54 @@ def prepare_copy(row):
 
 
 # =============================================================================
+# Scheduling
+# =============================================================================
+
+def run_in_slots(slots, jobs):
+    """Run (key, job) pairs in slots, the ready job of the smallest key first.
+    A job returns further (key, job) pairs, which become ready when it ends."""
+    ready = []
+    state = {"running": 0, "order": 0}
+    lock = threading.Condition()
+
+    def push(key, job):
+        heapq.heappush(ready, (key, state["order"], job))
+        state["order"] += 1
+
+    def slot():
+        while True:
+            with lock:
+                while not ready and state["running"]:
+                    lock.wait()
+                if not ready:
+                    return
+                job = heapq.heappop(ready)[2]
+                state["running"] += 1
+            follow = []
+            try:
+                follow = job()
+            except Exception as error:
+                print(f"mutants: runner error {error!r}", flush=True)
+            finally:
+                with lock:
+                    state["running"] -= 1
+                    lock.notify_all()
+            with lock:
+                for key, next_job in follow:
+                    push(key, next_job)
+                lock.notify_all()
+
+    with lock:
+        for key, job in jobs:
+            push(key, job)
+    threads = [threading.Thread(target=slot) for _ in range(slots)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -192,9 +245,12 @@ def main():
     parser.add_argument("--timeout", type=int, default=0, help="seconds per test run, 0 for 10x baseline")
     args = parser.parse_args()
 
-    parallel = max(1, args.jobs // 2)
-    VLT_JOBS = max(1, args.jobs // parallel)
-    TOP_JOBS = max(1, args.jobs // parallel)
+    # One build job a slot, because Verilator's conversion runs mostly on one
+    # thread and a mutant build recompiles few files. A top-level build takes
+    # the cores of half the slots.
+    slots = max(1, args.jobs)
+    VLT_JOBS = 1
+    TOP_JOBS = max(1, args.jobs // 2)
     BUILD_LIMIT = 3600
 
     rows = read_table()
@@ -207,42 +263,55 @@ def main():
         problems.append(f"{len(waivers)} waivers, at most {WAIVER_LIMIT} allowed")
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # Baselines on the clean sources
-    tests = sorted({row["test"] for row in rows if testbench_exists(row["test"])})
-    def baseline(test):
-        start = time.monotonic()
-        verdict, detail, seconds = run_test(test, ROOT, WORK / "baseline" / test, 3600)
-        print(f"baseline {test}: {verdict} {detail} (run {seconds} s, in all {time.monotonic() - start:.0f} s)",
-              flush=True)
-        return verdict, detail, seconds
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        baselines = dict(zip(tests, pool.map(baseline, tests)))
+    baselines = {}
+    results = [None] * len(rows)
 
     # Mutants
-    def one(row):
+    def one(index):
+        row = rows[index]
         test = row["test"]
-        if not testbench_exists(test):
-            return "pending", f"no testbench for {test}"
         if baselines[test][0] != "PASS":
-            return "error", f"{test} fails on clean sources: {baselines[test][0]}"
+            results[index] = "error", f"{test} fails on clean sources: {baselines[test][0]}"
+            return []
         source, note = prepare_copy(row)
         if source is None:
-            return "error", note
+            results[index] = "error", note
+            return []
         timeout = args.timeout or max(120, int(10 * baselines[test][2]))
         verdict, detail, _ = run_test(test, source, WORK / row["id"], timeout)
         outcome = {"FAIL": "killed", "PASS": "survived", "BUILD_ERROR": "does not build"}.get(verdict, "error")
-        return outcome, " ".join(part for part in (note, verdict if outcome == "error" else "", detail) if part)
+        results[index] = outcome, " ".join(part for part in (note, verdict if outcome == "error" else "", detail)
+                                           if part)
+        return []
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        results = list(pool.map(one, rows))
+    # Baselines on the clean sources. A mutant build takes about as long as
+    # its baseline, so the rows of the slowest baselines start first and the
+    # slots finish close together.
+    def baseline(test):
+        start = time.monotonic()
+        verdict, detail, seconds = run_test(test, ROOT, WORK / "baseline" / test, 3600)
+        total = time.monotonic() - start
+        print(f"baseline {test}: {verdict} {detail} (run {seconds} s, in all {total:.0f} s)", flush=True)
+        baselines[test] = verdict, detail, seconds
+        return [((1, -total), lambda index=index: one(index))
+                for index, row in enumerate(rows) if row["test"] == test]
+
+    for index, row in enumerate(rows):
+        if not testbench_exists(row["test"]):
+            results[index] = "pending", f"no testbench for {row['test']}"
+
+    # Simulation baselines build longer than proofs, and all run before any row.
+    tests = sorted({row["test"] for row in rows if testbench_exists(row["test"])})
+    run_in_slots(slots, [((0, test.startswith("formal_"), -sum(row["test"] == test for row in rows)),
+                          lambda test=test: baseline(test)) for test in tests])
 
     # Report
     counts = {}
     failed = 0
     excused = 0  # waived or known survivors, reported as skipped
     lines = []
-    for row, (outcome, detail) in zip(rows, results):
+    for row, result in zip(rows, results):
+        outcome, detail = result or ("error", "the runner gave no result")
         excuse = ""
         if outcome == "survived" and row["id"] in waivers:
             excuse = f"waived: {waivers[row['id']]}"
