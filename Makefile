@@ -129,8 +129,8 @@ LOW_PRIORITY  := nice -n 10
 
 # Unit testbenches run for seconds, so -O1 is used. It compiles in about a
 # third of the time of the default -Os and the models run no slower. The
-# mutant runner asks for -O0, which halves the compile again and leaves every
-# unit run within seconds.
+# mutant runner asks for -O0, which halves the compile again and keeps every
+# unit run under a minute.
 UNIT_OPT      ?= -O1
 VLT_UNIT_OPT   = -MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
@@ -151,8 +151,8 @@ COVERAGE_DATA  = $(OUT)/coverage
 COVERAGE_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user)
 COVERAGE_ARGS  = $(if $(COVERAGE),+verilator+coverage+file+$(abspath $(COVERAGE_DATA))/$(1).dat)
 
-# The mutant runner's unit builds then take the flags of the test's builds,
-# so that its baselines can come from the compiler cache.
+# Sub-makes see the same setting. The mutant runner clears it, because its
+# builds need no coverage.
 export COVERAGE
 
 # Sources come from SRC and objects go to OUT, so that the mutant runner can
