@@ -241,7 +241,7 @@ def main():
     global VLT_JOBS, TOP_JOBS, BUILD_LIMIT
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="rows to run, all by default")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=0, help="seconds per test run, 0 for 10x baseline")
     args = parser.parse_args()
 
