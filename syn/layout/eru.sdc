@@ -319,6 +319,15 @@ array set top_need {
   eru_window.o_tag              441
 }
 
+# Inputs whose estimate of their kind is replaced by the latest arrival that
+# the whole-path timing of the top measures, plus one route. The host write
+# reaches the sequencer 543 ps earlier than the host decode estimate says,
+# and the feed-through from it to the table control must also meet the
+# top's need after o_table_ctrl.
+array set top_arrival {
+  eru_reconf.i_host_write       800
+}
+
 # Budget of each port, that of its kind unless the top needs more
 foreach candidate [array names port_kind] {
   foreach {name kind} $port_kind($candidate) {
@@ -333,13 +342,16 @@ foreach candidate [array names port_kind] {
       }
       set budget $required($kind)
     }
+    if {[info exists top_arrival($candidate.$name)]} {
+      set budget [expr {$top_arrival($candidate.$name) + $route_max}]
+    }
     if {[info exists top_need($candidate.$name)]} {
       set budget [expr {max($budget, $top_need($candidate.$name) + $route_max)}]
     }
     set port_budget($candidate.$name) $budget
   }
 }
-foreach key [array names top_need] {
+foreach key [concat [array names top_need] [array names top_arrival]] {
   if {![info exists port_budget($key)]} {
     error "eru.sdc: no port $key for the need of the top"
   }
