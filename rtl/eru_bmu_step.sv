@@ -170,26 +170,25 @@ module eru_bmu_step
   // Radix-4 pair sum
   // ===========================================================================
 
-  // The pattern of symbol k is the window modulo 2^(L+1), so its index is the
-  // only one that depends on L.
-  function automatic int older_pattern(int window, l_t l);
-    int result;
-    result = window % PATTERNS;
-    for (int length = L_MIN; length < L_MAX; length++) begin
-      if (l == l_t'(length)) result = window % (2 ** (length + 1));
-    end
-    return result;
-  endfunction
-
+  // The pattern of symbol k is the window modulo 2^(L+1), so the metric of
+  // the older symbol is the only one that depends on L. It is chosen among
+  // reads at constant indexes, one for each L, so that no read can pass the
+  // end of the table.
   bm4_t [BLOCKS-1:0][DIRECTIONS-1:0][WINDOWS-1:0] bm_nxt;
+  bm_t                                            older_metric;
 
   always_comb begin
     for (int block = 0; block < BLOCKS; block++) begin
       for (int direction = 0; direction < DIRECTIONS; direction++) begin
         for (int window = 0; window < WINDOWS; window++) begin
+          older_metric = metrics[block][direction][0][window%PATTERNS];
+          for (int length = L_MIN; length < L_MAX; length++) begin
+            if (pair_tag_r.l == l_t'(length)) begin
+              older_metric = metrics[block][direction][0][window%(2**(length+1))];
+            end
+          end
           bm_nxt[block][direction][window] =
-              BM4_W'(metrics[block][direction][1][window>>1])
-              + BM4_W'(metrics[block][direction][0][older_pattern(window, pair_tag_r.l)]);
+              BM4_W'(metrics[block][direction][1][window>>1]) + BM4_W'(older_metric);
         end
       end
     end
