@@ -76,10 +76,11 @@ pnr-unit-%:
 # The checker refuses inputs in its working folder and paths through a
 # symbolic link, so the inputs are copied one folder below the real working
 # folder. The stages of the layout synthesis guide the search. Only exit 0
-# passes, because a fault can also end as 2, no answer. Where the reference
+# passes, because a fault can also end as 2, no answer. A reference that
 # holds an unknown, undriven or case-completed value (an index past the end
-# of an array, say), the RTL leaves the result open, so the netlist may give
-# any value there; the verdict then names these findings.
+# of an array, say) fails the unit before the proof, because the RTL then
+# leaves a result open. An unknown that the findings miss is taken as an
+# input, which the netlist must match for every value.
 PNR_EQ_X      := ^(x|z|undriven|full_case|parallel_case) 
 
 pnr-eq-%:
@@ -96,7 +97,9 @@ pnr-eq-%:
 	    $(foreach param,$(PNR_PARAMS_$*),-G $(param)) -o $$eq/in/reference.v --findings $$eq/in/findings.txt \
 	    $(call pnr_sources,$*) ) > $$eq/reference.log 2>&1 || rc=$$?; \
 	  [ $$rc -eq 0 ] && [ -f $$eq/in/reference.v ] || fail "reference not written, exit $$rc"; \
+	  test -f $$eq/in/findings.txt || fail "no reference findings"; \
 	  unknowns=$$(grep -E '$(PNR_EQ_X)' $$eq/in/findings.txt | paste -sd ';' | cut -c1-120 || true); \
+	  [ -z "$$unknowns" ] || fail "reference holds unknowns ($$unknowns)"; \
 	  { echo "input_paths:"; \
 	    echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
 	    echo "  - ['in/netlist.v', 'in/reference.v.boxes']"; \
@@ -104,7 +107,7 @@ pnr-eq-%:
 	    echo "verilog_design2_top: '$(call pnr_top,$*)'"; \
 	    echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$(SYN_LIBS),'$(lib)'))]"; \
 	    echo "mode: replace"; \
-	    if [ -n "$$unknowns" ]; then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
+	    echo "golden_x: free"; \
 	    echo "coarse_cells: true"; \
 	    echo "clock: ['i_clk']"; \
 	    echo "hints: ['in/stages']"; \
@@ -116,5 +119,4 @@ pnr-eq-%:
 	  verdict=$$(grep -m1 -o 'Verdict: .*' $$eq/eqcheck.log | cut -c1-160 || true); \
 	  [ $$rc -eq 0 ] || fail "exit $$rc: $${verdict:-no verdict}"; \
 	  grep -q 'Verdict: EQUIVALENT (exit 0)' $$eq/eqcheck.log || fail "exit 0 without an equivalent verdict"; \
-	  if [ -n "$$unknowns" ]; then echo "pass, RTL unknowns taken as free ($$unknowns)"; else echo pass; fi \
-	    > $$eq/status.txt; cat $$eq/status.txt
+	  echo pass > $$eq/status.txt; cat $$eq/status.txt
