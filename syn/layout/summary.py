@@ -152,8 +152,6 @@ def main():
                     unread.append(f"{master} {pin}: {figure}")
                 elif figure is not None:
                     margin = max(margin, figure)
-        if args.equivalence and values["equivalence"].startswith("pass,"):
-            notes.append(f"{unit}: equivalence {values['equivalence']}")
         if values["masters"]:
             notes.append(f"{unit}: {int(single['xor_cells']):,} XOR2 and XNOR2 cells "
                          f"({', '.join(f'{name} {count}' for name, count in sorted(values['masters'].items()))}), "
@@ -179,7 +177,7 @@ def main():
                 faults.append(f"XOR arcs unread ({unread[0]})")
             if xor_hold is not None and xor_hold < margin:
                 faults.append(f"XOR hold under {margin:.1f}")
-            if args.equivalence and not values["equivalence"].startswith("pass"):
+            if args.equivalence and values["equivalence"] != "pass":
                 faults.append(f"equivalence {values['equivalence']}")
             failures += bool(faults)
             row = [unit, corner, f"{setup:.1f}", f"{hold:.1f}", "-" if xor_hold is None else f"{xor_hold:.1f}",
@@ -187,7 +185,7 @@ def main():
                    f"{int(single['flops']):,}", f"{single['area_um2']:,.0f}",
                    f"{values['minutes']:.1f}", f"{values['peak_gb']:.1f}"]
             if args.equivalence:
-                row.append("pass" if values["equivalence"].startswith("pass") else "fail")
+                row.append("pass" if values["equivalence"] == "pass" else "fail")
                 row.append("-" if values["proof_minutes"] is None else f"{values['proof_minutes']:.1f}")
             row.append("FAIL " + ", ".join(faults) if faults else "met")
             rows.append(row)
