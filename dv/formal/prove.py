@@ -75,15 +75,41 @@ def judge(rc, workdir, log):
 # Main
 # =============================================================================
 
+def descendants(pid):
+    """Every process below pid, read from /proc."""
+    children = {}
+    for entry in pathlib.Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(entry.name))
+    found, queue = [], [pid]
+    while queue:
+        for child in children.get(queue.pop(), []):
+            found.append(child)
+            queue.append(child)
+    return found
+
+
 def run_bounded(command, log, cwd, timeout):
-    """Run sby in a process group of its own, so that a time-out also ends its solvers."""
+    """Run sby in a process group of its own. sby starts each engine in a
+    group of its own, so a time-out ends every process below sby as well."""
     with open(log, "w") as handle:
         process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
                                    start_new_session=True)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            below = descendants(process.pid)
             os.killpg(process.pid, signal.SIGKILL)
+            for pid in below:
+                try:
+                    os.kill(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
             process.wait()
             return None
 
@@ -92,7 +118,8 @@ def run(args):
     source = pathlib.Path(args.src).resolve()
     out = pathlib.Path(args.out).resolve()
     proof = args.proof
-    job = source / "dv/formal" / proof / f"{proof}.sby"
+    job = (pathlib.Path(args.job).resolve() if args.job
+           else source / "dv/formal" / proof / f"{proof}.sby")
     status_path = out / f"{proof}.status"
     seconds_path = out / f"{proof}.seconds"
     workdir = out / proof
@@ -106,7 +133,7 @@ def run(args):
     start = time.monotonic()
     verdicts = []
     if not job.is_file():
-        verdicts.append(("", f"FAIL no job file dv/formal/{proof}/{proof}.sby"))
+        verdicts.append(("", f"FAIL no job file {args.job or f'dv/formal/{proof}/{proof}.sby'}"))
     else:
         local = workdir / f"{proof}.sby"
         local.write_text(rewrite_files(job.read_text(), source))
@@ -146,7 +173,7 @@ def summary(args):
     out = pathlib.Path(args.out)
     passed = failed = 0
     if not args.proofs:
-        print("formal: FAIL no proof found under dv/formal")
+        print(f"{args.label}: FAIL no proof found")
         return 1
     for proof in args.proofs:
         path = out / f"{proof}.status"
@@ -160,7 +187,7 @@ def summary(args):
             passed += 1
         else:
             failed += 1
-    print(f"formal: {passed} passed, {failed} failed")
+    print(f"{args.label}: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
@@ -172,9 +199,11 @@ def main():
     one.add_argument("--src", default=str(ROOT), help="root holding rtl/ and dv/")
     one.add_argument("--out", required=True, help="folder for work folders and verdicts")
     one.add_argument("--timeout", type=float, default=600, help="seconds for all tasks of the proof")
+    one.add_argument("--job", help="job file written elsewhere, its [files] still from the root")
     every = commands.add_parser("summary", help="verdict lines of several proofs")
     every.add_argument("out")
     every.add_argument("proofs", nargs="*")
+    every.add_argument("--label", default="formal", help="name on the closing line")
     args = parser.parse_args()
     return run(args) if args.command == "run" else summary(args)
 
