@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+# =============================================================================
+# jobs.py : write the per-step job files of the spread proof
+# =============================================================================
+
+import argparse
+import pathlib
+import sys
+
+# =============================================================================
+# Sizes
+# =============================================================================
+
+# Steps and legal lengths of each build, as in the package
+SIZES = {
+    "reduced": {"steps": 12, "states": 8, "lengths": (2, 3), "define": "-DERU_REDUCED "},
+    "full": {"steps": 14, "states": 32, "lengths": (2, 3, 4, 5), "define": ""},
+}
+DIRECTIONS = {"forward": 1, "backward": 0}
+ENGINES = {
+    "pdr": "abc pdr",
+    "bitwuzla": "smtbmc bitwuzla",
+    "yices": "smtbmc yices",
+    "boolector": "smtbmc boolector",
+}
+
+# Assertions of each solver call
+GROUPS = {
+    "candidate": ["a_candidate", "a_pair"],
+    "window": ["a_window"],
+    "reach": ["a_reach"],
+}
+ASSERTIONS = sorted({name for names in GROUPS.values() for name in names})
+
+FILES = [
+    "rtl/eru_pkg.sv",
+    "dv/formal/spread/spread_clock_gate.sv",
+    "rtl/eru_acs4.sv",
+    "rtl/eru_trellis.sv",
+    "dv/formal/spread/spread_harness.sv",
+]
+
+
+# =============================================================================
+# Job file
+# =============================================================================
+
+def job_name(size, direction, length, step):
+    return f"spread_{direction}_{size}_l{length}_step{step:02d}"
+
+
+def job_text(size, direction, length, step, engine, depth):
+    sources = " ".join(pathlib.Path(path).name for path in FILES)
+    parameters = f"-G FORWARD={DIRECTIONS[direction]} -G STEP={step} -G LENGTH={length}"
+    # Each group of assertions is a solver call of its own, which the
+    # solvers close far sooner than all groups in one call. At L = 2 every
+    # state is one step from every state and the reach group is empty.
+    groups = [group for group in GROUPS if length > 2 or group != "reach"]
+    lines = ["[tasks]"] + groups + [
+        "",
+        "[options]",
+        "mode prove",
+        f"depth {depth}",
+        "",
+        "[engines]",
+        ENGINES[engine],
+        "",
+        "[script]",
+        f"read_slang -DFORMAL {SIZES[size]['define']}{parameters} {sources} --top spread_harness",
+        "prep -flatten -top spread_harness",
+        "chformal -remove c:*u_acs*",
+    ]
+    for group in groups:
+        others = " ".join(f"c:*{name}" for name in ASSERTIONS if name not in GROUPS[group])
+        lines.append(f"{group}: chformal -remove {others}")
+    # The metric registers of the step before are free, and the harness
+    # assumes that step's window on them. A cut that misses a register is an
+    # error.
+    if step > 0:
+        registers = f"c:*g_step?{step - 1}?.g_state*.u_acs.metric_r"
+        lines.append(f"select -assert-count {SIZES[size]['states']} {registers}")
+        lines.append(f"cutpoint {registers}")
+    lines += ["opt_clean -purge", "", "[files]"] + FILES
+    return "\n".join(lines) + "\n"
+
+
+def selected(args):
+    for size in args.sizes:
+        for direction in args.directions:
+            for length in SIZES[size]["lengths"]:
+                if args.lengths and length not in args.lengths:
+                    continue
+                for step in range(SIZES[size]["steps"]):
+                    if args.steps and step not in args.steps:
+                        continue
+                    yield size, direction, length, step
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out", help="folder for the job files")
+    parser.add_argument("--sizes", nargs="+", choices=SIZES, default=list(SIZES))
+    parser.add_argument("--directions", nargs="+", choices=DIRECTIONS, default=list(DIRECTIONS))
+    parser.add_argument("--lengths", nargs="*", type=int, default=[])
+    parser.add_argument("--steps", nargs="*", type=int, default=[])
+    parser.add_argument("--engine", choices=ENGINES, default="boolector")
+    parser.add_argument("--depth", type=int, default=3)
+    parser.add_argument("--name", help="write the one selected job as <out>/<name>.sby")
+    args = parser.parse_args()
+
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    jobs = list(selected(args))
+    if not jobs or (args.name and len(jobs) != 1):
+        print(f"jobs: {len(jobs)} jobs selected", file=sys.stderr)
+        return 1
+    names = []
+    for size, direction, length, step in jobs:
+        name = args.name or job_name(size, direction, length, step)
+        text = job_text(size, direction, length, step, args.engine, args.depth)
+        if args.name:
+            command = " ".join(sys.argv[1:])
+            text = f"# Written by jobs.py {command}\n\n" + text
+        (out / f"{name}.sby").write_text(text)
+        names.append(name)
+    print(" ".join(names))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
