@@ -40,6 +40,7 @@ help:
 	@echo "make test-reduced  reduced build against its replay case and the register test"
 	@echo "make sva      every testbench and replay case in the second simulator, for the release"
 	@echo "make formal   proofs of the metric compare, epochs, egress and reconfiguration bounds"
+	@echo "make formal-spread  trellis metric spread, every step, direction and L of both builds, outside CI"
 	@echo "make clean    remove $(BUILD)/"
 	@echo "Tool commands live in tools/tools.mk, see tools/README.rst."
 
