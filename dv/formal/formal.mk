@@ -46,7 +46,7 @@ formal-spread:
 	  > $(FORMAL_SPREAD_LIST) || { echo "formal-spread: FAIL job files not written"; exit 1; }
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_SPREAD_JOBS) formal-spread-runs \
 	  FORMAL_SPREAD_NAMES="$$(cat $(FORMAL_SPREAD_LIST))" > $(FORMAL_SPREAD_DIR)/runs.log 2>&1 || true
-	@$(FORMAL_RUN) summary $(FORMAL_SPREAD_DIR) --label formal-spread $$(cat $(FORMAL_SPREAD_LIST))
+	@$(FORMAL_RUN) summary --label formal-spread $(FORMAL_SPREAD_DIR) $$(cat $(FORMAL_SPREAD_LIST))
 
 formal-spread-runs: $(addprefix formal-spread-run-,$(FORMAL_SPREAD_NAMES))
 
