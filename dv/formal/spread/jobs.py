@@ -13,8 +13,8 @@ import sys
 
 # Steps and legal lengths of each build, as in the package
 SIZES = {
-    "reduced": {"steps": 12, "states": 8, "lengths": (2, 3), "define": "-DERU_REDUCED "},
-    "full": {"steps": 14, "states": 32, "lengths": (2, 3, 4, 5), "define": ""},
+    "reduced": {"steps": 12, "lengths": (2, 3), "define": "-DERU_REDUCED "},
+    "full": {"steps": 14, "lengths": (2, 3, 4, 5), "define": ""},
 }
 DIRECTIONS = {"forward": 1, "backward": 0}
 ENGINES = {
@@ -74,11 +74,11 @@ def job_text(size, direction, length, step, engine, depth):
         others = " ".join(f"c:*{name}" for name in ASSERTIONS if name not in GROUPS[group])
         lines.append(f"{group}: chformal -remove {others}")
     # The metric registers of the step before are free, and the harness
-    # assumes that step's window on them. A cut that misses a register is an
-    # error.
+    # assumes that step's window on them. Registers that no live state reads
+    # are gone already, and a cut that misses a live one is an error.
     if step > 0:
         registers = f"c:*g_step?{step - 1}?.g_state*.u_acs.metric_r"
-        lines.append(f"select -assert-count {SIZES[size]['states']} {registers}")
+        lines.append(f"select -assert-min {2 ** length} {registers}")
         lines.append(f"cutpoint {registers}")
     lines += ["opt_clean -purge", "", "[files]"] + FILES
     return "\n".join(lines) + "\n"

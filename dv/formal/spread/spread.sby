@@ -17,7 +17,7 @@ prep -flatten -top spread_harness
 chformal -remove c:*u_acs*
 candidate: chformal -remove c:*a_reach c:*a_window
 window: chformal -remove c:*a_candidate c:*a_pair c:*a_reach
-select -assert-count 8 c:*g_step?0?.g_state*.u_acs.metric_r
+select -assert-min 4 c:*g_step?0?.g_state*.u_acs.metric_r
 cutpoint c:*g_step?0?.g_state*.u_acs.metric_r
 opt_clean -purge
 
