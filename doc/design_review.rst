@@ -43,8 +43,9 @@ it.
      - medium
      - PM_W is sized from the candidate spread 4B, which gives 14 bits
        (interface Section 4.4).
-     - trellis unit test, cone case (``make test``), and the proof of the
-       compare leaf at PM_W = 14 (``compare``, ``make formal``)
+     - trellis unit test, cone case (``make test``), the proof of the
+       compare leaf at PM_W = 14 (``compare``, ``make formal``), and the
+       spread proof of every step (``make formal-spread``)
    * - R3
      - With ENABLE low or no input, a commit waits for a released word that
        never comes, and a following shadow write holds PREADY low for ever.
