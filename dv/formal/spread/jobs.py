@@ -24,7 +24,8 @@ ENGINES = {
     "boolector": "smtbmc boolector",
 }
 
-# Assertions of each solver call
+# Assertions of each solver call. The reach group has one call for every i
+# below R = ceil(L / 2), each removing the others.
 GROUPS = {
     "candidate": ["a_candidate", "a_pair"],
     "window": ["a_window"],
@@ -55,7 +56,8 @@ def job_text(size, direction, length, step, engine, depth):
     # Each group of assertions is a solver call of its own, which the
     # solvers close far sooner than all groups in one call. At L = 2 every
     # state is one step from every state and the reach group is empty.
-    groups = [group for group in GROUPS if length > 2 or group != "reach"]
+    reach = (length + 1) // 2
+    groups = ["candidate", "window"] + [f"reach{i}" for i in range(1, reach)]
     lines = ["[tasks]"] + groups + [
         "",
         "[options]",
@@ -71,8 +73,11 @@ def job_text(size, direction, length, step, engine, depth):
         "chformal -remove c:*u_acs*",
     ]
     for group in groups:
-        others = " ".join(f"c:*{name}" for name in ASSERTIONS if name not in GROUPS[group])
-        lines.append(f"{group}: chformal -remove {others}")
+        kind = group.rstrip("0123456789")
+        others = [f"c:*{name}" for name in ASSERTIONS if name not in GROUPS[kind]]
+        if kind == "reach":
+            others += [f"c:*g_reach?{i}?.a_reach" for i in range(1, reach) if f"reach{i}" != group]
+        lines.append(f"{group}: chformal -remove {' '.join(others)}")
     # The metric registers of the step before are free, and the harness
     # assumes that step's window on them. Registers that no live state reads
     # are gone already, and a cut that misses a live one is an error.

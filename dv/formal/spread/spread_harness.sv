@@ -206,7 +206,6 @@ module spread_harness
   logic candidate_ok;
   logic pair_ok;
   logic window_ok;
-  logic reach_ok;
 
   // One candidate, one pair winner and the stored metric of the picked state,
   // each in the window above its word's floor
@@ -220,17 +219,21 @@ module spread_harness
   // along the first i branches of path i + 1 lies within REACH - i branches
   // of the floor. The least stored metric lies at or above the floor, so this
   // gives the assumption of the next step with that metric as its floor.
-  always_comb begin
-    reach_ok = 1'b1;
-    for (int i = 1; i < REACH; i++) begin
-      if (!in_window(
-              stored[ancestor(
-                  i_pick_state, stored_path_r[i+1], i
-              )],
-              stored_floor_r,
-              (REACH - i) * BRANCH_LIMIT
-          ))
-        reach_ok = 1'b0;
+  for (genvar i = 1; i < REACH; i++) begin : g_reach
+    logic reach_ok;
+
+    assign reach_ok = in_window(
+        stored[ancestor(
+            i_pick_state, stored_path_r[i+1], i
+        )],
+        stored_floor_r,
+        (REACH - i) * BRANCH_LIMIT
+    );
+
+    always_comb begin
+      if (started_r && stored_tag.valid && stored_tag.l == l_t'(LENGTH)) begin
+        a_reach : assert (reach_ok);
+      end
     end
   end
 
@@ -243,14 +246,6 @@ module spread_harness
     end
     if (started_r && stored_tag.valid && stored_tag.l == l_t'(LENGTH)) begin
       a_window : assert (window_ok);
-    end
-  end
-
-  if (REACH > 1) begin : g_reach
-    always_comb begin
-      if (started_r && stored_tag.valid && stored_tag.l == l_t'(LENGTH)) begin
-        a_reach : assert (reach_ok);
-      end
     end
   end
 
