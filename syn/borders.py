@@ -7,6 +7,8 @@ import argparse
 import pathlib
 import sys
 
+from summary import table
+
 DESIGN_FIELDS = ["top", "worst_ps", "failing", "start", "end"]
 
 
@@ -117,13 +119,6 @@ def read_run(folder, borders):
     if not any(line.startswith("seconds") for line in outside):
         return None, "run time missing"
     return (design, rows, ports), ""
-
-
-def table(header, rows):
-    widths = [max(len(str(row[column])) for row in rows + [header]) for column in range(len(header))]
-    lines = ["  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip()
-             for row in [header] + rows]
-    return "\n".join(lines) + "\n"
 
 
 def main():
