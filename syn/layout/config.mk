@@ -59,10 +59,12 @@ export GDS_ALLOW_EMPTY     = fake.*
 
 export PRE_CTS_TCL           = $(LAYOUT_DIR)/time_reset.tcl
 
-# Hold is repaired to 15 ps above zero. The skew line of the BMU shifts
-# between registers behind different clock gates with no logic between
-# them, and routing moved those trees by a few picoseconds after repair.
-export HOLD_SLACK_MARGIN     = 15
+# Hold is repaired to 40 ps above zero. The fast library's XOR2 and XNOR2
+# cells have conditional arcs up to 33.4 ps slower than the unconditional
+# arc that the timer drops, so every path needs that much beyond zero, and
+# routing moves the clock trees of the BMU's skew line by a few picoseconds
+# after repair.
+export HOLD_SLACK_MARGIN     = 40
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/report.tcl
 
 # IR drop is not part of unit sign-off and takes long on blocks this size.
