@@ -435,11 +435,12 @@ PNR_DIR       := $(BUILD)/pnr
 PNR_SDC       := syn/layout/eru.sdc
 PNR_CONFIG    := syn/layout/config.mk
 PNR_THREADS   ?= 4
+PNR_JOBS      ?= 1
 
-# Every unit of the top, smallest first, then the BMU at the reduced build
-# and the three widest units, which take longest
-PNR_UNITS     := eru_regs eru_egress eru_reconf eru_mon eru_table eru_track eru_merge eru_window eru_train \
-                 eru_ingress eru_bmu_reduced eru_bmu_step eru_trellis eru_trellis_backward
+# Every unit of the top, the three widest first because they take longest,
+# then the BMU at the reduced build and the rest, largest first
+PNR_UNITS     := eru_bmu_step eru_trellis_backward eru_trellis eru_bmu_reduced eru_ingress eru_train \
+                 eru_window eru_merge eru_track eru_table eru_mon eru_reconf eru_egress eru_regs
 PNR_WIDE      := eru_bmu_step eru_trellis eru_trellis_backward
 
 # The backward trellis has its own window mux and two more survivor bits, so
@@ -456,16 +457,18 @@ PNR_SOURCES_eru_bmu_reduced     := syn/layout/reduced.sv
 # The platform's barred cells, less the clock gate that the design places
 PNR_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
-# Units are laid out one at a time to bound memory, and each routed netlist
-# is then checked against its RTL.
+# Each unit is laid out and its routed netlist then checked against its
+# RTL. PNR_JOBS units run at once, and one a time bounds memory to that of
+# the largest.
 .PHONY: pnr pnr-units pnr-summary
 pnr:
 	@mkdir -p $(PNR_DIR)
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit-$$unit || true; \
-	  $(MAKE) --no-print-directory pnr-eq-$$unit || true; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-flow-,$(PNR_UNITS)) || true
 	@$(MAKE) --no-print-directory pnr-summary
+
+pnr-flow-%:
+	@$(MAKE) --no-print-directory pnr-unit-$* || true
+	@$(MAKE) --no-print-directory pnr-eq-$* || true
 
 pnr-units:
 	@mkdir -p $(PNR_DIR)
