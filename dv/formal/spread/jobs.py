@@ -119,7 +119,8 @@ def main():
 
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    jobs = list(selected(args))
+    # Longest jobs first, so that a parallel run does not end on them
+    jobs = sorted(selected(args), key=lambda job: (job[0] != "full", -job[2]))
     if not jobs or (args.name and len(jobs) != 1):
         print(f"jobs: {len(jobs)} jobs selected", file=sys.stderr)
         return 1
