@@ -743,6 +743,8 @@ refused.
 ==============  =======  ==============  ======  =========  ===================
 Register        Bits     Field           Access  Reset      Range, notes
 ==============  =======  ==============  ======  =========  ===================
+VERSION         31:16    MAJOR           RO      1          major release
+VERSION         15:0     MINOR           RO      0          minor release
 CONFIG          7:0      SYMBOLS         RO      128
 CONFIG          11:8     L_MAX           RO      5
 CONFIG          15:12    BLOCKS          RO      4
@@ -814,6 +816,10 @@ SHADOW_INFO     9        LOCKED          RO      0
 ==============  =======  ==============  ======  =========  ===================
 
 A write to a table word takes bits 8:0 and 24:16 and ignores the other bits.
+
+VERSION holds the release number as MAJOR.MINOR, and both fields are
+constant. A write to VERSION is refused with PSLVERR = 1 and has no effect, as
+for any other read-only register (Section 11.1).
 
 12. Interrupts
 ==============
