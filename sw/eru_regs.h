@@ -66,11 +66,19 @@
 
 #define ERU_ID_VALUE                       0x4552554Du
 #define ERU_VERSION_VALUE                  0x00010000u
+#define ERU_VERSION_MAJOR_VALUE            1u
+#define ERU_VERSION_MINOR_VALUE            0u
 
 /* =============================================================================
  * Fields
  * =============================================================================
  */
+
+/* VERSION */
+#define ERU_VERSION_MINOR_SHIFT            0u
+#define ERU_VERSION_MINOR_MASK             0x0000FFFFu
+#define ERU_VERSION_MAJOR_SHIFT            16u
+#define ERU_VERSION_MAJOR_MASK             0xFFFF0000u
 
 /* CONFIG */
 #define ERU_CONFIG_SYMBOLS_SHIFT           0u
