@@ -579,6 +579,18 @@ def test_reads_and_reserved_bits():
     assert case.model.fields["offset"] == -5
 
 
+def test_version_fields():
+    case = g.Case("version")
+    case.reset()
+    case.read(m.ADDR_VERSION)
+    case.write(m.ADDR_VERSION, 0x00020003, error=True)
+    case.read(m.ADDR_VERSION)
+    case.finish(None)
+    reads = [t.read_data for t in case.model.transfers if not t.write]
+    assert [value >> 16 for value in reads] == [1, 1]
+    assert [value & 0xFFFF for value in reads] == [0, 0]
+
+
 def test_reset_drops_words_in_flight():
     _, codes = bit_words(80, 12)
     case = started("reset")
