@@ -181,6 +181,14 @@ package tb_pkg;
     data_t mask;
   } reg_spec_t;
 
+  typedef struct packed {
+    logic [15:0] major;
+    logic [15:0] minor;
+  } version_t;
+
+  localparam logic [15:0] VERSION_MAJOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd0;
+
   localparam data_t STATUS_RESET = data_t'(L_RESET) << 4;
   localparam data_t ACTIVE_INFO_RESET = data_t'(L_RESET) << 4;
   localparam data_t SHADOW_INFO_RESET = 32'h0000_0100 | data_t'(L_RESET) << 4;
@@ -189,7 +197,7 @@ package tb_pkg;
   function automatic void reg_specs(ref reg_spec_t specs[$]);
     specs.delete();
     specs.push_back('{"ID", ADDR_ID, ACCESS_RO, 32'h4552_554D, 32'h0});
-    specs.push_back('{"VERSION", ADDR_VERSION, ACCESS_RO, 32'h0001_0000, 32'h0});
+    specs.push_back('{"VERSION", ADDR_VERSION, ACCESS_RO, {VERSION_MAJOR, VERSION_MINOR}, 32'h0});
     specs.push_back('{"CONFIG", ADDR_CONFIG, ACCESS_RO, CONFIG_VALUE, 32'h0});
     specs.push_back('{"CTRL", ADDR_CTRL, ACCESS_CTRL, 32'h0, CTRL_RW_MASK});
     specs.push_back('{"STATUS", ADDR_STATUS, ACCESS_RO, STATUS_RESET, 32'h0});

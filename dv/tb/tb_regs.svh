@@ -58,6 +58,21 @@ class tb_regs extends tb_base;
     end
   endtask
 
+  task check_version(string what);
+    data_t    rdata;
+    bit       error;
+    version_t version;
+    apb_read(ADDR_VERSION, rdata, error);
+    version = version_t'(rdata);
+    if (error) fail($sformatf("%s: VERSION read gave pslverr", what));
+    if (version.major != VERSION_MAJOR) begin
+      fail($sformatf("%s: VERSION.MAJOR %0d, expected %0d", what, version.major, VERSION_MAJOR));
+    end
+    if (version.minor != VERSION_MINOR) begin
+      fail($sformatf("%s: VERSION.MINOR %0d, expected %0d", what, version.minor, VERSION_MINOR));
+    end
+  endtask
+
   task check_unmapped();
     addr_t addresses[$];
     addresses = '{
@@ -323,7 +338,9 @@ class tb_regs extends tb_base;
     traffic_gap_percent = 20;
     reset_block(6, 1'b1);
     check_all("reset");
+    check_version("reset");
     check_read_only();
+    check_version("after read-only writes");
     check_unmapped();
     check_strobes();
     check_ranges();
