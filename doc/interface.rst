@@ -349,7 +349,7 @@ end of the last cycle in which BUSY reads 1.
 
 An L change from L to L' writes shadow pattern q, for q < 2^(L'+1), from the
 active bank, and every other pattern with the active bank's own entry q. With
-d = |L - L'|:
+d = ``|L - L'|``:
 
 - collapse (L' < L): entry q is the mean of active entries q 2^d to
   q 2^d + 2^d - 1, rounded as floor((sum + 2^(d-1)) / 2^d);
@@ -422,18 +422,18 @@ Every effect of word N is tied to o(N) by a fixed number of cycles, given in
 the following table. "Applied in cycle c" means that the state changes at the
 end of cycle c and reads so from cycle c+1.
 
-=========================================  ===================================
-Effect of word N                           Cycle
-=========================================  ===================================
-trainer state, sums, TRAIN_STATUS,         applied in o(N) + 2
+============================================  ===================================
+Effect of word N                              Cycle
+============================================  ===================================
+trainer state, sums, TRAIN_STATUS,            applied in o(N) + 2
 STATUS.TRAIN_LOCKED, TRAIN_FAIL event
-trainer load request raised                from cycle o(N) + 3
-tracker shadow write                       in cycle o(N) + 1
-tracker commit request                     in cycle o(N) + 2
-monitor counters, lock, STATUS.MON_LOCKED, applied in o(N) + 2
+trainer load request raised                   from cycle o(N) + 3
+tracker shadow write                          in cycle o(N) + 1
+tracker commit request                        in cycle o(N) + 2
+monitor counters, lock, STATUS.MON_LOCKED,    applied in o(N) + 2
 MON_LOCK_LOSS event, quality sum
-clipped samples of a word accepted in c    applied in c + 2
-=========================================  ===================================
+clipped samples of a word accepted in c       applied in c + 2
+============================================  ===================================
 
 A request of the trainer or tracker that is presented in cycle q is served in
 cycle q at the earliest, like a host request (Section 7.4).
@@ -809,9 +809,9 @@ SHADOW_INFO     3:0      EPOCH           RO      0
 SHADOW_INFO     6:4      L               RO      5
 SHADOW_INFO     8        BANK            RO      1
 SHADOW_INFO     9        LOCKED          RO      0
-*_TABLE[p]      8:0      PHASE0          see     reset      reads sign-extended
+\*_TABLE[p]     8:0      PHASE0          see     reset      reads sign-extended
                                          map     table      to bits 15:0
-*_TABLE[p]      24:16    PHASE1          see     reset      reads sign-extended
+\*_TABLE[p]     24:16    PHASE1          see     reset      reads sign-extended
                                          map     table      to bits 31:16
 ==============  =======  ==============  ======  =========  ===================
 
