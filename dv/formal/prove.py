@@ -16,12 +16,39 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 
+class JobError(Exception):
+    pass
+
+
 # =============================================================================
 # Job file
 # =============================================================================
 
+def file_list(entry, source):
+    """Paths from the repository root named by one .f list. A list that is
+    missing or empty, an option line or a missing file stops the job."""
+    path = source / entry
+    if not path.is_file():
+        raise JobError(f"no file list {entry}")
+    names = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = re.split(r"#|//", line, maxsplit=1)[0].strip()
+        if not text:
+            continue
+        if len(text.split()) != 1 or text[0] in "-+" or text.startswith("/"):
+            raise JobError(f"{entry}:{number}: not one path from the repository root: {text!r}")
+        if not (source / text).is_file():
+            raise JobError(f"{entry}:{number}: no file {text}")
+        names.append(text)
+    if not names:
+        raise JobError(f"file list {entry} is empty")
+    return names
+
+
 def rewrite_files(text, source):
-    """Point every [files] entry, written relative to the repository root, into source."""
+    """Point every [files] entry, written relative to the repository root, into
+    source. A .f list is copied with its files under their paths from the
+    root, so that read_slang -f reads the list itself."""
     lines = []
     section = None
     for line in text.splitlines():
@@ -32,7 +59,11 @@ def rewrite_files(text, source):
         elif section == "files" and stripped and not stripped.startswith("#"):
             words = stripped.split()
             if len(words) != 1 or words[0].startswith("/"):
-                raise SystemExit(f"[files] entry must be one path from the repository root: {stripped!r}")
+                raise JobError(f"[files] entry must be one path from the repository root: {stripped!r}")
+            if words[0].endswith(".f"):
+                for name in [words[0]] + file_list(words[0], source):
+                    lines.append(f"{name} {source / name}")
+                continue
             line = str(source / words[0])
         lines.append(line)
     return "\n".join(lines) + "\n"
@@ -136,7 +167,11 @@ def run(args):
         verdicts.append(("", f"FAIL no job file {args.job or f'dv/formal/{proof}/{proof}.sby'}"))
     else:
         local = workdir / f"{proof}.sby"
-        local.write_text(rewrite_files(job.read_text(), source))
+        try:
+            local.write_text(rewrite_files(job.read_text(), source))
+        except JobError as error:
+            verdicts.append(("", f"FAIL job not written: {error}"))
+    if not verdicts:
         tasks = task_names(local) or [""]
         for task in tasks:
             remaining = args.timeout - (time.monotonic() - start)

@@ -12,10 +12,9 @@ narrow: depth 1
 smtbmc yices
 
 [script]
-read_slang -DFORMAL eru_pkg.sv eru_acs4.sv compare_harness.sv --top compare_harness
+read_slang -DFORMAL -f rtl/eru.f compare_harness.sv --top compare_harness
 prep -top compare_harness
 
 [files]
-rtl/eru_pkg.sv
-rtl/eru_acs4.sv
+rtl/eru.f
 dv/formal/compare/compare_harness.sv

@@ -6,10 +6,9 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -DFORMAL eru_pkg.sv eru_merge.sv merge_harness.sv --top merge_harness
+read_slang -DFORMAL -f rtl/eru.f merge_harness.sv --top merge_harness
 prep -top merge_harness
 
 [files]
-rtl/eru_pkg.sv
-rtl/eru_merge.sv
+rtl/eru.f
 dv/formal/merge/merge_harness.sv

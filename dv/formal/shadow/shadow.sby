@@ -14,7 +14,7 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DERU_REDUCED --top shadow_proof eru_pkg.sv eru_clock_gate.sv eru_regs.sv eru_ingress.sv eru_window.sv eru_table.sv eru_bmu_step.sv eru_bmu.sv eru_acs4.sv eru_trellis.sv eru_merge.sv eru_egress.sv eru_prbs31.sv eru_train_divide.sv eru_train.sv eru_track.sv eru_mon_counter.sv eru_mon.sv eru_reconf.sv eru_top.sv shadow_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_train --blackboxed-module eru_track --blackboxed-module eru_mon
+read_slang -DFORMAL -DERU_REDUCED --top shadow_proof -f rtl/eru.f shadow_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_train --blackboxed-module eru_track --blackboxed-module eru_mon
 prep -flatten -top shadow_proof
 cutpoint -blackbox
 cutpoint w:*u_table.g_bank*.entries_r
@@ -24,24 +24,5 @@ opt_clean -purge
 stat
 
 [files]
-rtl/eru_pkg.sv
-rtl/eru_clock_gate.sv
-rtl/eru_regs.sv
-rtl/eru_ingress.sv
-rtl/eru_window.sv
-rtl/eru_table.sv
-rtl/eru_bmu_step.sv
-rtl/eru_bmu.sv
-rtl/eru_acs4.sv
-rtl/eru_trellis.sv
-rtl/eru_merge.sv
-rtl/eru_egress.sv
-rtl/eru_prbs31.sv
-rtl/eru_train_divide.sv
-rtl/eru_train.sv
-rtl/eru_track.sv
-rtl/eru_mon_counter.sv
-rtl/eru_mon.sv
-rtl/eru_reconf.sv
-rtl/eru_top.sv
+rtl/eru.f
 dv/formal/shadow/shadow_proof.sv

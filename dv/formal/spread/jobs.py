@@ -34,12 +34,15 @@ GROUPS = {
 ASSERTIONS = sorted({name for names in GROUPS.values() for name in names})
 
 FILES = [
-    "rtl/eru_pkg.sv",
+    "rtl/eru.f",
     "dv/formal/spread/spread_clock_gate.sv",
-    "rtl/eru_acs4.sv",
-    "rtl/eru_trellis.sv",
     "dv/formal/spread/spread_harness.sv",
 ]
+
+# The open clock gate is compiled into a library of its own that is searched
+# first, so it takes the place of the latch gate of the file list. A latch
+# left after reading means that the shipped gate was elaborated.
+READ_RTL = "-v spread=spread_clock_gate.sv -L spread -f rtl/eru.f"
 
 
 # =============================================================================
@@ -51,7 +54,6 @@ def job_name(size, direction, length, step):
 
 
 def job_text(size, direction, length, step, engine, depth):
-    sources = " ".join(pathlib.Path(path).name for path in FILES)
     parameters = f"-G FORWARD={DIRECTIONS[direction]} -G STEP={step} -G LENGTH={length}"
     # Each group of assertions is a solver call of its own, which the
     # solvers close far sooner than all groups in one call. At L = 2 every
@@ -68,7 +70,8 @@ def job_text(size, direction, length, step, engine, depth):
         ENGINES[engine],
         "",
         "[script]",
-        f"read_slang -DFORMAL {SIZES[size]['define']}{parameters} {sources} --top spread_harness",
+        f"read_slang -DFORMAL {SIZES[size]['define']}{parameters} {READ_RTL} spread_harness.sv --top spread_harness",
+        "select -assert-none t:$dlatch",
         "prep -flatten -top spread_harness",
         "chformal -remove c:*u_acs*",
     ]

@@ -12,7 +12,8 @@ depth 6
 smtbmc boolector
 
 [script]
-read_slang -DFORMAL -DERU_REDUCED -G FORWARD=1 -G STEP=1 -G LENGTH=2 eru_pkg.sv spread_clock_gate.sv eru_acs4.sv eru_trellis.sv spread_harness.sv --top spread_harness
+read_slang -DFORMAL -DERU_REDUCED -G FORWARD=1 -G STEP=1 -G LENGTH=2 -v spread=spread_clock_gate.sv -L spread -f rtl/eru.f spread_harness.sv --top spread_harness
+select -assert-none t:$dlatch
 prep -flatten -top spread_harness
 chformal -remove c:*u_acs*
 candidate: chformal -remove c:*a_reach c:*a_window
@@ -22,8 +23,6 @@ cutpoint c:*g_step?0?.g_state*.u_acs.metric_r
 opt_clean -purge
 
 [files]
-rtl/eru_pkg.sv
+rtl/eru.f
 dv/formal/spread/spread_clock_gate.sv
-rtl/eru_acs4.sv
-rtl/eru_trellis.sv
 dv/formal/spread/spread_harness.sv
