@@ -35,7 +35,7 @@ FORMAL_SPREAD_JOBS    ?= $(shell nproc)
 FORMAL_SPREAD_TIMEOUT ?= 3600
 FORMAL_SPREAD_SIZES   ?= reduced full
 FORMAL_SPREAD_LENGTHS ?=
-FORMAL_SPREAD_DIR     := $(OUT)/formal-spread
+FORMAL_SPREAD_DIR      = $(OUT)/formal-spread
 FORMAL_SPREAD_LIST     = $(FORMAL_SPREAD_DIR)/jobs.txt
 
 .PHONY: formal-spread formal-spread-runs
