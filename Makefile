@@ -438,7 +438,7 @@ PNR_THREADS   ?= 4
 PNR_JOBS      ?= 1
 
 # Every unit of the top, the three widest first because they take longest,
-# then the BMU at the reduced build and the rest, largest first
+# then the BMU at the reduced build and the others
 PNR_UNITS     := eru_bmu_step eru_trellis_backward eru_trellis eru_bmu_reduced eru_ingress eru_train \
                  eru_window eru_merge eru_track eru_table eru_mon eru_reconf eru_egress eru_regs
 PNR_WIDE      := eru_bmu_step eru_trellis eru_trellis_backward
@@ -458,7 +458,7 @@ PNR_SOURCES_eru_bmu_reduced     := syn/layout/reduced.sv
 PNR_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 # Each unit is laid out and its routed netlist then checked against its
-# RTL. PNR_JOBS units run at once, and one a time bounds memory to that of
+# RTL. PNR_JOBS units run at once, and one at a time bounds memory to that of
 # the largest.
 .PHONY: pnr pnr-units pnr-summary
 pnr:

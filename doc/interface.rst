@@ -425,13 +425,13 @@ end of cycle c and reads so from cycle c+1.
 ============================================  ===================================
 Effect of word N                              Cycle
 ============================================  ===================================
-trainer state, sums, TRAIN_STATUS,            applied in o(N) + 2
-STATUS.TRAIN_LOCKED, TRAIN_FAIL event
+trainer state, sums, TRAIN_STATUS              applied in o(N) + 2
+STATUS.TRAIN_LOCKED, TRAIN_FAIL event         applied in o(N) + 2
 trainer load request raised                   from cycle o(N) + 3
 tracker shadow write                          in cycle o(N) + 1
 tracker commit request                        in cycle o(N) + 2
-monitor counters, lock, STATUS.MON_LOCKED,    applied in o(N) + 2
-MON_LOCK_LOSS event, quality sum
+monitor counters, lock, STATUS.MON_LOCKED     applied in o(N) + 2
+MON_LOCK_LOSS event, quality sum              applied in o(N) + 2
 clipped samples of a word accepted in c       applied in c + 2
 ============================================  ===================================
 
@@ -743,8 +743,8 @@ refused.
 ==============  =======  ==============  ======  =========  ===================
 Register        Bits     Field           Access  Reset      Range, notes
 ==============  =======  ==============  ======  =========  ===================
-VERSION         31:16    MAJOR           RO      1          major release
 VERSION         15:0     MINOR           RO      0          minor release
+VERSION         31:16    MAJOR           RO      1          major release
 CONFIG          7:0      SYMBOLS         RO      128
 CONFIG          11:8     L_MAX           RO      5
 CONFIG          15:12    BLOCKS          RO      4
@@ -818,8 +818,7 @@ SHADOW_INFO     9        LOCKED          RO      0
 A write to a table word takes bits 8:0 and 24:16 and ignores the other bits.
 
 VERSION holds the release number as MAJOR.MINOR, and both fields are
-constant. A write to VERSION is refused with PSLVERR = 1 and has no effect, as
-for any other read-only register (Section 11.1).
+constant.
 
 12. Interrupts
 ==============
