@@ -32,7 +32,7 @@ help:
 	@echo "make coverage line and branch coverage of every test, cover points, at least 90 %"
 	@echo "make elab     elaboration check for latches, loops, undriven and multiply driven nets"
 	@echo "make synth    unit synthesis and the hierarchical top at 388.8 MHz, slow corner"
-	@echo "make synth-timing  whole paths of the shipped top netlist across unit borders"
+	@echo "make synth-timing  whole paths of the shipped top netlist, one route a unit border"
 	@echo "make gatesim  reduced top netlist from X in the simulator: reset and replay"
 	@echo "make pnr      layout of every unit alone, slow and fast corners, and equivalence of the routed netlists"
 	@echo "make pnr-units  layout of the widest units alone, slow and fast corners"
@@ -337,9 +337,11 @@ SYN_TOP_SOURCES = $(SYN_SOURCES) rtl/eru_top.sv
 # Hierarchical runs. The shipped top keeps every unit, so that the 14 BMU
 # steps, the trellises of each direction and the 4 merges are built once, and
 # is timed whole. Its estimate does not cover the borders between units at
-# this size, so each border is timed again with ideal clocks, and the BMU,
-# which is small enough, is run alone for the table banks into every step.
-# The reduced top is the netlist for simulation.
+# this size, so the shipped top passes on the whole-path timing below, with
+# one route for each border a path crosses, and its estimate is only
+# reported. The BMU, which is small enough, is run alone for the table banks
+# into every step, and the reduced top is the netlist for simulation. Both
+# still pass on their estimates.
 SYN_TOPS      := shipped bmu reduced
 SYN_KEEP       = eru_regs eru_ingress eru_window eru_bmu eru_table eru_bmu_step eru_trellis eru_merge \
                  eru_egress eru_reconf eru_train eru_track eru_mon
@@ -353,7 +355,8 @@ SYN_KEEP_reduced        = $(SYN_KEEP)
 SYN_DEFINES_reduced    := ERU_REDUCED
 SYN_BOUNDARIES_reduced := syn/eru_top.boundaries
 
-# Whole-path timing of the shipped netlist, by neighbourhood
+# Whole-path timing of the shipped netlist, by neighbourhood. The route for
+# each border crossed comes from the layout constraints.
 TIMING_DIR       = $(SYN_DIR)/timing
 TIMING_SOURCE    = $(SYN_DIR)/shipped
 TIMING_NETLIST   = $(TIMING_SOURCE)/eru_top.v
@@ -371,7 +374,8 @@ synth:
 	@$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS))
 	@for top in $(SYN_TOPS); do $(MAKE) --no-print-directory synth-top-$$top || true; done
 	@rc=0; $(MAKE) --no-print-directory synth-timing || rc=1; \
-	  $(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS) --tops $(SYN_TOPS) || rc=1; exit $$rc
+	  $(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS) --tops $(SYN_TOPS) --whole-path shipped=$(TIMING_DIR) \
+	    || rc=1; exit $$rc
 
 synth-timing:
 	@rm -rf $(TIMING_DIR) && mkdir -p $(TIMING_DIR)

@@ -9,7 +9,9 @@ import sys
 
 from summary import table
 
-DESIGN_FIELDS = ["top", "worst_ps", "failing", "start", "end"]
+DESIGN_FIELDS = ["top", "worst", "failing"]
+OUTSIDE_FIELDS = {"route_ps": float, "routes": int, "seconds": int}
+TOLERANCE = 0.5
 
 
 def names(path):
@@ -48,8 +50,49 @@ def sections(text):
     return parts, outside
 
 
+def read_path(words):
+    """Slack, borders crossed (None where unknown), start and end."""
+    slack, crossed, start, end = words
+    return float(slack), (int(crossed) if crossed.isdigit() else None), start, end
+
+
+def read_design(lines):
+    design = {}
+    for line in lines:
+        words = line.split()
+        if not words or words[0] not in DESIGN_FIELDS or words[0] in design:
+            raise ValueError(f"unparsed design line {line!r}")
+        if words[0] == "worst":
+            if len(words) != 5:
+                raise ValueError(f"unparsed design line {line!r}")
+            design["worst"] = read_path(words[1:])
+        elif len(words) != 2:
+            raise ValueError(f"unparsed design line {line!r}")
+        else:
+            design[words[0]] = words[1]
+    if sorted(design) != sorted(DESIGN_FIELDS):
+        raise ValueError("design section incomplete")
+    design["failing"] = int(design["failing"])
+    return design
+
+
+def read_borders(lines, borders):
+    rows = {}
+    for line in lines:
+        words = line.split()
+        if len(words) != 6 or not words[1].isdigit() or words[0] in rows:
+            raise ValueError(f"unparsed border line {line!r}")
+        if words[2] in ("none", "untimed"):
+            rows[words[0]] = None
+        else:
+            rows[words[0]] = read_path(words[2:])
+    if list(rows) != borders:
+        raise ValueError("border section does not follow the border file")
+    return rows
+
+
 def read_run(folder, borders):
-    """Design figures and border lines of one neighbourhood, or a reason."""
+    """Figures of one neighbourhood, or a reason."""
     status = folder / "status.txt"
     if not status.is_file():
         return None, "did not run"
@@ -62,41 +105,22 @@ def read_run(folder, borders):
         parts, outside = sections(report.read_text())
     except ValueError as error:
         return None, f"timing report unparsed ({error})"
-    if "design" not in parts or "borders" not in parts:
-        return None, "timing report section missing"
+    for name in ("design", "borders", "ports", "routed_design", "routed_borders"):
+        if name not in parts:
+            return None, f"timing report has no {name} section"
 
-    design = {}
-    for line in parts["design"]:
-        words = line.split()
-        if len(words) != 2 or words[0] not in DESIGN_FIELDS or words[0] in design:
-            return None, f"unparsed design line {line!r}"
-        design[words[0]] = words[1]
-    if sorted(design) != sorted(DESIGN_FIELDS):
-        return None, "design section incomplete"
     try:
-        design["worst_ps"] = float(design["worst_ps"])
-        design["failing"] = int(design["failing"])
-    except ValueError:
-        return None, "design figures unparsed"
-
-    rows = {}
-    for line in parts["borders"]:
-        words = line.split()
-        if len(words) != 5 or not words[1].isdigit() or words[0] in rows:
-            return None, f"unparsed border line {line!r}"
-        name, pins, worst, start, end = words
-        if worst in ("none", "untimed"):
-            rows[name] = None
-            continue
-        try:
-            rows[name] = (float(worst), int(pins), start, end)
-        except ValueError:
-            return None, f"unparsed border line {line!r}"
-    if list(rows) != borders:
-        return None, "border section does not follow the border file"
+        run = {
+            "design": read_design(parts["design"]),
+            "routed_design": read_design(parts["routed_design"]),
+            "borders": read_borders(parts["borders"], borders),
+            "routed_borders": read_borders(parts["routed_borders"], borders),
+        }
+    except ValueError as error:
+        return None, str(error)
 
     ports = {}
-    for line in parts.get("ports", []):
+    for line in parts["ports"]:
         words = line.split()
         if len(words) != 7 or not words[3].isdigit() or (words[0], words[1]) in ports:
             return None, f"unparsed port line {line!r}"
@@ -109,16 +133,31 @@ def read_run(folder, borders):
                 ports[(unit, port)] = (kind, budget, float(slack), float(figure))
         except ValueError:
             return None, f"unparsed port line {line!r}"
-    if "ports" not in parts:
-        return None, "port section missing"
+    run["ports"] = ports
 
     for line in outside:
         words = line.split()
-        if len(words) != 2 or words[0] != "seconds" or not words[1].isdigit():
+        if len(words) != 2 or words[0] not in OUTSIDE_FIELDS or words[0] in run:
             return None, f"unparsed line {line!r}"
-    if not any(line.startswith("seconds") for line in outside):
-        return None, "run time missing"
-    return (design, rows, ports), ""
+        try:
+            run[words[0]] = OUTSIDE_FIELDS[words[0]](words[1])
+        except ValueError:
+            return None, f"unparsed line {line!r}"
+    for name in OUTSIDE_FIELDS:
+        if name not in run:
+            return None, f"{name} missing"
+    if run["routes"] <= 0:
+        return None, "no route added"
+    return run, ""
+
+
+def left(path, route):
+    """Slack of a path once a route is taken for each border it crosses."""
+    return path[0] - route * path[1]
+
+
+def label(path):
+    return f"{path[2]} -> {path[3]}"
 
 
 def main():
@@ -136,39 +175,78 @@ def main():
     # Neighbourhoods
     runs = {}
     rows = []
+    routes = set()
     for hood in hoods:
         run, reason = read_run(args.folder / hood, borders)
         if run is None:
-            rows.append([hood, "-", "-", "-", f"FAIL {reason}"])
+            rows.append([hood, "-", "-", "-", "-", "-", f"FAIL {reason}"])
             failures += 1
             continue
         runs[hood] = run
-        design = run[0]
-        verdict = "met" if design["worst_ps"] >= 0 else "FAIL negative slack"
-        failures += design["worst_ps"] < 0
-        rows.append([hood, f"{design['worst_ps']:.1f}", design["failing"], design["end"], verdict])
-    text += "Whole paths by neighbourhood, slow corner, no wire load\n"
-    text += table(["neighbourhood", "worst slack (ps)", "failing ends", "worst end", "result"], rows)
+        routes.add(run["route_ps"])
+        worst = run["design"]["worst"]
+        least = run["routed_design"]["worst"]
+        if worst[1] is None or least[1] is None:
+            verdict = "FAIL borders crossed unknown"
+        elif least[0] > left(worst, run["route_ps"]) + TOLERANCE:
+            verdict = "FAIL routes missing on the worst path"
+        elif least[0] < 0 or run["routed_design"]["failing"] > 0:
+            verdict = "FAIL negative slack after routes"
+        else:
+            verdict = "met"
+        failures += verdict != "met"
+        rows.append([hood, f"{worst[0]:.1f}", "?" if worst[1] is None else worst[1], f"{least[0]:.1f}",
+                     "?" if least[1] is None else least[1], run["routed_design"]["failing"], verdict])
+    text += "Whole paths by neighbourhood, slow corner, no wires, one route a border\n"
+    text += table(["neighbourhood", "worst slack (ps)", "crossed", "least after routes (ps)", "crossed",
+                   "failing ends", "result"], rows)
+    if len(routes) > 1:
+        text += "FAIL the neighbourhoods took different routes\n"
+        failures += 1
+    route = min(routes) if routes else 0.0
 
-    # Borders, worst over the neighbourhoods
+    # Borders, worst and binding path over the neighbourhoods. The binding
+    # path leaves the least slack after its routes, which may be a path with
+    # more slack that crosses more borders.
     rows = []
     for border in borders:
-        timed = [(values[0], hood, values) for hood, (_, lines, _) in runs.items()
-                 if (values := lines.get(border)) is not None]
-        if not timed:
-            rows.append([border, "-", "-", "-", "FAIL not timed"])
+        worst = [(path, hood) for hood, run in runs.items() if (path := run["borders"][border]) is not None]
+        binding = [(path, hood) for hood, run in runs.items() if (path := run["routed_borders"][border]) is not None]
+        if not worst or not binding:
+            rows.append([border] + ["-"] * 7 + ["FAIL not timed"])
             failures += 1
             continue
-        worst, hood, (_, _, start, end) = min(timed, key=lambda entry: entry[0])
-        verdict = "met" if worst >= 0 else "FAIL negative slack"
-        failures += worst < 0
-        rows.append([border, f"{worst:.1f}", hood, f"{start} -> {end}", verdict])
-    text += "\nWhole paths across each border, worst over the neighbourhoods\n"
-    text += table(["border", "worst slack (ps)", "neighbourhood", "path", "result"], rows)
+        unknown = [hood for path, hood in worst + binding if path[1] is None]
+        worst, worst_hood = min(worst, key=lambda entry: entry[0][0])
+        binding, binding_hood = min(binding, key=lambda entry: entry[0][0])
+        if unknown:
+            rows.append([border, f"{worst[0]:.1f}", "?", "-", "-", "-", ", ".join(sorted(set(unknown))),
+                         label(worst), "FAIL borders crossed unknown"])
+            failures += 1
+            continue
+        worst_left = left(worst, route)
+        raw = binding[0] + route * binding[1]
+        same = (binding[2:] == worst[2:] and binding[1] == worst[1] and abs(raw - worst[0]) <= TOLERANCE)
+        if binding[0] > worst_left + TOLERANCE or raw < worst[0] - TOLERANCE:
+            verdict = "FAIL routes missing"
+        elif binding[0] < 0:
+            verdict = "FAIL negative slack after routes"
+        else:
+            verdict = "met"
+        failures += verdict != "met"
+        rows.append([border, f"{worst[0]:.1f}", worst[1], f"{worst_left:.1f}",
+                     f"{binding[0]:.1f}", binding[1], worst_hood if same or worst_hood == binding_hood else f"{worst_hood}, {binding_hood}",
+                     label(worst) if same else f"{label(worst)}; binding {label(binding)} at {raw:.1f}",
+                     verdict])
+    text += "\nWhole paths across each border, worst and binding path over the neighbourhoods\n"
+    text += table(["border", "worst slack (ps)", "crossed", "left (ps)", "binding left (ps)", "crossed",
+                   "neighbourhood", "path", "result"], rows)
 
     if len(runs) == len(hoods):
-        worst = min(run[0]["worst_ps"] for run in runs.values())
-        text += f"\ntop: worst whole-path slack {worst:.1f} ps\n"
+        worst = min((run["design"]["worst"] for run in runs.values()), key=lambda path: path[0])
+        least = min((run["routed_design"]["worst"] for run in runs.values()), key=lambda path: path[0])
+        text += (f"\ntop: least slack after routes {least[0]:.1f} ps, {least[1]} borders, {label(least)}; "
+                 f"worst whole-path slack {worst[0]:.1f} ps\n")
     else:
         text += "\ntop: FAIL not every neighbourhood was timed\n"
 
@@ -177,12 +255,12 @@ def main():
     # only by assertions, say) is listed as such.
     keys = []
     for run in runs.values():
-        for key in run[2]:
+        for key in run["ports"]:
             if key not in keys:
                 keys.append(key)
     rows = []
     for key in keys:
-        entries = [run[2][key] for run in runs.values() if key in run[2]]
+        entries = [run["ports"][key] for run in runs.values() if key in run["ports"]]
         kind, budget = entries[0][0], entries[0][1]
         timed = [entry for entry in entries if len(entry) == 4]
         if all(entry[2] == "none" for entry in entries):
@@ -208,7 +286,9 @@ def main():
         text += table(["unit", "port", "kind", "worst slack (ps)", "top figure (ps)", "budget (ps)", "result"],
                       sorted(rows))
 
+    verdict = f"fail: {failures} failed" if failures else "pass"
     (args.folder / "summary.txt").write_text(text)
+    (args.folder / "status.txt").write_text(verdict + "\n")
     print(text, end="")
     print(f"synth-timing: {failures} failed" if failures else "synth-timing: all passed")
     return 1 if failures else 0

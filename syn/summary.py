@@ -94,7 +94,16 @@ def main():
     parser.add_argument("folder", type=pathlib.Path)
     parser.add_argument("units", nargs="+")
     parser.add_argument("--tops", nargs="*", default=[], help="hierarchical runs, by folder name")
+    parser.add_argument("--whole-path", action="append", default=[], metavar="RUN=FOLDER",
+                        help="hierarchical run that passes on the whole-path timing in FOLDER, not its estimate")
     args = parser.parse_args()
+
+    whole_path = {}
+    for item in args.whole_path:
+        run, separator, folder = item.partition("=")
+        if not separator or run not in args.tops:
+            parser.error(f"--whole-path {item}: no hierarchical run {run}")
+        whole_path[run] = pathlib.Path(folder)
 
     failures = 0
 
@@ -129,17 +138,24 @@ def main():
                 failures += 1
                 continue
             slack = float(values["slack_ps"])
-            if slack < 0:
+            if top in whole_path:
+                status = whole_path[top] / "status.txt"
+                timing = status.read_text().strip() if status.is_file() else "did not run"
+                if timing == "pass":
+                    verdict = "met by whole-path timing, estimate not the rule"
+                else:
+                    verdict = f"FAIL whole-path timing {timing}"
+            elif slack < 0:
                 verdict = "FAIL negative slack"
             elif values["borders"] != "timed":
                 verdict = "met inside units, borders by ideal clocks below"
             else:
                 verdict = "met"
-            failures += slack < 0
+            failures += verdict.startswith("FAIL")
             rows.append([top, name, values["slack_ps"], values["borders"], values["sta_ps"], values["cells"],
                          values["flops"], values["area_um2"], f"{values['seconds']:.0f}",
                          f"{values['memory_mb']:.0f}", verdict])
-        header = ["run", "top", "slack (ps)", "borders", "ideal WNS (ps)", "cells", "flip-flops",
+        header = ["run", "top", "estimate (ps)", "borders", "ideal WNS (ps)", "cells", "flip-flops",
                   "area (um2)", "time (s)", "memory (MB)", "result"]
         text += "\n" + table(header, rows)
 

@@ -6,7 +6,8 @@
 # Inputs
 # =============================================================================
 
-foreach name {TIMING_TOP TIMING_NETLIST TIMING_SDC TIMING_LIBS TIMING_BORDERS TIMING_OUT TIMING_THREADS} {
+foreach name {TIMING_TOP TIMING_NETLIST TIMING_SDC TIMING_LIBS TIMING_BORDERS TIMING_BUDGETS TIMING_OUT
+              TIMING_THREADS} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     error "timing.tcl: $name is not set"
   }
@@ -34,97 +35,8 @@ set report [open $out_dir/timing.txt w]
 set paths  [open $out_dir/paths.txt w]
 
 # =============================================================================
-# Whole design
+# Units and border crossings
 # =============================================================================
-
-set worst [find_timing_paths -path_delay max -sort_by_slack -group_path_count 1]
-if {[llength $worst] != 1} {
-  error "timing.tcl: no timed path in $top"
-}
-set failing [find_timing_paths -path_delay max -slack_max 0 -endpoint_path_count 1 -group_path_count 1000000]
-
-puts $report "=== design"
-puts $report [format "%-12s %s" top $top]
-puts $report [format "%-12s %.1f" worst_ps [get_property [lindex $worst 0] slack]]
-puts $report [format "%-12s %d" failing [llength $failing]]
-puts $report [format "%-12s %s" start [get_full_name [get_property [lindex $worst 0] startpoint]]]
-puts $report [format "%-12s %s" end [get_full_name [get_property [lindex $worst 0] endpoint]]]
-puts $report "=== end"
-flush $report
-
-puts $paths "=== worst path of $top"
-close $paths
-report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >> $out_dir/paths.txt
-set paths [open $out_dir/paths.txt a]
-
-# =============================================================================
-# Borders
-# =============================================================================
-
-# Each line of the border file names a border and the pins of the unit on
-# one side. The worst path through those pins is timed whole, from its
-# launching register or port to its capturing register or port.
-puts $report "=== borders"
-set source [open $::env(TIMING_BORDERS) r]
-foreach line [split [read $source] "\n"] {
-  regsub {#.*} $line {} line
-  if {[llength $line] == 0} {
-    continue
-  }
-  lassign $line name pattern
-  set pins [get_pins -quiet $pattern]
-  if {[llength $pins] == 0} {
-    puts $report [format "%-24s %8d %10s %s %s" $name 0 none - -]
-    flush $report
-    continue
-  }
-  set ends [find_timing_paths -path_delay max -through $pins -sort_by_slack -group_path_count 1]
-  if {[llength $ends] == 0} {
-    puts $report [format "%-24s %8d %10s %s %s" $name [llength $pins] untimed - -]
-    flush $report
-    continue
-  }
-  set path [lindex $ends 0]
-  set start [get_full_name [get_property $path startpoint]]
-  set end   [get_full_name [get_property $path endpoint]]
-  puts $report [format "%-24s %8d %10.1f %s %s" $name [llength $pins] [get_property $path slack] $start $end]
-  flush $report
-
-  puts $paths "=== worst path across $name"
-  close $paths
-  report_checks -path_delay max -through $pins -group_path_count 1 -fields {fanout capacitance} \
-    >> $out_dir/paths.txt
-  set paths [open $out_dir/paths.txt a]
-}
-close $source
-puts $report "=== end"
-flush $report
-
-# =============================================================================
-# Port budgets of the unit layouts
-# =============================================================================
-
-# Constraint files are read in an interpreter of their own, in which every
-# design command finds nothing, so that only their variables and budget
-# tables are kept. The layout file then stops because no unit matches.
-proc read_budgets {file} {
-  set reader [interp create]
-  $reader eval {proc unknown args {return {}}}
-  catch {$reader eval [list source $file]}
-  set values {}
-  foreach name {clock_period clock_uncertainty} {
-    if {[$reader eval [list info exists $name]]} {
-      dict set values $name [$reader eval [list set $name]]
-    }
-  }
-  foreach name {port_kind port_budget} {
-    if {[$reader eval [list array exists $name]]} {
-      dict set values $name [$reader eval [list array get $name]]
-    }
-  }
-  interp delete $reader
-  return $values
-}
 
 # Unit instances of the top, by module
 array set instance_of {
@@ -143,78 +55,405 @@ array set instance_of {
   eru_mon       u_mon
 }
 
+# Every hierarchical instance must be a unit, so that each leaf cell belongs
+# to exactly one unit, the deepest that holds it. Boxed units have no cells.
+set units [dict create]
+set kept  [dict create]
+foreach module [array names instance_of] {
+  foreach cell [get_cells -quiet $instance_of($module)] {
+    set name [get_full_name $cell]
+    dict set units $name $module
+    if {![string match *__boxed [get_property $cell ref_name]]} {
+      dict set kept $name $cell
+    }
+  }
+}
+foreach cell [get_cells -hierarchical -quiet *] {
+  if {[get_property $cell is_hierarchical] && ![dict exists $units [get_full_name $cell]]} {
+    error "timing.tcl: instance [get_full_name $cell] is no unit"
+  }
+}
+
+# Unit of a leaf pin or port. Ports and cells of the top itself belong to
+# the top, and an empty result means that the pin is in no known place.
+proc unit_of {name} {
+  set parts [split $name /]
+  if {[llength $parts] == 1} {
+    return top
+  }
+  for {set last [expr {[llength $parts] - 2}]} {$last >= 0} {incr last -1} {
+    set prefix [join [lrange $parts 0 $last] /]
+    if {[dict exists $::units $prefix]} {
+      return $prefix
+    }
+  }
+  return [expr {[llength $parts] == 2 ? "top" : ""}]
+}
+
+proc is_port {name} {
+  return [expr {[string first / $name] < 0}]
+}
+
+# A driver is a leaf output pin or an input port of the top, a load a leaf
+# input pin or an output port of the top.
+proc pin_role {pin} {
+  set direction [get_property $pin direction]
+  if {[is_port [get_full_name $pin]]} {
+    return [expr {$direction eq "input" ? "driver" : "load"}]
+  }
+  if {[get_property $pin is_hierarchical]} {
+    return hierarchical
+  }
+  return [expr {$direction eq "output" ? "driver" : "load"}]
+}
+
+# Borders that a path crosses: the wires on it whose driver and load are in
+# different units. Every other step is an arc through one cell, which may
+# run from one output of a full adder to another. Every wire delay on the
+# path must be zero, or one route where the wire crosses a border once
+# routes are added, so that a count that the timer does not confirm is
+# returned as unknown.
+proc crossings {path route} {
+  set count 0
+  set previous {}
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    set name [get_full_name $pin]
+    set unit [unit_of $name]
+    set role [pin_role $pin]
+    set arrival [get_property $point arrival]
+    set instance [string range $name 0 [expr {[string last / $name] - 1}]]
+    if {$unit eq "" || $role eq "hierarchical"} {
+      return [unknown $path "$name is in no unit"]
+    }
+    if {[llength $previous] > 0} {
+      lassign $previous last_name last_unit last_role last_arrival last_instance
+      if {$last_role eq "driver" && $role eq "load"} {
+        set crossed [expr {$last_unit ne $unit}]
+        incr count $crossed
+        # A route from an input port is taken in the port's own arrival
+        set from_port [expr {[is_port $last_name] && $last_role eq "driver"}]
+        set expected [expr {$crossed && $::routed && !$from_port ? $route : 0.0}]
+        if {$crossed && $::routed && $from_port && $last_arrival < $::input_max + $route - 0.5} {
+          return [unknown $path [format "input %s arrives at %.1f ps, before its route" $last_name $last_arrival]]
+        }
+        set delay [expr {$arrival - $last_arrival}]
+        if {abs($delay - $expected) > 0.5} {
+          return [unknown $path [format "wire %s to %s takes %.1f ps, not %.1f" $last_name $name $delay $expected]]
+        }
+      } elseif {$instance eq "" || $instance ne $last_instance} {
+        return [unknown $path "step $last_name to $name is neither a wire nor a cell arc"]
+      }
+    }
+    set previous [list $name $unit $role $arrival $instance]
+  }
+  if {[llength $previous] == 0} {
+    return [unknown $path "no points"]
+  }
+  return $count
+}
+
+proc unknown {path reason} {
+  puts "timing.tcl: borders crossed unknown from [get_full_name [get_property $path startpoint]]: $reason"
+  return unknown
+}
+
+proc path_line {path route} {
+  return [format "%10.1f %8s %s %s" [get_property $path slack] [crossings $path $route] \
+            [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
+# Pins of each border of the border file
+set border_names {}
+set border_pins [dict create]
+set source [open $::env(TIMING_BORDERS) r]
+foreach line [split [read $source] "\n"] {
+  regsub {#.*} $line {} line
+  if {[llength $line] == 0} {
+    continue
+  }
+  lassign $line name pattern
+  lappend border_names $name
+  dict set border_pins $name [get_pins -quiet $pattern]
+}
+close $source
+
+# =============================================================================
+# Budgets
+# =============================================================================
+
+# Constraint files are read in an interpreter of their own, in which every
+# design command finds nothing, so that only their variables and budget
+# tables are kept. The layout file then stops because no unit matches.
+proc read_budgets {file} {
+  set reader [interp create]
+  $reader eval {proc unknown args {return {}}}
+  catch {$reader eval [list source $file]}
+  set values {}
+  foreach name {clock_period clock_uncertainty input_max route_max} {
+    if {[$reader eval [list info exists $name]]} {
+      dict set values $name [$reader eval [list set $name]]
+    }
+  }
+  foreach name {port_kind port_budget} {
+    if {[$reader eval [list array exists $name]]} {
+      dict set values $name [$reader eval [list array get $name]]
+    }
+  }
+  interp delete $reader
+  return $values
+}
+
+set top_values    [read_budgets $::env(TIMING_SDC)]
+set layout_values [read_budgets $::env(TIMING_BUDGETS)]
+foreach {values names} [list $top_values {clock_period clock_uncertainty input_max} \
+                             $layout_values {route_max port_kind port_budget}] {
+  foreach name $names {
+    if {![dict exists $values $name]} {
+      error "timing.tcl: no $name in the constraints"
+    }
+  }
+}
+set cycle [expr {[dict get $top_values clock_period] - [dict get $top_values clock_uncertainty]}]
+set route [dict get $layout_values route_max]
+set input_max [dict get $top_values input_max]
+array set port_kind   [dict get $layout_values port_kind]
+array set port_budget [dict get $layout_values port_budget]
+
+# =============================================================================
+# Whole design and borders, without routes
+# =============================================================================
+
+set routed 0
+
+proc report_design {section} {
+  global report route top
+  set worst [find_timing_paths -path_delay max -sort_by_slack -group_path_count 1]
+  if {[llength $worst] != 1} {
+    error "timing.tcl: no timed path in $top"
+  }
+  set failing [find_timing_paths -path_delay max -slack_max 0 -endpoint_path_count 1 -group_path_count 1000000]
+  puts $report "=== $section"
+  puts $report [format "%-12s %s" top $top]
+  puts $report [format "%-12s %s" worst [path_line [lindex $worst 0] $route]]
+  puts $report [format "%-12s %d" failing [llength $failing]]
+  puts $report "=== end"
+  flush $report
+}
+
+# The worst path through the pins of each border is timed whole, from its
+# launching register or port to its capturing register or port.
+proc report_borders {section title} {
+  global report route border_names border_pins out_dir paths
+  puts $report "=== $section"
+  foreach name $border_names {
+    set pins [dict get $border_pins $name]
+    if {[llength $pins] == 0} {
+      puts $report [format "%-24s %8d %10s %8s %s %s" $name 0 none - - -]
+      flush $report
+      continue
+    }
+    set ends [find_timing_paths -path_delay max -through $pins -sort_by_slack -group_path_count 1]
+    if {[llength $ends] == 0} {
+      puts $report [format "%-24s %8d %10s %8s %s %s" $name [llength $pins] untimed - - -]
+      flush $report
+      continue
+    }
+    puts $report [format "%-24s %8d %s" $name [llength $pins] [path_line [lindex $ends 0] $route]]
+    flush $report
+
+    puts $paths "=== $title $name"
+    close $paths
+    report_checks -path_delay max -through $pins -group_path_count 1 -fields {fanout capacitance} \
+      >> $out_dir/paths.txt
+    set paths [open $out_dir/paths.txt a]
+  }
+  puts $report "=== end"
+  flush $report
+}
+
+puts $report [format "%-12s %.1f" route_ps $route]
+report_design design
+puts $paths "=== worst path of $top"
+close $paths
+report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >> $out_dir/paths.txt
+set paths [open $out_dir/paths.txt a]
+report_borders borders "worst path across"
+
+# =============================================================================
+# Port budgets of the unit layouts
+# =============================================================================
+
 # Each port of a unit gets the figure that its layout budget stands for,
 # from the loads on the far side of the border, which have the arrival of
 # the driver because wires are not estimated. For an input it is the latest
 # arrival at the border, for an output the time that the paths need beyond
 # the border, counted like an output delay. Ports of the reset and test tree
 # are untimed here.
-if {[info exists ::env(TIMING_BUDGETS)] && $::env(TIMING_BUDGETS) ne ""} {
-  set top_values    [read_budgets $::env(TIMING_SDC)]
-  set layout_values [read_budgets $::env(TIMING_BUDGETS)]
-  foreach {values names} [list $top_values {clock_period clock_uncertainty} \
-                               $layout_values {port_kind port_budget}] {
-    foreach name $names {
-      if {![dict exists $values $name]} {
-        error "timing.tcl: no $name in the constraints"
-      }
-    }
+puts $report "=== ports"
+foreach unit [lsort [array names port_kind]] {
+  if {![info exists instance_of($unit)]} {
+    error "timing.tcl: no instance of $unit"
   }
-  set cycle [expr {[dict get $top_values clock_period] - [dict get $top_values clock_uncertainty]}]
-  array set port_kind   [dict get $layout_values port_kind]
-  array set port_budget [dict get $layout_values port_budget]
-
-  puts $report "=== ports"
-  foreach unit [lsort [array names port_kind]] {
-    if {![info exists instance_of($unit)]} {
-      error "timing.tcl: no instance of $unit"
+  set instance $instance_of($unit)
+  set inside "^[string map {* {[^/]*} . {\.}} $instance]/"
+  foreach {name kind} $port_kind($unit) {
+    if {$kind eq "tree"} {
+      continue
     }
-    set instance $instance_of($unit)
-    set inside "^[string map {* {[^/]*} . {\.}} $instance]/"
-    foreach {name kind} $port_kind($unit) {
-      if {$kind eq "tree"} {
+    set input [string match i_* $name]
+    set budget $port_budget($unit.$name)
+    set pins [get_pins -quiet [list $instance/$name "$instance/$name\[*\]"]]
+    if {[llength $pins] == 0} {
+      puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8.0f" $unit $name $kind 0 none - $budget]
+      continue
+    }
+    set worst_slack 1e30
+    set figure -1e30
+    foreach load [get_fanout -from $pins -pin_levels 1] {
+      # Loads are input pins of cells, or output ports of the top
+      set load_name [get_full_name $load]
+      set port [expr {[string first / $load_name] < 0}]
+      if {[get_property $load direction] ne ($port ? "output" : "input")
+          || (!$port && [get_property $load is_hierarchical])} {
         continue
       }
-      set input [string match i_* $name]
-      set budget $port_budget($unit.$name)
-      set pins [get_pins -quiet [list $instance/$name "$instance/$name\[*\]"]]
-      if {[llength $pins] == 0} {
-        puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8.0f" $unit $name $kind 0 none - $budget]
+      if {[regexp $inside $load_name] != $input} {
         continue
       }
-      set worst_slack 1e30
-      set figure -1e30
-      foreach load [get_fanout -from $pins -pin_levels 1] {
-        # Loads are input pins of cells, or output ports of the top
-        set load_name [get_full_name $load]
-        set port [expr {[string first / $load_name] < 0}]
-        if {[get_property $load direction] ne ($port ? "output" : "input")
-            || (!$port && [get_property $load is_hierarchical])} {
-          continue
-        }
-        if {[regexp $inside $load_name] != $input} {
-          continue
-        }
-        set slack [get_property $load slack_max]
-        set arrival [get_property $load arrival_max]
-        if {$slack >= 1e29 || $arrival <= -1e29} {
-          continue
-        }
-        set value [expr {$input ? $arrival : $cycle - $slack - $arrival}]
-        set figure [expr {max($figure, $value)}]
-        set worst_slack [expr {min($worst_slack, $slack)}]
+      set slack [get_property $load slack_max]
+      set arrival [get_property $load arrival_max]
+      if {$slack >= 1e29 || $arrival <= -1e29} {
+        continue
       }
-      if {$worst_slack >= 1e29} {
-        puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8.0f" $unit $name $kind [llength $pins] untimed - $budget]
-      } else {
-        puts $report [format "%-14s %-20s %-14s %6d %10.1f %10.1f %8.0f" $unit $name $kind [llength $pins] \
-                        $worst_slack $figure $budget]
-      }
-      flush $report
+      set value [expr {$input ? $arrival : $cycle - $slack - $arrival}]
+      set figure [expr {max($figure, $value)}]
+      set worst_slack [expr {min($worst_slack, $slack)}]
     }
+    if {$worst_slack >= 1e29} {
+      puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8.0f" $unit $name $kind [llength $pins] untimed - $budget]
+    } else {
+      puts $report [format "%-14s %-20s %-14s %6d %10.1f %10.1f %8.0f" $unit $name $kind [llength $pins] \
+                      $worst_slack $figure $budget]
+    }
+    flush $report
   }
-  puts $report "=== end"
 }
+puts $report "=== end"
+
+# =============================================================================
+# Routes
+# =============================================================================
+
+# Every wire from a driver in one unit to a load in another, or between a
+# unit and a port of the top, gets the delay of one route, so that the timer
+# adds a route for each border of every path and its worst slack covers all
+# paths, not only the worst of each border. Such a wire leaves the unit of
+# its driver through an output of that unit, or enters a unit that sits
+# inside the driver's unit through an input, or starts at an input port.
+# The clock and the reset are not timed here.
+proc untimed_pin {name} {
+  return [regexp {(^|/)(i_clk|i_rst_n|i_[a-z_]*_clk)(\[|$)} $name]
+}
+
+set wires   [dict create]
+set driver_pins [dict create]
+proc add_wires {from} {
+  global wires driver_pins
+  foreach pin $from {
+    if {[untimed_pin [get_full_name $pin]]} {
+      continue
+    }
+    set drivers {}
+    foreach candidate [get_fanin -to $pin -pin_levels 1] {
+      if {[pin_role $candidate] eq "driver"} {
+        lappend drivers $candidate
+      }
+    }
+    if {[llength $drivers] == 0} {
+      continue
+    }
+    if {[llength $drivers] > 1} {
+      error "timing.tcl: [get_full_name $pin] has [llength $drivers] drivers"
+    }
+    set driver [get_full_name [lindex $drivers 0]]
+    dict set driver_pins $driver [lindex $drivers 0]
+    set driver_unit [unit_of $driver]
+    if {$driver_unit eq ""} {
+      error "timing.tcl: driver $driver is in no unit"
+    }
+    # The walk from a port itself stops there, so it starts from its net
+    set reach [expr {[is_port [get_full_name $pin]] ? [get_nets -of_objects $pin] : $pin}]
+    foreach load [get_fanout -from $reach -pin_levels 1] {
+      if {[pin_role $load] ne "load"} {
+        continue
+      }
+      set load_name [get_full_name $load]
+      set load_unit [unit_of $load_name]
+      if {$load_unit eq ""} {
+        error "timing.tcl: load $load_name is in no unit"
+      }
+      if {$load_unit ne $driver_unit} {
+        dict set wires $driver $load_name $load
+      }
+    }
+  }
+}
+
+dict for {unit cell} $kept {
+  set outputs {}
+  set inputs  {}
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_property $pin direction] eq "output"} {
+      lappend outputs $pin
+    } else {
+      lappend inputs $pin
+    }
+  }
+  add_wires $outputs
+  foreach outer [dict keys $kept] {
+    if {[string first $outer/ $unit] == 0} {
+      add_wires $inputs
+      break
+    }
+  }
+}
+set inputs {}
+foreach port [get_ports *] {
+  if {[get_property $port direction] eq "input"} {
+    lappend inputs $port
+  }
+}
+add_wires $inputs
+
+# A wire delay from an input port replaces the delay of its driving cell,
+# so those ports take the route in their input delay instead.
+set wire_count 0
+dict for {driver loads} $wires {
+  set pin [dict get $driver_pins $driver]
+  if {[is_port $driver]} {
+    set_input_delay -max [expr {$input_max + $route}] -clock core_clock [get_ports $driver]
+  } else {
+    set_assigned_delay -net -max -from $pin -to [dict values $loads] $route
+  }
+  incr wire_count [dict size $loads]
+}
+if {$wire_count == 0} {
+  error "timing.tcl: no wire crosses a border"
+}
+puts $report [format "%-12s %d" routes $wire_count]
+set routed 1
+
+# =============================================================================
+# Whole design and borders, with routes
+# =============================================================================
+
+report_design routed_design
+puts $paths "=== least slack after routes of $top"
+close $paths
+report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >> $out_dir/paths.txt
+set paths [open $out_dir/paths.txt a]
+report_borders routed_borders "least slack after routes across"
 
 puts $report [format "%-12s %d" seconds [expr {[clock seconds] - $started}]]
 close $report
