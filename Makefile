@@ -350,6 +350,7 @@ SYN_KEEP_shipped        = $(SYN_KEEP)
 SYN_BOUNDARIES_shipped := syn/eru_top.boundaries
 SYN_TOP_bmu            := eru_bmu
 SYN_KEEP_bmu           := eru_table eru_bmu_step
+SYN_BOUNDARIES_bmu     := syn/eru_bmu.boundaries
 SYN_TOP_reduced        := eru_top
 SYN_KEEP_reduced        = $(SYN_KEEP)
 SYN_DEFINES_reduced    := ERU_REDUCED
