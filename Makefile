@@ -413,9 +413,13 @@ $(GATE_NETLIST):
 gatesim-reset: $(GATE_NETLIST)
 	$(call gate_run,gate_reset,$(GATE_TIMEOUT),tb_gate_reset,$(GATE_SOURCES) dv/gate/tb_gate_reset.sv --top tb_gate_reset)
 
+# The top-level testbench without its cover points and the egress check,
+# which read signals inside the units that the netlist does not keep
+GATE_TB       := dv/gate/tb.f
+
 # Register test of the top-level testbench at the reduced size
 gatesim-regs: $(GATE_NETLIST)
-	$(call gate_run,gate_regs,$(GATE_TIMEOUT),regs,$(GATE_SOURCES) -f dv/tb/tb.f --top tb_top +test=regs)
+	$(call gate_run,gate_regs,$(GATE_TIMEOUT),regs,$(GATE_SOURCES) -f $(GATE_TB) --top tb_top +test=regs)
 
 # Replay cases of the reduced build, written by the model's case generator
 gatesim-cases:
@@ -429,7 +433,7 @@ gatesim-cases:
 	  $(MAKE) --no-print-directory -k $$(sed -e 's/#.*//' $(GATE_CASE_DIR)/tests.txt | awk 'NF {print "gatesim-case-" $$1}'); fi
 
 gatesim-case-%: $(GATE_NETLIST)
-	$(call gate_run,gate_$*,$(GATE_TIMEOUT),,$(GATE_SOURCES) -f dv/tb/tb.f --top tb_top \
+	$(call gate_run,gate_$*,$(GATE_TIMEOUT),,$(GATE_SOURCES) -f $(GATE_TB) --top tb_top \
 	  +test=replay +stim=$(GATE_CASE_DIR)/$*.stim +exp=$(GATE_CASE_DIR)/$*.exp)
 
 # =============================================================================
