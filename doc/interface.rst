@@ -24,13 +24,16 @@ The representatives are held in two table banks. One bank is active and the
 other is the shadow, which software, the trainer and the tracker write. A
 commit makes the shadow active at a word boundary, and every word carries the
 epoch of the bank it was decoded with. The channel memory L is set at run time
-from 2 to 5. The block has one clock, one synchronous active-low reset, an
+from 2 to 5. A PAM4 mode (Section 14) carries the same bit rate as 24.8832 GBd
+PAM4 and runs the same trellis with one PAM4 symbol per radix-4 step. The mode
+is a property of a table bank, like L. The block has one clock, one synchronous active-low reset, an
 APB4 control port and one level interrupt. The input has no ready signal and
 the output has no ready signal.
 
 This document is the reference for the register header, the reference model
 and the testbench. Sizes are given at the shipped build. Section 13 lists the
-reduced build.
+reduced build. Sections 3 to 12 describe the NRZ mode, and Section 14 gives
+what differs in the PAM4 mode.
 
 2. Ports
 ========
@@ -299,11 +302,11 @@ for every allowed H.
 7.1 Banks
 ---------
 
-Each bank holds 64 patterns of two entries, an epoch and a memory length L.
-Reset loads both banks with the reset table, epoch 0 and L = 5, and makes bank
-0 active. The window stamps each released word with the active bank's index,
-epoch and L as they are in cycle r(N) - 1. Every step of the word reads that
-bank.
+Each bank holds 64 patterns of two entries, an epoch, a mode and a memory
+length L. Reset loads both banks with the NRZ reset table, epoch 0, the NRZ
+mode and L = 5, and makes bank 0 active. The window stamps each released word
+with the active bank's index, epoch, mode and L as they are in cycle r(N) - 1.
+Every step of the word reads that bank.
 
 7.2 Sequencer operations
 ------------------------
@@ -338,24 +341,29 @@ training load     merge and divide, pattern q written in       822
 ================  ===========================================  =============
 
 A swap gives the new active bank the epoch of the old active bank plus 1
-(modulo 16). A host commit and a tracker commit keep L. An L change takes
-L_NEXT as it reads in cycle s. A host commit and a training load set
+(modulo 16). A host commit, a tracker commit and a training load keep the mode
+and L. An L change takes both fields of L_NEXT as they read in cycle s. A host commit and a training load set
 STATUS.ACQUIRED at the end of their swap cycle, so no word decoded with the
-old table leaves unsquelched, and only reset clears it. The done event of an operation sets its IRQ_STATUS bit at the
+old table leaves unsquelched. Reset clears it, and so does the swap of a
+mode change (Section 14.5). The done event of an operation sets its IRQ_STATUS bit at the
 end of the last cycle in which BUSY reads 1.
 
 7.3 L change
 ------------
 
-An L change from L to L' writes shadow pattern q, for q < 2^(L'+1), from the
-active bank, and every other pattern with the active bank's own entry q. With
-d = ``|L - L'|``:
+An L change whose L_NEXT.MODE equals the active mode goes from L to L' in that
+mode. With the pattern widths P and P' of Section 14.1 (P = L+1 in NRZ), it
+writes shadow pattern q, for q < 2^P', from the active bank, and every other
+pattern with the active bank's own entry q. With d = ``|P - P'|``:
 
 - collapse (L' < L): entry q is the mean of active entries q 2^d to
   q 2^d + 2^d - 1, rounded as floor((sum + 2^(d-1)) / 2^d);
 - expand (L' > L): entry q is active entry q >> d;
 - equal (L' = L): entry q is active entry q, and the operation is a commit
   with a new epoch.
+
+An L change whose L_NEXT.MODE differs from the active mode is a *mode change*
+(Section 14.5).
 
 7.4 Pending requests and priority
 ---------------------------------
@@ -408,7 +416,8 @@ number of words released since reset before word N. Its two phase-mapped
 samples x0 and x1 are Q1.6 values from -64 to +63. Its *decided pattern* at
 L_MAX is the six decisions b(T), b(T-1), ..., b(T-5), newest bit high, where a
 negative position names a decision of the word output before word N. At
-memory L the decided pattern is the top L+1 bits of that value.
+memory L the decided pattern is the top L+1 bits of that value. The tap of a
+PAM4 word is given in Section 14.4.
 
 The last decisions of a word released at the hold limit come from a zeroed
 tail and are not trusted. When the word output before word N was released
@@ -508,14 +517,15 @@ can overflow because COUNT is at most 2^18.
 In the load state the trainer raises the load request and holds it until the
 sequencer serves it in cycle s. STATUS.PEND_LOAD reads 1 while the request
 waits. It falls at the end of cycle s and does not arm a second load. The trainer
-then merges and divides at the active L of cycle s, which cannot change before
-the load's own swap. For pattern q below 2^(L+1), S(q, phase) and C(q) are the
-sums and counts of the 2^(5-L) L_MAX patterns q 2^(5-L) to q 2^(5-L) +
-2^(5-L) - 1, and the entry is
+then merges and divides at the active mode and L of cycle s, which cannot
+change before the load's own swap. With the pattern width P of that mode and
+L, for pattern q below 2^P, S(q, phase) and C(q) are the sums and counts of
+the 2^(6-P) L_MAX patterns q 2^(6-P) to q 2^(6-P) + 2^(6-P) - 1, and the
+entry is
 
     entry = floor((8 S + C) / (2 C)),   saturated to -256..+255
 
-for C > 0. A pattern with C = 0, and every pattern from 2^(L+1) up, is written
+for C > 0. A pattern with C = 0, and every pattern from 2^P up, is written
 with the active bank's own entry. Pattern q is written into the shadow in cycle
 s + 24 + 12 q, all 64 patterns in ascending order, and the swap is in cycle
 s + 780, the cycle of the last write. The load then drains and copies like a
@@ -541,7 +551,7 @@ Word N is a *tracking word* when CTRL.TRACK_ENABLE is 1 in cycle o(N), the
 word is not squelched, its tap is used (Section 8.1), its epoch equals the
 active epoch in cycle o(N) + 1, and the trainer is idle in cycle o(N) + 1.
 For a tracking word the tracker takes the word's decided pattern p at the
-word's L and computes, per phase,
+word's mode and L (its top P bits) and computes, per phase,
 
     e' = e + ((1024 x - e) >>> TRACK_CTRL.SHIFT)
 
@@ -576,7 +586,8 @@ lock, adds one to the lock losses, raises the MON_LOCK_LOSS event and unseeds
 the checker, and the words of that group stay counted.
 
 For every unsquelched word whose tap is used (Section 8.1) the monitor reads
-the entries r0 and r1 of the word's decided pattern at the word's L from the
+the entries r0 and r1 of the word's decided pattern at the word's mode and L
+(its top P bits) from the
 word's own bank and forms the tap metric of Section 4.3, M = min(1023, floor((4 x0 - r0)^2 / 256) +
 floor((4 x1 - r1)^2 / 256)). The drain of every sequencer operation covers this
 read. The quality sum adds M over MON_CTRL.WINDOW such words. The word
@@ -648,6 +659,25 @@ successor arrives in the hold-limit cycle           normal release
 ENABLE cleared and set again while a word is held   word flushed, next word
                                                     starts a new stream
 host read of the shadow while locked                no wait, current contents
+COMMIT and a mode change in one CTRL write          mode change served, commit
+                                                    cancelled
+host commit pending when a mode change is served    cancelled
+COMMIT reaching the sequencer after a mode          pending, served after the
+change's serve cycle                                unlock, sets ACQUIRED
+RETRAIN and a mode change in one CTRL write         trainer starts in the old
+                                                    mode, restarted in s+1 in
+                                                    the new mode
+RETRAIN reaching the trainer in s+1 or later        trains in the new mode
+during a mode change
+mode change served, trainer in lock, accumulate     restarted in s+1 in the
+or load with the request waiting                    new mode, request
+                                                    withdrawn
+mode change served, trainer idle                    trainer stays idle
+mode change served during host staging              staging discarded,
+                                                    STAGING_LOST set
+L_NEXT write with a refused mode and L pair         PSLVERR, L_NEXT unchanged
+L_NEXT written while a mode change is pending       value in the serve cycle
+                                                    is used
 ==================================================  ==========================
 
 10. Reset
@@ -706,7 +736,7 @@ Offset   Name                Access  Description
 0x008    CONFIG              RO      build sizes
 0x010    CTRL                RW, WP  enable and requests
 0x014    STATUS              RO      epoch, L, sequencer and link status
-0x018    L_NEXT              RW      memory length for the next L change
+0x018    L_NEXT              RW      mode and L for the next L change
 0x020    IN_CTRL             RW      polarity and sample phase
 0x024    IN_OFFSET           RW      signed sample offset
 0x028    IN_CLIP             RW      clip level
@@ -749,6 +779,7 @@ CONFIG          7:0      SYMBOLS         RO      128
 CONFIG          11:8     L_MAX           RO      5
 CONFIG          15:12    BLOCKS          RO      4
 CONFIG          23:16    LATENCY         RO      41
+CONFIG          24       PAM4            RO      1          PAM4 mode present
 CTRL            0        ENABLE          RW      0
 CTRL            1        TRACK_ENABLE    RW      0
 CTRL            8        COMMIT          WP      0          refused while
@@ -758,7 +789,10 @@ CTRL            10       RETRAIN         WP      0
 CTRL            11       SNAPSHOT        WP      0
 CTRL            12       STAGING_CLEAR   WP      0
 STATUS          3:0      EPOCH           RO      0          active epoch
-STATUS          6:4      L               RO      5          active L
+STATUS          6:4      L               RO      5          active L, in the
+                                                            mode's symbols
+STATUS          7        MODE            RO      0          active mode, 0 NRZ,
+                                                            1 PAM4
 STATUS          8        BUSY            RO      0          shadow locked
 STATUS          9        PEND_COMMIT     RO      0
 STATUS          10       PEND_L_CHANGE   RO      0
@@ -771,7 +805,12 @@ STATUS          16       LOS             RO      0          last accepted word
 STATUS          17       STUCK           RO      0          last accepted word
 STATUS          18       TRAIN_LOCKED    RO      0
 STATUS          19       MON_LOCKED      RO      0
-L_NEXT          2:0      L               RW      5          2..5
+L_NEXT          2:0      L               RW      5          2..5 in NRZ, 1..2
+                                                            in PAM4
+L_NEXT          9:8      MODE            RW      0          0 NRZ, 1 PAM4;
+                                                            a write with any
+                                                            other pair is
+                                                            refused
 IN_CTRL         0        POLARITY        RW      0          1 inverts
 IN_CTRL         1        PHASE           RW      0
 IN_OFFSET       6:0      OFFSET          RW      0          signed
@@ -804,9 +843,11 @@ IRQ_STATUS      8:0      EVENTS          W1C     0          Section 12
 IRQ_ENABLE      8:0      ENABLES         RW      0
 ACTIVE_INFO     3:0      EPOCH           RO      0
 ACTIVE_INFO     6:4      L               RO      5
+ACTIVE_INFO     7        MODE            RO      0
 ACTIVE_INFO     8        BANK            RO      0
 SHADOW_INFO     3:0      EPOCH           RO      0
 SHADOW_INFO     6:4      L               RO      5
+SHADOW_INFO     7        MODE            RO      0
 SHADOW_INFO     8        BANK            RO      1
 SHADOW_INFO     9        LOCKED          RO      0
 \*_TABLE[p]     8:0      PHASE0          see     reset      reads sign-extended
@@ -851,7 +892,9 @@ package. It has one block and L_MAX = 3, so HEAD = 8, 12 steps, 8 states, 16
 patterns, 32 symbols a word, LATENCY = 37, HOLD_MAX = 27, D_DRAIN = 36 and
 bounds of 38 (commit), 54 (L change) and 242 (training load). Reset leaves
 L = 3, the reset table is keyed by pattern bits 2 to 0, and L_NEXT accepts 2
-and 3. The following table gives the
+and 3 in NRZ. PAM4_L_MAX is 1, so the PAM4 mode runs at L_p = 1 only, its
+reset table is keyed by pattern bits 1 and 0, and its tap position runs
+modulo 16. The following table gives the
 shipped sizes.
 
 ============  =====  =======================================================
@@ -873,4 +916,176 @@ LATENCY       41     cycles under continuous input
 HOLD_MAX      23     cycles a word waits for its successor
 D_DRAIN       40     cycles from a swap to the copy
 LOAD_BOUND    822    cycles from a training load's serve to its unlock
+PAM4_L_MAX    2      largest PAM4 memory, in PAM4 symbols
 ============  =====  =======================================================
+
+14. PAM4 mode
+=============
+
+In the PAM4 mode the line carries 24.8832 GBd PAM4, two bits a symbol, so a
+word still holds 128 decision bits and 256 samples but only 64 PAM4 symbols,
+four samples each. One PAM4 symbol is exactly one radix-4 step of the
+trellis of Section 4.4, so a PAM4 memory of L_p symbols is decoded by that
+trellis at L = 2 L_p with 4^L_p states. The ports, the word timing, the
+latency and the bounds are those of the NRZ mode. Where this section is
+silent, Sections 3 to 12 apply as written, with the pattern width P of
+Section 14.1 wherever they count table patterns.
+
+14.1 Symbols and patterns
+-------------------------
+
+PAM4 symbol m (0 to 63) of a word carries decision bits 2m and 2m+1. Its
+value is v = 2 b(2m+1) + b(2m), and its optical level index, from 0 for the
+lowest power to 3 for the highest, is the Gray code g = v XOR (v >> 1), so
+values 0, 1, 3 and 2 are levels 0, 1, 2 and 3. The four samples of symbol m
+are those of bit positions 2m and 2m+1 of Section 3.1, and bit 2m is the
+earlier.
+
+The PAM4 memory L_p runs from 1 to PAM4_L_MAX = 2. The pattern of PAM4 symbol
+m is the 2 L_p + 2 bits b(2m+1) down to b(2m-2L_p), newest bit high. The
+*pattern width* P of a bank or word is
+
+==========  =================  ===========  ======================
+Mode        L, in its symbols  Trellis L    P
+==========  =================  ===========  ======================
+NRZ         2 to 5             L            L + 1 (3 to 6)
+PAM4        1 to 2             2 L_p        2 L_p + 2 (4 or 6)
+==========  =================  ===========  ======================
+
+and a bank of pattern width P uses patterns 0 to 2^P - 1. A PAM4 pattern is
+a whole radix-4 window, so a PAM4 word at L_p = 2 reads all 64 patterns
+although its trellis has the 16 states of L = 4.
+
+14.2 Branch metrics and decoding
+--------------------------------
+
+The two samples of PAM4 symbol m are x0, the phase-0 sample of bit position
+2m, and x1, the phase-0 sample of bit position 2m+1, both after the phase
+mapping of Section 4.1. With IN_CTRL.PHASE = 0 they are corrected samples 4m
+and 4m+2, and with PHASE = 1 samples 4m-1 and 4m+1. The phase-1 samples of a
+PAM4 word are not used.
+
+The trellis of a PAM4 word runs at L = 2 L_p over the same bit positions and
+steps as Section 4.4, so step j covers bit positions k = 2m and k+1 of one
+PAM4 symbol m. Its window w is the L+2 = P bits b(2m+1) down to b(2m-L),
+which is the pattern of symbol m, and its branch metric is
+
+    B(w) = M(m, w)
+
+with M of Section 4.3 taken on x0 and x1 of symbol m and on the entries of
+pattern w. There is no pair sum, so a PAM4 branch metric is at most 1,023.
+The trellis updates, tie rules, path metric width, merge and decisions are
+those of Sections 4.4 and 4.5 at L = 2 L_p. Each block decides 8 PAM4 symbols
+in each direction after a head and tail of 6 PAM4 symbols, and the neighbour
+words give the head and tail as in Section 4.2.
+
+14.3 Reset tables
+-----------------
+
+A reset table R(mode, L) exists for every mode and L. Both entries of a
+pattern are equal, and every entry is a constant of the design.
+
+The longest tables are R(NRZ, 5), which is the reset table of Section 3.4,
+and R(PAM4, 2), whose entry of pattern p is -192 + 128 g, with g the Gray
+level of Section 14.1 of the symbol value v = (p >> 2) mod 4. That symbol is
+m-1, bits b(2m-1) and b(2m-2) of the pattern, so the values 0, 1, 2 and 3 of
+those bits give -192, -64, +192 and +64. Centring the key on the middle
+symbol puts one PAM4 symbol of precursor and one of postcursor ISI inside the
+model, as the NRZ key does, and the raw decisions then pass the PRBS lock of
+Section 8.2 from this table.
+
+A shorter table is the longest table of its mode collapsed by the rule of
+Section 7.3. With P the width of the shorter table and d the longest width
+less P (6 - P), entry q for q < 2^P is floor((sum + 2^(d-1)) / 2^d) over the
+longest entries q 2^d to q 2^d + 2^d - 1, and every entry from 2^P up is the
+longest table's own entry. The following table gives the result for q < 2^P,
+where n(q, i..j) counts the ones among bits i to j of q.
+
+==============  ==============================================================
+Table           Entry q, q < 2^P
+==============  ==============================================================
+R(NRZ, 5)       -192 + 128 n(q, 2..4)
+R(NRZ, 4)       -192 + 128 n(q, 1..3)
+R(NRZ, 3)       -192 + 128 n(q, 0..2)
+R(NRZ, 2)       -128 + 128 n(q, 0..1)
+R(PAM4, 2)      -192 + 128 g((q >> 2) mod 4)
+R(PAM4, 1)      -192 + 128 g(q mod 4)
+==============  ==============================================================
+
+Reset loads R(NRZ, 5) into both banks. A mode change into NRZ at L = 2
+therefore writes the same table as reset followed by an L change to 2.
+
+14.4 Tap
+--------
+
+The tap of a PAM4 word is a PAM4 symbol. Its position is T(N) = n mod 64,
+with n the number of words released since reset before word N, whatever
+their modes. Its samples are x0 and x1 of symbol T (Section 14.2), and its
+decided pattern at L_MAX is the six bits b(2T+1) down to b(2T-4), newest bit
+high, where a negative position names a decision of the word output before
+word N. Its decided pattern at the word's L_p is the top P bits of that value.
+
+When the word output before word N was released at the hold limit and
+T(N) < 2, the tap of a PAM4 word is *unused*, with the effects of Section 8.1.
+
+The trainer's predicted pattern, its 64 bins and its merge, the tracker's
+update and the monitor's tap metric take this tap as they take the NRZ tap,
+with P in place of L+1.
+
+14.5 Mode change
+----------------
+
+CTRL.L_CHANGE with L_NEXT.MODE other than the active mode requests a *mode
+change*. It is an L change for every rule of Sections 7.2, 7.4, 7.5 and 8.4:
+it is requested, pending and served as an L change, takes L_NEXT as it reads
+in its serve cycle s, raises L_CHANGE_DONE, discards host staging and sets
+STAGING_LOST when served during staging, and its writes set the tracker's
+copies of the entries they write. Its steps are:
+
+1. pattern q of R(new mode, new L) is written into the shadow in cycle
+   s + 1 + q, for q from 0 to 63;
+2. the swap, with the new mode and L, is in cycle s + 64;
+3. the drain and the copy follow as for every operation, so the bound is
+   106 cycles.
+
+A mode change clears STATUS.ACQUIRED at the end of its swap cycle. Every
+word decoded in the new mode is therefore squelched by the acquire cause
+until a host commit or a training load served after the mode change sets
+ACQUIRED again. A host commit that is pending at the end of cycle s,
+including one whose request reaches the sequencer in cycle s, is cancelled,
+and PEND_COMMIT reads 0 from cycle s+1. A COMMIT that reaches the sequencer
+after cycle s is pending and is served after the unlock.
+
+14.6 Training in one mode
+-------------------------
+
+The sequencer holds a *target mode*. It is the active bank's mode, except
+from cycle s+1 of a mode change served in cycle s to that mode change's swap,
+when it is the new mode. A training run has one mode, the target mode as it
+reads in the cycle q of the run's restart (Section 8.3). A word whose mode is
+not the run's mode is unusable to the trainer, whatever its squelch causes:
+it makes the checker unseeded, it returns an accumulation to the lock state
+with its sums cleared, and it counts towards TRAIN_TIMEOUT.
+
+A mode change served in cycle s restarts the trainer in cycle s+1 when its
+state in cycle s+1 is not idle. The restart is that of a RETRAIN reaching the
+trainer in cycle s+1 (Section 8.3), so the run takes the new mode, and a load
+request that is waiting is withdrawn. A RETRAIN that also reaches the
+trainer in cycle s+1 gives the same single restart. A load that has been
+served cannot meet a mode change, because the sequencer runs one operation
+at a time, so it completes first. A trainer that is idle in cycle s+1 stays
+idle. A RETRAIN written with L_CHANGE (q = s) therefore starts a run in the
+old mode that is restarted in the new mode in cycle s+1, and a RETRAIN during
+the mode change trains in the new mode.
+
+When a training load is served, the run's mode equals the active mode.
+
+14.7 Registers
+--------------
+
+L_NEXT.MODE selects the mode of the next L change, 0 for NRZ and 1 for PAM4,
+and L_NEXT.L is then 2 to 5 in NRZ and 1 to PAM4_L_MAX in PAM4. A write of
+L_NEXT with any other pair, including MODE 2 or 3, is refused with PSLVERR
+and leaves both fields unchanged. STATUS.MODE, ACTIVE_INFO.MODE and
+SHADOW_INFO.MODE give the mode beside L, and every L field reads in the
+mode's own symbols. CONFIG.PAM4 reads 1.

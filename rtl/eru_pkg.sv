@@ -19,6 +19,10 @@ package eru_pkg;
 
   localparam int L_MIN = 2;
   localparam int L_W = 3;
+
+  // PAM4 memory in PAM4 symbols, so that 2 L_p + 2 patterns bits fit the table
+  localparam int PAM4_L_MIN = 1;
+  localparam int PAM4_L_MAX = (L_MAX - 1) / 2;
   localparam int SAMPLES = 2 * SYMBOLS;
   localparam int SAMPLE_W = 7;
   localparam int PHASES = 2;
@@ -74,6 +78,10 @@ package eru_pkg;
   localparam int DEFAULT_KEY_LSB = L_MAX - 3;  // b(k-3)
   localparam int DEFAULT_KEY_W = 3;
 
+  // PAM4 reset table: the Gray level of symbol m-1, bits b(2m-1) and b(2m-2)
+  // of the longest PAM4 pattern
+  localparam int PAM4_KEY_LSB = 2 * PAM4_L_MAX - 2;
+
   // ===========================================================================
   // Pipeline
   // ===========================================================================
@@ -123,17 +131,79 @@ package eru_pkg;
   typedef logic [EPOCH_W-1:0] epoch_t;
   typedef logic [L_W-1:0] l_t;
   typedef logic [PATTERN_W-1:0] pattern_t;
+  typedef logic [SEQ_W-1:0] seq_t;
 
-  // Reset table entry of a pattern, both phases alike
-  function automatic rep_t reset_table_entry(input int pattern);
+  // ===========================================================================
+  // Modes
+  // ===========================================================================
+
+  typedef enum logic {
+    MODE_NRZ  = 1'b0,
+    MODE_PAM4 = 1'b1
+  } mode_t;
+
+  // L counts NRZ symbols in NRZ and PAM4 symbols in PAM4, and one PAM4
+  // symbol is one radix-4 step of the bit trellis.
+  function automatic l_t trellis_l(input mode_t mode, input l_t l);
+    return (mode == MODE_PAM4) ? {l[L_W-2:0], 1'b0} : l;
+  endfunction
+
+  // Pattern width P: bits of a table pattern
+  function automatic l_t pattern_width(input mode_t mode, input l_t l);
+    return (mode == MODE_PAM4) ? {l[L_W-2:0], 1'b0} + l_t'(2) : l + l_t'(1);
+  endfunction
+
+  function automatic logic l_allowed(input mode_t mode, input l_t l);
+    if (mode == MODE_PAM4) return l >= l_t'(PAM4_L_MIN) && l <= l_t'(PAM4_L_MAX);
+    return l >= l_t'(L_MIN) && l <= l_t'(L_MAX);
+  endfunction
+
+  // ===========================================================================
+  // Reset tables
+  // ===========================================================================
+
+  // Entry of the longest memory of a mode, both phases alike
+  function automatic rep_t reset_entry_longest(input mode_t mode, input int pattern);
     int ones;
+    int value;
+    if (mode == MODE_PAM4) begin
+      value = (pattern >> PAM4_KEY_LSB) & 3;
+      return rep_t'(REP_BASE + REP_STEP * (value ^ (value >> 1)));
+    end
     ones = 0;
     for (int bit_index = 0; bit_index < DEFAULT_KEY_W; bit_index++) begin
       ones += (pattern >> (DEFAULT_KEY_LSB + bit_index)) & 1;
     end
     return rep_t'(REP_BASE + REP_STEP * ones);
   endfunction
-  typedef logic [SEQ_W-1:0] seq_t;
+
+  // A shorter memory takes the longest table collapsed by the L change rule,
+  // and the patterns from 2^P up keep their longest entries.
+  function automatic rep_t reset_entry(input mode_t mode, input l_t l, input int pattern);
+    int longest;
+    int span;
+    int sum;
+    longest = (mode == MODE_PAM4) ? 2 * PAM4_L_MAX + 2 : L_MAX + 1;
+    span = longest - int'(pattern_width(mode, l));
+    if (pattern >= 2 ** int'(pattern_width(mode, l)) || span == 0) begin
+      return reset_entry_longest(mode, pattern);
+    end
+    sum = 0;
+    for (int index = 0; index < 2 ** span; index++) begin
+      sum += int'(reset_entry_longest(mode, (pattern << span) + index));
+    end
+    return rep_t'((sum + 2 ** (span - 1)) >>> span);
+  endfunction
+
+  function automatic table_t reset_table(input mode_t mode, input l_t l);
+    table_t result;
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        result[pattern][phase] = reset_entry(mode, l, pattern);
+      end
+    end
+    return result;
+  endfunction
 
   // ===========================================================================
   // Word tag
@@ -151,6 +221,7 @@ package eru_pkg;
     logic                valid;
     logic                bank;
     epoch_t              epoch;
+    mode_t               mode;
     l_t                  l;
     squelch_t            squelch;
     logic [SYMBOL_W-1:0] tap_pos;
@@ -163,6 +234,7 @@ package eru_pkg;
     logic   valid;
     logic   bank;
     epoch_t epoch;
+    mode_t  mode;
     l_t     l;
   } step_tag_t;
 
@@ -202,6 +274,7 @@ package eru_pkg;
     logic [5:0]  clip;
     logic [7:0]  stuck_words;
     logic [6:0]  los_holdoff;
+    mode_t       next_mode;
     l_t          next_l;
     logic [18:0] train_count;
     logic [7:0]  train_check_words;
@@ -238,6 +311,7 @@ package eru_pkg;
   typedef struct packed {
     logic   swap;   // shadow becomes active
     epoch_t epoch;  // epoch of the new active bank
+    mode_t  mode;   // mode of the new active bank
     l_t     l;      // memory length of the new active bank
     logic   copy;   // active bank copied into the shadow
   } table_ctrl_t;
@@ -245,8 +319,10 @@ package eru_pkg;
   typedef struct packed {
     logic   bank;          // active bank index
     epoch_t active_epoch;
+    mode_t  active_mode;
     l_t     active_l;
     epoch_t shadow_epoch;
+    mode_t  shadow_mode;
     l_t     shadow_l;
   } table_info_t;
 
@@ -362,6 +438,7 @@ package eru_pkg;
   // STATUS fields
   localparam int STATUS_EPOCH_LSB = 0;
   localparam int STATUS_L_LSB = 4;
+  localparam int STATUS_MODE = 7;
   localparam int STATUS_BUSY = 8;
   localparam int STATUS_PEND_COMMIT = 9;
   localparam int STATUS_PEND_L_CHANGE = 10;
@@ -374,5 +451,12 @@ package eru_pkg;
   localparam int STATUS_STUCK = 17;
   localparam int STATUS_TRAIN_LOCKED = 18;
   localparam int STATUS_MON_LOCKED = 19;
+
+  // L_NEXT fields, and the mode codes of L_NEXT.MODE and the MODE bits
+  localparam int L_NEXT_L_LSB = 0;
+  localparam int L_NEXT_MODE_LSB = 8;
+  localparam int L_NEXT_MODE_W = 2;
+  localparam int INFO_MODE = 7;
+  localparam int CONFIG_PAM4 = 24;
 
 endpackage

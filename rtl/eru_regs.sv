@@ -66,6 +66,7 @@ module eru_regs
       clip: 6'd63,
       stuck_words: 8'd8,
       los_holdoff: 7'd16,
+      next_mode: MODE_NRZ,
       next_l: l_t'(L_MAX),
       train_count: 19'(TRAIN_COUNT_MAX),
       train_check_words: 8'd4,

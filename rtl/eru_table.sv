@@ -23,7 +23,7 @@ module eru_table
     table_t result;
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        result[pattern][phase] = reset_table_entry(pattern);
+        result[pattern][phase] = reset_entry(MODE_NRZ, l_t'(L_MAX), pattern);
       end
     end
     return result;
@@ -80,8 +80,10 @@ module eru_table
       info_r <= '{
           bank: 1'b0,
           active_epoch: '0,
+          active_mode: MODE_NRZ,
           active_l: l_t'(L_MAX),
           shadow_epoch: '0,
+          shadow_mode: MODE_NRZ,
           shadow_l: l_t'(L_MAX)
       };
     end else begin

@@ -39,7 +39,7 @@ module eru_track
     estimate_pair_t [PATTERNS-1:0] result;
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        result[pattern][phase] = {reset_table_entry(pattern), TRACK_FRACTION_W'(0)};
+        result[pattern][phase] = {reset_entry(MODE_NRZ, l_t'(L_MAX), pattern), TRACK_FRACTION_W'(0)};
       end
     end
     return result;
