@@ -37,7 +37,7 @@ module eru_mon
   localparam int ERRORS_CMP_W = (GROUP_SUM_W > ERR_MAX_W) ? GROUP_SUM_W : ERR_MAX_W;
   localparam int ONES_CMP_W = (GROUP_SUM_W > MIN_ONES_W) ? GROUP_SUM_W : MIN_ONES_W;
   localparam int QUALITY_SUM_W = WINDOW_FIELD_W + BM_W;
-  localparam int SHIFT_W = $clog2(L_MAX + 1);
+  localparam int SHIFT_W = $clog2(PATTERN_W + 1);
 
   localparam logic [1:0] STATE_UNSEEDED = 2'd0;
   localparam logic [1:0] STATE_SEEDED = 2'd1;
@@ -57,9 +57,9 @@ module eru_mon
   entry_t                        tap_entry_r;
   symbol_samples_t               tap_samples_r;
 
-  // decided pattern at the word's own L
-  assign pattern_shift = SHIFT_W'(L_MAX) - SHIFT_W'(i_tap.tag.l);
-  assign tap_pattern   = i_tap.pattern >> pattern_shift;
+  // decided pattern at the word's own mode and L
+  assign pattern_shift = SHIFT_W'(PATTERN_W) - SHIFT_W'(pattern_width(i_tap.tag.mode, i_tap.tag.l));
+  assign tap_pattern = i_tap.pattern >> pattern_shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -39,7 +39,9 @@ module eru_track
     estimate_pair_t [PATTERNS-1:0] result;
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        result[pattern][phase] = {reset_entry(MODE_NRZ, l_t'(L_MAX), pattern), TRACK_FRACTION_W'(0)};
+        result[pattern][phase] = {
+          reset_table_entry(MODE_NRZ, l_t'(L_MAX), pattern), TRACK_FRACTION_W'(0)
+        };
       end
     end
     return result;
@@ -113,8 +115,8 @@ module eru_track
   estimate_pair_t estimate_in_r;
 
   assign candidate = i_tap.valid && i_cfg.track_enable && i_tap.tag.squelch == '0;
-  assign tap_used  = candidate && !i_tap.tag.tap_unused;
-  assign pattern   = i_tap.pattern >> (l_t'(L_MAX) - i_tap.tag.l);
+  assign tap_used = candidate && !i_tap.tag.tap_unused;
+  assign pattern = i_tap.pattern >> (l_t'(PATTERN_W) - pattern_width(i_tap.tag.mode, i_tap.tag.l));
 
   // Writes of this cycle and the one before are not yet in the array, so
   // they are forwarded into the stage register, the newer one first. This
@@ -218,9 +220,6 @@ module eru_track
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  localparam l_t SHORTEST = l_t'(L_MIN);
-  localparam l_t LONGEST = l_t'(L_MAX);
-
   default clocking @(posedge i_clk);
   endclocking
 
@@ -250,7 +249,7 @@ module eru_track
       o_write.valid |-> int'(i_cfg.track_shift) inside {[SHIFT_MIN : SHIFT_MAX]});
 
   a_tap_l_range :
-  assert property (disable iff (!i_rst_n) candidate |-> i_tap.tag.l inside {[SHORTEST : LONGEST]});
+  assert property (disable iff (!i_rst_n) candidate |-> l_allowed(i_tap.tag.mode, i_tap.tag.l));
 
   // Every update moves the estimate towards the sample and never past it.
   logic [PHASES-1:0] step_inside;

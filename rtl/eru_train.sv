@@ -8,14 +8,16 @@ module eru_train
     input  logic                i_clk,
     input  logic                i_rst_n,
     // Only the trainer's fields of the configuration, the tap's squelch
-    // causes, decisions, position and samples, and the active bank's index
-    // and L are used here.
+    // causes, mode, decisions, position and samples, and the active bank's
+    // index, mode and L are used here.
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_t                i_cfg,
     input  tap_t                i_tap,
     input  table_info_t         i_table_info,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                i_retrain,
+    input  mode_t               i_target_mode,
+    input  logic                i_mode_restart,
     input  table_t        [1:0] i_banks,
     output logic                o_load_request,
     input  logic                i_load_grant,
@@ -68,6 +70,8 @@ module eru_train
   logic                                                                 served_nxt;
   logic                                                                 retrain_pending_r;
   logic                                                                 retrain_pending_nxt;
+  mode_t                                                                run_mode_r;
+  mode_t                                                                run_mode_nxt;
 
   // PRBS checker
   logic                                                                 seeded_r;
@@ -91,16 +95,23 @@ module eru_train
 
   // A RETRAIN that meets a served load, or its grant, waits for the load's
   // done event, because the sequencer has already locked the shadow for it.
+  // A mode change restarts a trainer that is not idle like a RETRAIN. It
+  // needs no kept path, because the sequencer serves it neither during a
+  // load nor beside a grant.
   logic                                                                 load_state;
   logic                                                                 grant;
+  logic                                                                 mode_retrain;
+  logic                                                                 retrain;
   logic                                                                 retrain_kept;
   logic                                                                 restart;
   logic                                                                 finish;
 
   assign load_state = state_r == TRAIN_LOAD;
   assign grant = load_state && !served_r && i_load_grant;
+  assign mode_retrain = i_mode_restart && state_r != TRAIN_IDLE;
+  assign retrain = i_retrain || mode_retrain;
   assign retrain_kept = i_retrain && load_state && (served_r || i_load_grant);
-  assign restart = (i_retrain && !retrain_kept)
+  assign restart = (retrain && !retrain_kept)
       || (i_load_done && served_r && (retrain_pending_r || i_retrain));
   assign finish = i_load_done && served_r && !restart;
 
@@ -122,7 +133,7 @@ module eru_train
   assign tap_valid_nxt = i_tap.valid && !restart
       && (state_r == TRAIN_LOCK || state_r == TRAIN_ACCUMULATE);
   assign tap_usable = !(i_tap.tag.squelch.absent || i_tap.tag.squelch.los
-      || i_tap.tag.squelch.stuck);
+      || i_tap.tag.squelch.stuck) && i_tap.tag.mode == run_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -285,6 +296,7 @@ module eru_train
     lock_words_nxt      = lock_words_r;
     served_nxt          = served_r || grant;
     retrain_pending_nxt = retrain_pending_r || retrain_kept;
+    run_mode_nxt        = run_mode_r;
     seeded_nxt          = seeded_r;
     group_words_nxt     = group_words_r;
     group_errors_nxt    = group_errors_r;
@@ -364,6 +376,7 @@ module eru_train
       lock_words_nxt      = '0;
       served_nxt          = 1'b0;
       retrain_pending_nxt = 1'b0;
+      run_mode_nxt        = i_target_mode;
       seeded_nxt          = 1'b0;
       group_words_nxt     = '0;
       group_errors_nxt    = '0;
@@ -418,8 +431,8 @@ module eru_train
   // added a cycle after, so the table mux runs from register to register.
   logic                                             loading_r;
   logic                                             loading_nxt;
-  l_t                                               load_l_r;
-  l_t                                               load_l_nxt;
+  l_t                                               load_width_r;
+  l_t                                               load_width_nxt;
   logic        [       SLOT_W-1:0]                  slot_r;
   logic        [       SLOT_W-1:0]                  slot_nxt;
   logic        [   POSITION_W-1:0]                  position_r;
@@ -443,7 +456,7 @@ module eru_train
   logic        [   POSITION_W-1:0]                  merge_offset;
   logic                                             slot_end;
 
-  assign span = l_t'(L_MAX) - load_l_r;
+  assign span = l_t'(PATTERN_W) - load_width_r;
   assign merge_offset = position_r - POSITION_FIRST;
   assign merge_read_nxt = loading_r && slot_r < SLOT_LAST && position_r >= POSITION_FIRST
       && {{(SPAN_MAX + 1) {1'b0}}, merge_offset} < (POSITION_W + SPAN_MAX + 1)'(1) << span;
@@ -453,17 +466,17 @@ module eru_train
 
   always_comb begin
     loading_nxt     = loading_r;
-    load_l_nxt      = load_l_r;
+    load_width_nxt  = load_width_r;
     slot_nxt        = slot_r;
     position_nxt    = position_r;
     merge_sums_nxt  = merge_sums_r;
     merge_count_nxt = merge_count_r;
 
     if (grant) begin
-      loading_nxt  = 1'b1;
-      load_l_nxt   = i_table_info.active_l;
-      slot_nxt     = '0;
-      position_nxt = POSITION_FIRST;
+      loading_nxt    = 1'b1;
+      load_width_nxt = pattern_width(i_table_info.active_mode, i_table_info.active_l);
+      slot_nxt       = '0;
+      position_nxt   = POSITION_FIRST;
     end else if (loading_r) begin
       position_nxt = slot_end ? '0 : position_r + 1'b1;
       slot_nxt     = slot_end ? slot_r + 1'b1 : slot_r;
@@ -516,14 +529,14 @@ module eru_train
     );
   end
 
-  // Patterns without samples, and those unused at the load's L, keep the
+  // Patterns without samples, and those above the load's width, keep the
   // active bank's entry. It is read a cycle before the write, which is safe
   // because the active bank cannot change during the load, and it keeps the
   // bank select off the path into the write register.
   always_ff @(posedge i_clk) begin
     if (divide_start) begin
       divide_pattern_r <= slot_r[PATTERN_W-1:0];
-      divide_keep_r <= merge_count_r == '0 || (slot_r >> (load_l_r + 1'b1)) != '0;
+      divide_keep_r <= merge_count_r == '0 || (slot_r >> load_width_r) != '0;
     end
     active_entry_r <= i_banks[i_table_info.bank][divide_pattern_r];
   end
@@ -553,6 +566,7 @@ module eru_train
       lock_words_r      <= '0;
       served_r          <= 1'b0;
       retrain_pending_r <= 1'b0;
+      run_mode_r        <= MODE_NRZ;
       seeded_r          <= 1'b0;
       group_words_r     <= '0;
       group_errors_r    <= '0;
@@ -560,7 +574,7 @@ module eru_train
       sums_r            <= '0;
       counts_r          <= '0;
       loading_r         <= 1'b0;
-      load_l_r          <= l_t'(L_MAX);
+      load_width_r      <= l_t'(PATTERN_W);
       slot_r            <= '0;
       position_r        <= '0;
       merge_read_r      <= 1'b0;
@@ -579,6 +593,7 @@ module eru_train
       lock_words_r      <= lock_words_nxt;
       served_r          <= served_nxt;
       retrain_pending_r <= retrain_pending_nxt;
+      run_mode_r        <= run_mode_nxt;
       seeded_r          <= seeded_nxt;
       group_words_r     <= group_words_nxt;
       group_errors_r    <= group_errors_nxt;
@@ -586,7 +601,7 @@ module eru_train
       sums_r            <= sums_nxt;
       counts_r          <= counts_nxt;
       loading_r         <= loading_nxt;
-      load_l_r          <= load_l_nxt;
+      load_width_r      <= load_width_nxt;
       slot_r            <= slot_nxt;
       position_r        <= position_nxt;
       merge_read_r      <= merge_read_nxt;
@@ -614,12 +629,12 @@ module eru_train
   assign o_status.count  = count_r;
   assign o_status.locked = state_r == TRAIN_ACCUMULATE || state_r == TRAIN_LOAD;
 
-  // Only RETRAIN restarts a trainer in TRAIN_LOCK, because a load is served
-  // in TRAIN_LOAD alone. The fail event takes that term alone, so that it
-  // waits on no handshake with the sequencer.
+  // Only RETRAIN and a mode change restart a trainer in TRAIN_LOCK, because
+  // a load is served in TRAIN_LOAD alone. The fail event takes those terms
+  // alone, so that it waits on no handshake with the sequencer.
   always_comb begin
     o_events                 = '0;
-    o_events[IRQ_TRAIN_FAIL] = timeout && !i_retrain && i_rst_n;
+    o_events[IRQ_TRAIN_FAIL] = timeout && !i_retrain && !i_mode_restart && i_rst_n;
   end
 
   // ===========================================================================
@@ -685,8 +700,13 @@ module eru_train
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |=> !o_load_request);
 
   a_grant_l :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> l_allowed(
+      i_table_info.active_mode, i_table_info.active_l
+  ));
+
+  a_grant_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant |-> i_table_info.active_l >= l_t'(L_MIN) && i_table_info.active_l <= l_t'(L_MAX));
+      grant |-> run_mode_r == i_table_info.active_mode);
 
   a_done_after_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -742,7 +762,7 @@ module eru_train
   // RETRAIN and the load handshake
   a_retrain_withdraws :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retrain && o_load_request && !i_load_grant |=> !o_load_request && state_r == TRAIN_LOCK);
+      retrain && o_load_request && !i_load_grant |=> !o_load_request && state_r == TRAIN_LOCK);
 
   a_load_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -757,6 +777,28 @@ module eru_train
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_load_done && served_r && !retrain_pending_r && !i_retrain
       |=> state_r == TRAIN_IDLE && done_r && !served_r);
+
+  // Mode of the run
+  mode_t tap_mode_r;
+  mode_t word_mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (tap_valid_nxt) tap_mode_r <= i_tap.tag.mode;
+    if (tap_valid_r) word_mode_r <= tap_mode_r;
+  end
+
+  a_sums_in_run_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accumulate && !clear |-> word_mode_r == run_mode_r);
+
+  a_restart_takes_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> run_mode_r == $past(
+      i_target_mode
+  ));
+
+  a_mode_restart_unserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mode_restart |-> !served_r && !i_load_grant);
 
   a_retrain_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -159,6 +159,7 @@ module tb_mon;
     bit                 unused;
     logic [SYMBOLS-1:0] bits;
     int                 metric;
+    int                 pam4_l;       // 0 for an NRZ word
   } word_t;
 
   word_t  in_flight          [       $];
@@ -242,11 +243,12 @@ module tb_mon;
   longint unused_words;
   longint unused_saturated;
   longint unused_window_ends;
+  longint pam4_metrics       [PAM4_L_MAX+1];
   longint long_group_losses;
-  longint meets              [   MEETS];
-  longint saturation_reached [COUNTERS];
-  longint saturation_held    [COUNTERS];
-  longint saturation_copied  [COUNTERS];
+  longint meets              [       MEETS];
+  longint saturation_reached [    COUNTERS];
+  longint saturation_held    [    COUNTERS];
+  longint saturation_copied  [    COUNTERS];
   longint presets;
   longint resets;
   longint cfg_changes;
@@ -293,6 +295,7 @@ module tb_mon;
     if (!word.unused) begin
       model_quality_sum += longint'(word.metric);
       model_window_words++;
+      if (word.pam4_l != 0) pam4_metrics[word.pam4_l]++;
     end
     if (!word.unused && model_window_words >= window) begin
       model_quality      = model_quality_sum;
@@ -554,6 +557,7 @@ module tb_mon;
     int    slip_percent;  // words after which the line jumps
     int    squelch_percent;
     int    unused_percent;  // words whose tap is unused
+    int    pam4_percent;  // PAM4 words
     int    snapshot_percent;
     int    clip_percent;
     int    rail_percent;  // tap samples and entries at the rails
@@ -582,6 +586,7 @@ module tb_mon;
     segment.slip_percent     = 0;
     segment.squelch_percent  = 0;
     segment.unused_percent   = 0;
+    segment.pam4_percent     = 0;
     segment.snapshot_percent = 3;
     segment.clip_percent     = 20;
     segment.rail_percent     = 5;
@@ -608,6 +613,7 @@ module tb_mon;
     segment.slip_percent = pick(0, 3);
     segment.squelch_percent = pick(0, 10);
     segment.unused_percent = pick(0, 10);
+    segment.pam4_percent = chance(30) ? pick(0, 100) : 0;
     segment.snapshot_percent = pick(0, 30);
     segment.clip_percent = pick(0, 100);
     segment.rail_percent = pick(0, 40);
@@ -695,12 +701,13 @@ module tb_mon;
     return word;
   endfunction
 
-  // decided pattern at L_MAX: b(T) down to b(T - L_MAX), newest bit high
-  function automatic pattern_t decided_pattern(logic [SYMBOLS-1:0] bits, int position);
+  // decided pattern at L_MAX: the six bits up to the tap's newest bit, which
+  // is T in NRZ and 2T + 1 in PAM4
+  function automatic pattern_t decided_pattern(logic [SYMBOLS-1:0] bits, int newest);
     pattern_t pattern;
     int symbol;
     for (int back = 0; back <= L_MAX; back++) begin
-      symbol = position - back;
+      symbol = newest - back;
       pattern[L_MAX-back] = (symbol >= 0) ? bits[symbol] : previous_bits[L_MAX+symbol];
     end
     return pattern;
@@ -711,9 +718,11 @@ module tb_mon;
     word_t word;
     int    bank;
     int    length;
+    int    width;
     int    index;
     int    slot;
     bit    rail;
+    bit    pam4;
 
     // lock rule and window
     if (chance(segment.cfg_percent)) begin
@@ -745,15 +754,18 @@ module tb_mon;
     // egress tap, with junk in the fields while it is not valid
     word_bank_at[slot] = -1;
     if (chance(segment.tap_percent)) begin
-      rail                   = chance(segment.rail_percent);
-      tap                    = '0;
-      tap.valid              = 1'b1;
-      tap.tag.valid          = 1'b1;
-      tap.tag.bank           = 1'(pick(0, 1));
-      tap.tag.epoch          = epoch_t'(pick(0, 15));
-      tap.tag.l              = l_t'(pick(L_MIN, L_MAX));
-      tap.tag.tap_pos        = SYMBOL_W'(words_released % SYMBOLS);
-      tap.tag.seq            = seq_t'(words_released);
+      rail = chance(segment.rail_percent);
+      tap = '0;
+      tap.valid = 1'b1;
+      tap.tag.valid = 1'b1;
+      tap.tag.bank = 1'(pick(0, 1));
+      tap.tag.epoch = epoch_t'(pick(0, 15));
+      pam4 = chance(segment.pam4_percent);
+      tap.tag.mode = pam4 ? MODE_PAM4 : MODE_NRZ;
+      tap.tag.l = l_t'(pam4 ? pick(PAM4_L_MIN, PAM4_L_MAX) : pick(L_MIN, L_MAX));
+      tap.tag.tap_pos        = SYMBOL_W'(pam4 ? 2 * (words_released % (SYMBOLS / 2)) + 1 :
+                                                words_released % SYMBOLS);
+      tap.tag.seq = seq_t'(words_released);
       tap.tag.tap_samples[0] = random_sample(rail && chance(80));
       tap.tag.tap_samples[1] = random_sample(rail && chance(80));
       if (force_squelch || chance(segment.squelch_percent)) begin
@@ -769,11 +781,13 @@ module tb_mon;
 
       bank = int'(tap.tag.bank);
       length = int'(tap.tag.l);
-      index = int'(tap.pattern) >> (L_MAX - length);
+      width = pam4 ? 2 * length + 2 : length + 1;
+      index = int'(tap.pattern) >> (L_MAX + 1 - width);
       word.apply_cycle = cycle + APPLY_DELAY;
       word.squelch = tap.tag.squelch != '0;
       word.unused = tap.tag.tap_unused;
       word.bits = tap.decisions;
+      word.pam4_l = pam4 ? length : 0;
       word.metric = reference_metric(
           int'(tap.tag.tap_samples[0]),
           int'(tap.tag.tap_samples[1]),
@@ -931,6 +945,25 @@ module tb_mon;
     segment.snapshot_percent = 10;
     plan.push_back(segment);
 
+    // PAM4 words at every L_p, alone and mixed with NRZ words, with a window
+    // of one word so that each tap metric is seen
+    segment = make_segment("PAM4 words", 1500, SOURCE_PRBS);
+    segment.pam4_percent = 100;
+    segment.error_permille = 3;
+    segment.squelch_percent = 2;
+    segment.unused_percent = 5;
+    segment.rail_percent = 30;
+    segment.window = 1;
+    plan.push_back(segment);
+
+    segment = make_segment("PAM4 and NRZ words", 1500, SOURCE_PRBS);
+    segment.pam4_percent = 50;
+    segment.error_permille = 3;
+    segment.rail_percent = 30;
+    segment.bank_percent = 10;
+    segment.window = 2;
+    plan.push_back(segment);
+
     segment = make_segment("reset in traffic", 1500, SOURCE_PRBS);
     segment.error_permille = 5;
     segment.squelch_percent = 2;
@@ -1057,6 +1090,9 @@ module tb_mon;
     if (unused_saturated == 0) $fatal(1, "no saturated tap metric on an unused tap");
     if (unused_window_ends == 0) $fatal(1, "no unused tap where a used one ends a window");
     if (long_group_losses == 0) $fatal(1, "no lock loss in a check group over 128 words");
+    for (int l = PAM4_L_MIN; l <= PAM4_L_MAX; l++) begin
+      if (pam4_metrics[l] == 0) $fatal(1, "no PAM4 tap metric at L_p = %0d", l);
+    end
     if (back_to_back == 0 || after_gap == 0)
       $fatal(1, "words not both back to back and after gaps");
     if (resets == 0) $fatal(1, "no reset in traffic");
@@ -1080,7 +1116,8 @@ module tb_mon;
         "PASS tb_mon seed=%0d cycles=%0d words=%0d applied=%0d locks=%0d losses=%0d squelch_unlocks=%0d failed_errors=%0d failed_ones=%0d zero_seeds=%0d saturated=%0d unused=%0d windows=%0d/%0d presets=%0d resets=%0d",
         seed, cycle, words_sent, words_applied, locks, losses, squelch_unlocks, failed_on_errors,
         failed_on_ones, zero_seeds_skipped, saturated_words, unused_words, windows_of_one,
-        windows_longer, presets, resets);
+        windows_longer, presets, resets, " pam4=%0d/%0d", pam4_metrics[PAM4_L_MIN],
+        pam4_metrics[PAM4_L_MAX]);
     $finish;
   end
 

@@ -46,6 +46,7 @@ module tb_track;
     int interval_max;
     int interval_rate;
     int reset_rate;
+    int pam4_rate;
   } phase_t;
 
   typedef enum int {
@@ -59,6 +60,9 @@ module tb_track;
     COV_ENTRY_MIN,
     COV_ENTRY_MAX,
     COV_SHORT_L,
+    COV_PAM4_SHORT,
+    COV_PAM4_LONG,
+    COV_PAM4_AFTER_NRZ,
     COV_WRITE_BEFORE,
     COV_WRITE_TWO_BEFORE,
     COV_WRITE_SAME,
@@ -200,15 +204,16 @@ module tb_track;
   // Reference model
   // ===========================================================================
 
-  int     estimate       [ PATTERNS] [PHASES];
+  int     estimate       [PATTERNS] [PHASES];
   bit     word_valid;
   bit     word_enable;
   bit     word_squelched;
   bit     word_unused;
   epoch_t word_epoch;
+  mode_t  word_mode;
   int     word_l;
   int     word_pattern;
-  int     word_samples   [   PHASES];
+  int     word_samples   [  PHASES];
   int     count;
   bit     end_1;
   bit     end_2;
@@ -218,14 +223,20 @@ module tb_track;
   longint now;
   bit     reset_seen;
 
-  // Writes of the last two cycles, for cover points
-  bit     write_seen     [        2];
-  int     write_pattern  [        2];
-  bit     write_track    [        2];
+  // Pattern width of a word, in bits
+  function automatic int width_of(mode_t mode, int l);
+    return (mode == MODE_PAM4) ? 2 * l + 2 : l + 1;
+  endfunction
 
-  int     covered        [COV_COUNT];
-  int     updates;
-  int     requests;
+  // Writes of the last two cycles, for cover points
+  bit write_seen   [        2];
+  int write_pattern[        2];
+  bit write_track  [        2];
+  bit write_pam4   [        2];
+
+  int covered      [COV_COUNT];
+  int updates;
+  int requests;
 
   function automatic int reset_entry(int pattern);
     int ones;
@@ -286,7 +297,7 @@ module tb_track;
     // Candidate update of the word output one cycle ago
     tracking_word = word_valid && word_enable && !word_squelched && !word_unused;
     expect_valid = tracking_word && word_epoch == table_info.active_epoch && trainer_idle;
-    pattern = word_pattern >> (L_MAX - word_l);
+    pattern = word_pattern >> (L_MAX + 1 - width_of(word_mode, word_l));
     shift = int'(cfg.track_shift);
     for (int phase = 0; phase < PHASES; phase++) begin
       current[phase] = estimate[pattern][phase];
@@ -352,7 +363,12 @@ module tb_track;
     hit(COV_SAMPLE_MAX, apply && sample_max);
     hit(COV_ENTRY_MIN, apply && entry_min);
     hit(COV_ENTRY_MAX, apply && entry_max);
-    hit(COV_SHORT_L, apply && word_l < L_MAX);
+    hit(COV_SHORT_L, apply && word_mode == MODE_NRZ && word_l < L_MAX);
+    hit(COV_PAM4_SHORT, apply && word_mode == MODE_PAM4 && word_l == PAM4_L_MIN);
+    hit(COV_PAM4_LONG, apply && word_mode == MODE_PAM4 && word_l == PAM4_L_MAX);
+    hit(COV_PAM4_AFTER_NRZ,
+        apply && word_mode == MODE_PAM4 && write_seen[0] && write_track[0] && !write_pam4[0]
+        && write_pattern[0] == pattern);
     hit(COV_WRITE_BEFORE,
         expect_valid && write_seen[0] && !write_track[0] && write_pattern[0] == pattern);
     hit(COV_WRITE_TWO_BEFORE,
@@ -395,9 +411,11 @@ module tb_track;
       write_seen[1]    = write_seen[0];
       write_pattern[1] = write_pattern[0];
       write_track[1]   = write_track[0];
+      write_pam4[1]    = write_pam4[0];
       write_seen[0]    = apply || other_write;
       write_pattern[0] = apply ? pattern : int'(table_write.pattern);
       write_track[0]   = apply;
+      write_pam4[0]    = apply && word_mode == MODE_PAM4;
 
       if (apply) begin
         for (int phase = 0; phase < PHASES; phase++) estimate[pattern][phase] = updated[phase];
@@ -435,6 +453,7 @@ module tb_track;
       word_squelched = tap.tag.squelch != '0;
       word_unused = tap.tag.tap_unused;
       word_epoch = tap.tag.epoch;
+      word_mode = tap.tag.mode;
       word_l = int'(tap.tag.l);
       word_pattern = int'(tap.pattern);
       for (int phase = 0; phase < PHASES; phase++) begin
@@ -471,9 +490,10 @@ module tb_track;
     return $urandom_range(999) < rate;
   endfunction
 
-  function automatic int pick_pattern(int l);
-    if (phase_now.pool == 0) return $urandom_range((2 ** (l + 1)) - 1);
-    return pool_values[$urandom_range(phase_now.pool-1)];
+  // A pool value wider than the pattern keeps its low bits.
+  function automatic int pick_pattern(int width);
+    if (phase_now.pool == 0) return $urandom_range((2 ** width) - 1);
+    return pool_values[$urandom_range(phase_now.pool-1)] % (2 ** width);
   endfunction
 
   function automatic rep_t pick_entry();
@@ -522,19 +542,25 @@ module tb_track;
   endtask
 
   task automatic drive_word();
+    mode_t mode;
     int l;
+    int width;
     int pattern;
     epoch_t epoch;
     tap = '0;
     if (!chance(phase_now.word_rate)) return;
-    l = phase_now.random_l ? $urandom_range(L_MAX - L_MIN) + L_MIN : L_MAX;
-    pattern = pick_pattern(phase_now.random_l ? L_MIN : l);
-    epoch = env_epoch;
+    mode = chance(phase_now.pam4_rate) ? MODE_PAM4 : MODE_NRZ;
+    if (mode == MODE_PAM4) l = $urandom_range(PAM4_L_MAX - PAM4_L_MIN) + PAM4_L_MIN;
+    else l = phase_now.random_l ? $urandom_range(L_MAX - L_MIN) + L_MIN : L_MAX;
+    width   = width_of(mode, l);
+    pattern = pick_pattern(phase_now.random_l ? L_MIN + 1 : width);
+    epoch   = env_epoch;
     if (chance(phase_now.stale_rate)) epoch = env_epoch - epoch_t'($urandom_range(1, 3));
     tap.valid = 1'b1;
     tap.tag.valid = 1'b1;
     tap.tag.bank = epoch[0];
     tap.tag.epoch = epoch;
+    tap.tag.mode = mode;
     tap.tag.l = l_t'(l);
     if (chance(phase_now.squelch_rate)) tap.tag.squelch = squelch_t'($urandom_range(1, 31));
     tap.tag.tap_pos = SYMBOL_W'($urandom);
@@ -542,10 +568,11 @@ module tb_track;
     for (int phase = 0; phase < PHASES; phase++) begin
       tap.tag.tap_samples[phase] = pick_sample(pattern, phase);
     end
-    tap.tag.seq   = seq_t'($urandom);
+    tap.tag.seq = seq_t'($urandom);
     tap.decisions = {(SYMBOLS / 32) {$urandom}};
-    tap.previous  = L_MAX'($urandom);
-    tap.pattern   = pattern_t'((pattern << (L_MAX - l)) | ($urandom_range((2 ** (L_MAX - l)) - 1)));
+    tap.previous = L_MAX'($urandom);
+    tap.pattern = pattern_t
+        '((pattern << (PATTERN_W - width)) | ($urandom_range((2 ** (PATTERN_W - width)) - 1)));
   endtask
 
   task automatic drive_cycle();
@@ -589,7 +616,7 @@ module tb_track;
     if (!locked && chance(phase_now.host_rate)) begin
       host_write.valid   = 1'b1;
       host_write.src     = SRC_HOST;
-      host_write.pattern = pattern_t'(pick_pattern(L_MAX));
+      host_write.pattern = pattern_t'(pick_pattern(PATTERN_W));
       host_write.entry   = {pick_entry(), pick_entry()};
     end
     if (locked && chance(phase_now.locked_write_rate)) begin
@@ -616,8 +643,8 @@ module tb_track;
   // Phases
   // ===========================================================================
 
-  localparam int PHASE_COUNT = 8;
-  localparam int KNOB_COUNT = 22;
+  localparam int PHASE_COUNT = 9;
+  localparam int KNOB_COUNT = 23;
   localparam string PHASE_NAMES[PHASE_COUNT] = '{
       "reset table",
       "fractions",
@@ -626,21 +653,23 @@ module tb_track;
       "long intervals",
       "random L",
       "resets",
-      "unused taps"
+      "unused taps",
+      "PAM4 words"
   };
 
   // verilog_format: off
   localparam int PLAN[PHASE_COUNT][KNOB_COUNT] = '{
-  //   cycles  word pool  L shift squelch unused stale extreme near host  op lock  lock locked busy toggle shift interval interval interval reset
+  //   cycles  word pool  L shift squelch unused stale extreme near host  op lock  lock locked busy toggle shift interval interval interval reset  PAM4
   //                                                                         min   max  write               change   min      max   change
-    '{   3000,  500,   0, 0,  12,     0,     0,    0,      0,   0,   0,   0,   1,    1,     0,   0,     0,     0,   256,     256,       0,    0},
-    '{   6000,  900,   2, 0,  12,     0,     0,    0,      0, 800,   5,   2,   2,    8,     0,   0,     0,     5,     8,      64,       2,    0},
-    '{   6000,  900,   3, 0,   1,     0,     0,    0,    400,   0,  40,   5,   1,    6,   300,   0,     0,    30,     4,      32,       5,    0},
-    '{  30000,  900,   2, 0,   6,    80,    20,   60,     50, 300,  80,  20,   1,    8,   400,  10,     5,    20,     1,       8,      20,    0},
-    '{  30000,  950,   8, 0,   4,    20,     5,   10,     20, 200,   3,   3,  40,   42,   200,   2,     1,     5,   100,     400,       2,    0},
-    '{  20000,  800,   3, 1,   5,    50,    20,   50,     50, 300,  40,  10,   1,   10,   300,  10,     5,    20,     1,      40,      10,    0},
-    '{  30000,  850,   2, 0,   3,    50,    20,   50,     50, 300,  50,  10,   1,   10,   300,  10,     5,    20,     1,      20,      10,    4},
-    '{  10000,  900,   2, 0,   2,    20,   500,   10,      0, 300,  10,   5,   1,    8,   100,   5,     0,    10,     1,       4,      20,    0}
+    '{   3000,  500,   0, 0,  12,     0,     0,    0,      0,   0,   0,   0,   1,    1,     0,   0,     0,     0,   256,     256,       0,    0,    0},
+    '{   6000,  900,   2, 0,  12,     0,     0,    0,      0, 800,   5,   2,   2,    8,     0,   0,     0,     5,     8,      64,       2,    0,    0},
+    '{   6000,  900,   3, 0,   1,     0,     0,    0,    400,   0,  40,   5,   1,    6,   300,   0,     0,    30,     4,      32,       5,    0,    0},
+    '{  30000,  900,   2, 0,   6,    80,    20,   60,     50, 300,  80,  20,   1,    8,   400,  10,     5,    20,     1,       8,      20,    0,    0},
+    '{  30000,  950,   8, 0,   4,    20,     5,   10,     20, 200,   3,   3,  40,   42,   200,   2,     1,     5,   100,     400,       2,    0,    0},
+    '{  20000,  800,   3, 1,   5,    50,    20,   50,     50, 300,  40,  10,   1,   10,   300,  10,     5,    20,     1,      40,      10,    0,    0},
+    '{  30000,  850,   2, 0,   3,    50,    20,   50,     50, 300,  50,  10,   1,   10,   300,  10,     5,    20,     1,      20,      10,    4,    0},
+    '{  10000,  900,   2, 0,   2,    20,   500,   10,      0, 300,  10,   5,   1,    8,   100,   5,     0,    10,     1,       4,      20,    0,    0},
+    '{  20000,  850,   3, 1,   4,    30,    20,   30,     30, 300,  40,  10,   1,   10,   300,  10,     5,    20,     1,      40,      10,    2,  500}
   };
   // verilog_format: on
 
@@ -668,6 +697,7 @@ module tb_track;
     phase.interval_max      = PLAN[row][19];
     phase.interval_rate     = PLAN[row][20];
     phase.reset_rate        = PLAN[row][21];
+    phase.pam4_rate         = PLAN[row][22];
     return phase;
   endfunction
 

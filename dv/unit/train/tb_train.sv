@@ -44,6 +44,8 @@ module tb_train;
   logic                rst_n;
   cfg_t                cfg;
   logic                retrain;
+  mode_t               target_mode;
+  logic                mode_restart;
   tap_t                tap;
   table_info_t         table_info;
   table_t        [1:0] banks;
@@ -60,6 +62,8 @@ module tb_train;
       .i_rst_n       (rst_n),
       .i_cfg         (cfg),
       .i_retrain     (retrain),
+      .i_target_mode (target_mode),
+      .i_mode_restart(mode_restart),
       .i_tap         (tap),
       .i_table_info  (table_info),
       .i_banks       (banks),
@@ -85,7 +89,7 @@ module tb_train;
   // ===========================================================================
 
   settings_t   settings;
-  stimulus_t   queued              [$];
+  stimulus_t   queued               [$];
 
   int          grant_low;
   int          grant_high;
@@ -94,6 +98,7 @@ module tb_train;
   int          retrain_after_grant;
   bit          retrain_at_done;
   bit          retrain_request;
+  bit          mode_retrain_request;
   int          reset_left;
 
   function automatic void default_knobs();
@@ -118,10 +123,10 @@ module tb_train;
   bit [SYMBOLS-1:0] last_bits;
   int               words_since_reset;
 
-  function automatic pattern_t decided_pattern(bit [SYMBOLS-1:0] bits, int position);
+  function automatic pattern_t decided_pattern(bit [SYMBOLS-1:0] bits, int newest);
     pattern_t pattern = '0;
     for (int j = 0; j <= L_MAX; j++) begin
-      int k = position - j;
+      int k = newest - j;
       pattern[L_MAX-j] = (k >= 0) ? bits[k] : last_bits[SYMBOLS+k];
     end
     return pattern;
@@ -133,14 +138,46 @@ module tb_train;
 
   table_t tables      [2];
   bit     active_bank;
+  mode_t  active_mode;
   l_t     active_l;
 
+  // Fresh tables at another L of the active mode, as an L change leaves
+  // them. The mode changes only through a mode change below.
   function automatic void new_tables(int l);
     tables[0]   = source.random_table();
     tables[1]   = source.random_table();
     active_bank = source.pick(0, 1) != 0;
     active_l    = l_t'(l);
   endfunction
+
+  function automatic int random_l(mode_t mode);
+    if (mode == MODE_PAM4) return source.pick(PAM4_L_MIN, PAM4_L_MAX);
+    return source.pick(L_MIN, L_MAX);
+  endfunction
+
+  // ===========================================================================
+  // Mode change
+  // ===========================================================================
+
+  // The sequencer serves a requested mode change in cycle s once no load is
+  // running, ahead of a waiting load. The target mode and the restart follow
+  // in s + 1, the swap is in s + 64, the shadow stays locked to the unlock,
+  // and the first words decoded in the new mode reach the trainer about a
+  // pipeline latency after the swap.
+  localparam int MODE_SWAP = 64;
+  localparam int MODE_BUSY = 106;
+  localparam int MODE_WORDS = MODE_SWAP + 2 + 37;
+
+  bit         mode_request;
+  bit         mode_with_retrain;
+  mode_t      mode_new;
+  int         mode_new_l;
+  bit         mode_running;
+  int         mode_serve;
+  mode_t      line_mode;
+  int         mode_changes;
+  int         mode_retrains_in_serve;
+  int         mode_retrains_during;
 
   // ===========================================================================
   // Cycle
@@ -157,8 +194,8 @@ module tb_train;
   bit         present_now;
 
   // coverage
-  int         retrains_at          [AT_COUNT];
-  int         resets_in            [AT_COUNT];
+  int         retrains_at            [AT_COUNT];
+  int         resets_in              [AT_COUNT];
   int         back_to_back;
   int         gaps;
   int         grants_at_once;
@@ -183,6 +220,7 @@ module tb_train;
   function automatic void drive();
     stimulus_t word;
     bit        have = 1'b0;
+    bit        serve_mode = 1'b0;
 
     rst_n = reset_left == 0;
     if (reset_left > 0) reset_left--;
@@ -199,9 +237,28 @@ module tb_train;
     retrain               = retrain_request;
     retrain_request       = 1'b0;
 
+    // mode change in progress
+    mode_restart          = 1'b0;
+    if (rst_n && mode_running) begin
+      if (cycle == mode_serve + 1) begin
+        mode_restart = 1'b1;
+        if (mode_retrain_request) retrain = 1'b1;
+        mode_retrain_request = 1'b0;
+      end
+      if (cycle == mode_serve + MODE_SWAP + 1) begin
+        tables[!active_bank] = source.random_table();
+        active_bank          = !active_bank;
+        active_mode          = mode_new;
+        active_l             = l_t'(mode_new_l);
+      end
+      if (cycle == mode_serve + MODE_WORDS) line_mode = mode_new;
+      if (cycle == mode_serve + MODE_BUSY) mode_running = 1'b0;
+    end
+    target_mode = mode_running ? mode_new : active_mode;
+
     // word
-    tap                   = '0;
-    present_now           = 1'b0;
+    tap         = '0;
+    present_now = 1'b0;
     if (source.chance(source.word_rate)) begin
       if (queued.size() > 0) begin
         word = queued.pop_front();
@@ -211,42 +268,50 @@ module tb_train;
         have = 1'b1;
       end
     end
+    // A PAM4 tap is symbol n mod 64, whose newest bit is 2T + 1.
     if (have) begin
-      int position = words_since_reset % SYMBOLS;
+      mode_t mode = word.other_mode ? mode_t'(!line_mode) : line_mode;
+      int    symbol = words_since_reset % ((mode == MODE_PAM4) ? SYMBOLS / 2 : SYMBOLS);
+      int    newest = (mode == MODE_PAM4) ? 2 * symbol + 1 : symbol;
       tap.valid               = 1'b1;
       tap.tag.valid           = 1'b1;
       tap.tag.bank            = active_bank;
       tap.tag.epoch           = epoch_t'(source.next_random());
-      tap.tag.l               = active_l;
+      tap.tag.mode            = mode;
+      tap.tag.l               = (mode == line_mode) ? active_l : l_t'(random_l(mode));
       tap.tag.squelch         = word.squelch;
       tap.tag.squelch.holdoff = source.chance(20);
       tap.tag.squelch.acquire = source.chance(20);
-      tap.tag.tap_pos         = SYMBOL_W'(position);
+      tap.tag.tap_pos         = SYMBOL_W'(newest);
       tap.tag.seq             = seq_t'(words_since_reset);
       tap.decisions           = word.bits;
       tap.previous            = last_bits[SYMBOLS-1-:L_MAX];
-      tap.pattern             = decided_pattern(word.bits, position);
+      tap.pattern             = decided_pattern(word.bits, newest);
       for (int phase = 0; phase < PHASES; phase++) begin
         tap.tag.tap_samples[phase] = sample_t'(word.samples[phase]);
       end
-      presented.cycle    = cycle;
-      presented.usable   = !(word.squelch.absent || word.squelch.los || word.squelch.stuck);
-      presented.squelch  = word.squelch;
-      presented.bits     = word.bits;
-      presented.position = position;
-      presented.samples  = word.samples;
-      present_now        = 1'b1;
-      last_bits          = word.bits;
+      presented.cycle   = cycle;
+      presented.clean   = !(word.squelch.absent || word.squelch.los || word.squelch.stuck);
+      presented.squelch = word.squelch;
+      presented.mode    = mode;
+      presented.bits    = word.bits;
+      presented.tap     = symbol;
+      presented.samples = word.samples;
+      present_now       = 1'b1;
+      last_bits         = word.bits;
       words_since_reset++;
     end
 
-    // sequencer
+    // sequencer, which serves a mode change ahead of a waiting load
     load_grant = 1'b0;
     load_done  = 1'b0;
     if (rst_n) begin
+      serve_mode = mode_request && !load_running && !mode_running;
       if (model.request()) begin
         if (request_cycles == 0) grant_delay = source.pick(grant_low, grant_high);
-        if (!grant_hold && request_cycles >= grant_delay) load_grant = 1'b1;
+        if (!grant_hold && !serve_mode && !mode_running && request_cycles >= grant_delay) begin
+          load_grant = 1'b1;
+        end
         request_cycles++;
       end else begin
         request_cycles = 0;
@@ -270,9 +335,24 @@ module tb_train;
       retrain         = 1'b1;
       retrain_at_done = 1'b0;
     end
+    if (serve_mode) begin
+      mode_request = 1'b0;
+      mode_running = 1'b1;
+      mode_serve   = cycle;
+      mode_changes++;
+      if (mode_with_retrain) begin
+        retrain = 1'b1;
+        mode_retrains_in_serve++;
+      end
+      mode_with_retrain = 1'b0;
+    end
+    if (mode_running && cycle > mode_serve + 1 && cycle <= mode_serve + MODE_SWAP && retrain) begin
+      mode_retrains_during++;
+    end
 
     table_info              = '0;
     table_info.bank         = active_bank;
+    table_info.active_mode  = active_mode;
     table_info.active_l     = active_l;
     table_info.active_epoch = epoch_t'(cycle);
     banks[0]                = tables[0];
@@ -336,8 +416,18 @@ module tb_train;
       end
     end
 
-    fail_event = model.step(cycle, settings, retrain, load_grant, load_done, int'(active_l),
-                            tables[active_bank]);
+    fail_event = model.step(
+        cycle,
+        settings,
+        retrain,
+        mode_restart,
+        target_mode,
+        load_grant,
+        load_done,
+        active_mode,
+        int'(active_l),
+        tables[active_bank]
+    );
     if (checking) begin
       if (events[IRQ_TRAIN_FAIL] !== (fail_event && rst_n)) begin
         fail($sformatf("TRAIN_FAIL event %0d, expected %0d", events[IRQ_TRAIN_FAIL], fail_event));
@@ -366,11 +456,18 @@ module tb_train;
 
     if (!rst_n) begin
       model.reset(cycle);
-      checking          = 1'b1;
-      load_running      = 1'b0;
-      request_cycles    = 0;
-      words_since_reset = 0;
-      last_bits         = '0;
+      checking             = 1'b1;
+      load_running         = 1'b0;
+      request_cycles       = 0;
+      words_since_reset    = 0;
+      last_bits            = '0;
+      mode_request         = 1'b0;
+      mode_running         = 1'b0;
+      mode_with_retrain    = 1'b0;
+      mode_retrain_request = 1'b0;
+      if (active_mode == MODE_PAM4) active_l = l_t'(L_MAX);
+      active_mode = MODE_NRZ;
+      line_mode   = MODE_NRZ;
     end
   endfunction
 
@@ -765,6 +862,182 @@ module tb_train;
     run(10);
   endtask
 
+  // ===========================================================================
+  // PAM4 and mode change scenarios
+  // ===========================================================================
+
+  task automatic request_mode_change(mode_t mode, int l, bit with_retrain);
+    if (mode_request || mode_running) fail("mode change requested while one runs");
+    mode_request      = 1'b1;
+    mode_new          = mode;
+    mode_new_l        = l;
+    mode_with_retrain = with_retrain;
+  endtask
+
+  // Returns at the end of cycle s + 1, when the restart has been applied
+  task automatic wait_mode_restart(string what);
+    int waited = 0;
+    while (mode_request) begin
+      tick();
+      waited++;
+      if (waited > 2 * LOAD_CYCLES) fail($sformatf("%s: mode change not served", what));
+    end
+    tick();
+  endtask
+
+  task automatic wait_mode_change(string what);
+    int waited = 0;
+    while (mode_request || mode_running) begin
+      tick();
+      waited++;
+      if (waited > 2 * LOAD_CYCLES + MODE_BUSY) fail($sformatf("%s: mode change not done", what));
+    end
+  endtask
+
+  task automatic expect_restart(mode_t mode, string what);
+    if (model.state != TRAIN_LOCK || model.run_mode != mode || model.count != 0) begin
+      fail($sformatf("%s: no restart in mode %0d", what, mode));
+    end
+    if (model.request()) fail($sformatf("%s: load request kept", what));
+  endtask
+
+  task automatic pam4_loads();
+    bit done_before;
+    default_knobs();
+    settings.count = 300;
+
+    // into PAM4 with the trainer idle, which stays idle and keeps DONE
+    done_before = model.done;
+    request_mode_change(MODE_PAM4, PAM4_L_MAX, 1'b0);
+    wait_mode_restart("mode change in idle");
+    if (model.state != TRAIN_IDLE || model.done != done_before) fail("mode change in idle");
+    wait_mode_change("mode change in idle");
+
+    // a PAM4 run and its load at every L_p, so at P = 4 and 6
+    for (int l = PAM4_L_MIN; l <= PAM4_L_MAX; l++) begin
+      settings.count   = source.pick(100, 600);
+      source.word_rate = source.pick(50, 100);
+      train_at(l, "PAM4 load");
+    end
+    settings.count = 20;
+    train_at(PAM4_L_MAX, "PAM4 load with few samples");
+    source.sample_mode = SAMPLES_LEVEL;
+    settings.count     = 400;
+    train_at(PAM4_L_MIN, "PAM4 load at channel levels");
+  endtask
+
+  task automatic other_mode_words();
+    int errors[] = new[CHECK_DEFAULT];
+    int in_lock;
+    stimulus_t word;
+    foreach (errors[i]) errors[i] = 0;
+    default_knobs();
+
+    // inside a check group, and after lock
+    source.stream = 1'b0;
+    do_retrain();
+    queued.push_back(source.clean_word());
+    queued.push_back(source.clean_word());
+    word = source.clean_word();
+    word.other_mode = 1'b1;
+    queued.push_back(word);
+    expect_lock(1'b0, "word of the other mode in a check group");
+    queue_group(errors);
+    expect_lock(1'b1, "lock before a word of the other mode");
+    repeat (source.pick(1, 5)) queued.push_back(source.clean_word());
+    word = source.clean_word();
+    word.other_mode = 1'b1;
+    queued.push_back(word);
+    drain_queue();
+    if (model.state != TRAIN_LOCK || model.count != 0) fail("word of the other mode kept the sums");
+
+    // only words of the other mode: they count towards the timeout
+    source.stream          = 1'b1;
+    source.other_mode_rate = 100;
+    settings.timeout       = 40;
+    do_retrain();
+    in_lock = model.other_mode_in_lock;
+    wait_state(TRAIN_IDLE, 200, "timeout on words of the other mode");
+    if (!model.failed || model.other_mode_in_lock - in_lock != settings.timeout) begin
+      fail("words of the other mode did not time out");
+    end
+
+    // scattered through a training
+    default_knobs();
+    source.other_mode_rate = 2;
+    settings.count         = 60;
+    train_at(int'(active_l), "scattered words of the other mode");
+  endtask
+
+  task automatic mode_restarts(mode_t other, int other_l);
+    mode_t home = active_mode;
+    int    home_l = int'(active_l);
+    default_knobs();
+    settings.count = 300;
+
+    // in lock, then the run trains in the new mode
+    do_retrain();
+    run(source.pick(1, 6));
+    request_mode_change(other, other_l, 1'b0);
+    wait_mode_restart("mode restart in lock");
+    expect_restart(other, "mode restart in lock");
+    finish_load("load after a mode restart in lock");
+
+    // in accumulation, with RETRAIN in the same cycle
+    do_retrain();
+    wait_state(TRAIN_ACCUMULATE, 2000, "mode restart in accumulation");
+    run(source.pick(5, 100));
+    request_mode_change(home, home_l, 1'b0);
+    mode_retrain_request = 1'b1;
+    wait_mode_restart("mode restart in accumulation");
+    expect_restart(home, "mode restart in accumulation");
+    finish_load("load after a mode restart in accumulation");
+
+    // with the load request waiting: it is withdrawn
+    grant_hold = 1'b1;
+    do_retrain();
+    wait_state(TRAIN_LOAD, 5000, "mode restart with the request waiting");
+    run(source.pick(1, 30));
+    request_mode_change(other, other_l, 1'b0);
+    wait_mode_restart("mode restart with the request waiting");
+    expect_restart(other, "mode restart with the request waiting");
+    grant_hold = 1'b0;
+    finish_load("load after a withdrawn request");
+
+    // RETRAIN written with L_CHANGE starts in the old mode and restarts in
+    // the new one a cycle later
+    request_mode_change(home, home_l, 1'b1);
+    wait_mode_restart("RETRAIN with L_CHANGE");
+    expect_restart(home, "RETRAIN with L_CHANGE");
+    finish_load("load after RETRAIN with L_CHANGE");
+
+    // RETRAIN during a mode change trains in the new mode
+    request_mode_change(other, other_l, 1'b0);
+    wait_mode_restart("RETRAIN during a mode change");
+    if (model.state != TRAIN_IDLE) fail("mode change woke an idle trainer");
+    run(source.pick(1, MODE_SWAP - 4));
+    do_retrain();
+    if (model.run_mode != other) fail("RETRAIN during a mode change took the old mode");
+    finish_load("load after RETRAIN during a mode change");
+
+    // back to the first mode on the cycle in which the lock would time out:
+    // the restart wins and raises no TRAIN_FAIL
+    source.other_mode_rate = 100;
+    settings.timeout       = 30;
+    do_retrain();
+    run(settings.timeout);
+    if (model.state != TRAIN_LOCK || model.lock_words != settings.timeout - 2) begin
+      fail("mode restart at a timeout: lock words not as planned");
+    end
+    request_mode_change(home, home_l, 1'b0);
+    wait_mode_restart("mode restart at a timeout");
+    expect_restart(home, "mode restart at a timeout");
+    if (model.failed) fail("mode restart at a timeout: FAILED set");
+    wait_state(TRAIN_IDLE, 200, "timeout after a mode restart");
+    if (!model.failed) fail("timeout after a mode restart: FAILED not set");
+    wait_mode_change("back to the first mode");
+  endtask
+
   task automatic saturation();
     default_knobs();
     settings.count = 150;
@@ -789,22 +1062,30 @@ module tb_train;
   task automatic soak();
     for (int round = 0; round < SOAK_ROUNDS; round++) begin
       default_knobs();
-      settings.count       = source.pick(1, 2000);
-      settings.check_words = source.pick(1, 8);
-      settings.err_max     = source.pick(ERRORS_LOW * 8, 255);
-      settings.min_ones    = source.pick(0, settings.check_words * SYMBOLS / 2);
-      settings.timeout     = source.pick(20, 3000);
-      source.word_rate     = source.pick(30, 100);
-      source.errors_high   = source.pick(0, ERRORS_HIGH / 4);
-      source.unusable_rate = source.chance(30) ? 1 : 0;
-      source.zero_rate     = source.pick(0, 1);
-      source.ones_rate     = source.pick(0, 1);
-      source.garbage_rate  = source.pick(0, 1);
-      source.jump_rate     = source.pick(0, 1);
-      source.sample_mode   = sample_mode_t'(source.pick(0, 3));
-      grant_low            = source.pick(0, 5);
-      grant_high           = grant_low + source.pick(0, 100);
-      if (!load_running) new_tables(source.pick(L_MIN, L_MAX));
+      settings.count         = source.pick(1, 2000);
+      settings.check_words   = source.pick(1, 8);
+      settings.err_max       = source.pick(ERRORS_LOW * 8, 255);
+      settings.min_ones      = source.pick(0, settings.check_words * SYMBOLS / 2);
+      settings.timeout       = source.pick(20, 3000);
+      source.word_rate       = source.pick(30, 100);
+      source.errors_high     = source.pick(0, ERRORS_HIGH / 4);
+      source.unusable_rate   = source.chance(30) ? 1 : 0;
+      source.zero_rate       = source.pick(0, 1);
+      source.ones_rate       = source.pick(0, 1);
+      source.garbage_rate    = source.pick(0, 1);
+      source.jump_rate       = source.pick(0, 1);
+      source.sample_mode     = sample_mode_t'(source.pick(0, 3));
+      grant_low              = source.pick(0, 5);
+      grant_high             = grant_low + source.pick(0, 100);
+      source.other_mode_rate = source.chance(20) ? 1 : 0;
+      if (!load_running && !mode_request && !mode_running) begin
+        if (source.chance(30)) begin
+          mode_t mode = mode_t'(!active_mode);
+          request_mode_change(mode, random_l(mode), source.chance(30));
+        end else begin
+          new_tables(random_l(active_mode));
+        end
+      end
       if (source.chance(30)) retrain_with_grant = 1'b1;
       else if (source.chance(30)) retrain_after_grant = source.pick(1, LOAD_CYCLES - 1);
       else if (source.chance(30)) retrain_at_done = 1'b1;
@@ -815,8 +1096,15 @@ module tb_train;
         if (source.chance(1) && source.chance(3)) reset_left = source.pick(1, 3);
         if (source.chance(1) && source.chance(5)) settings.err_max = source.pick(0, 255);
         if (source.chance(1) && source.chance(5)) settings.min_ones = source.pick(0, SYMBOLS * 4);
-        if (!load_running && source.chance(1) && source.chance(5))
-          new_tables(source.pick(L_MIN, L_MAX));
+        if (!load_running && !mode_request && !mode_running && source.chance(1)) begin
+          if (source.chance(3)) begin
+            mode_t mode = mode_t'(!active_mode);
+            request_mode_change(mode, random_l(mode), source.chance(30));
+            mode_retrain_request = source.chance(20);
+          end else if (source.chance(5)) begin
+            new_tables(random_l(active_mode));
+          end
+        end
       end
       run(LOAD_CYCLES);
     end
@@ -835,10 +1123,15 @@ module tb_train;
     source = new(seed);
     model  = new();
     default_knobs();
+    active_mode = MODE_NRZ;
+    line_mode   = MODE_NRZ;
     new_tables(L_MAX);
-    rst_n           = 1'b0;
-    retrain_request = 1'b0;
-    reset_left      = 0;
+    rst_n                = 1'b0;
+    retrain_request      = 1'b0;
+    mode_retrain_request = 1'b0;
+    mode_request         = 1'b0;
+    mode_running         = 1'b0;
+    reset_left           = 0;
 
     do_reset(4);
     run(50);
@@ -851,6 +1144,13 @@ module tb_train;
     failed_groups();
     retrain_everywhere();
     resets_in_training();
+    pam4_loads();
+    other_mode_words();
+    mode_restarts(MODE_NRZ, L_MIN);
+    request_mode_change(MODE_NRZ, L_MAX, 1'b0);
+    wait_mode_change("back to NRZ");
+    other_mode_words();
+    mode_restarts(MODE_PAM4, PAM4_L_MIN);
     saturation();
     full_count();
     soak();
@@ -881,6 +1181,20 @@ module tb_train;
     require(back_to_back > 0 && gaps > 0, "words back to back and with gaps");
     require(grants_at_once > 0, "grant in the first request cycle");
     require(full_runs > 0, "full TRAIN_COUNT");
+    for (int l = PAM4_L_MIN; l <= PAM4_L_MAX; l++) begin
+      require(model.pam4_loads_at_width[width_of(MODE_PAM4, l)] > 0, "PAM4 load at every L_p");
+    end
+    require(model.pam4_samples > 0, "PAM4 words accumulated");
+    require(model.other_mode_in_lock > 0, "word of the other mode in lock");
+    require(model.other_mode_in_group > 0, "word of the other mode in a check group");
+    require(model.other_mode_in_accumulate > 0, "word of the other mode in accumulation");
+    require(model.mode_restarts_at[TRAIN_IDLE] > 0, "mode change with the trainer idle");
+    require(model.mode_restarts_at[TRAIN_LOCK] > 0, "mode restart in lock");
+    require(model.mode_restarts_at[TRAIN_ACCUMULATE] > 0, "mode restart in accumulation");
+    require(model.mode_restarts_waiting > 0, "mode restart with the load request waiting");
+    require(model.mode_restarts_with_retrain > 0, "RETRAIN and mode restart in one cycle");
+    require(mode_retrains_in_serve > 0, "RETRAIN with L_CHANGE");
+    require(mode_retrains_during > 0, "RETRAIN during a mode change");
 
     $display("PASS tb_train seed=%0d cycles=%0d loads=%0d writes=%0d locks=%0d", seed, cycle,
              model.loads, writes_seen, model.locks,
@@ -888,7 +1202,10 @@ module tb_train;
              model.refusals[REFUSE_ONES], model.refusals[REFUSE_ZERO_SEED],
              model.drops[DROP_UNUSABLE], model.drops[DROP_FAILED_GROUP],
              model.drops[DROP_FAILED_AT_COUNT], model.timeouts, " largest_count=%0d empty=%0d",
-             model.largest_count, model.empty_writes);
+             model.largest_count, model.empty_writes, " mode_changes=%0d pam4_loads=%0d/%0d",
+             mode_changes, model.pam4_loads_at_width[width_of(MODE_PAM4, PAM4_L_MIN)],
+             model.pam4_loads_at_width[width_of(MODE_PAM4, PAM4_L_MAX)], " other_mode=%0d/%0d/%0d",
+             model.other_mode_in_lock, model.other_mode_in_group, model.drops[DROP_OTHER_MODE]);
     $finish;
   end
 

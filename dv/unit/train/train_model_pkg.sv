@@ -25,12 +25,15 @@ package train_model_pkg;
   // Records
   // ===========================================================================
 
+  // The tap is symbol `tap` of the word's own mode: an NRZ symbol, or a PAM4
+  // symbol of bit positions 2 tap and 2 tap + 1.
   typedef struct {
     int               cycle;
-    bit               usable;
+    bit               clean;
     squelch_t         squelch;
+    mode_t            mode;
     bit [SYMBOLS-1:0] bits;
-    int               position;
+    int               tap;
     int               samples[PHASES];
   } word_t;
 
@@ -58,10 +61,16 @@ package train_model_pkg;
 
   typedef enum int {
     DROP_UNUSABLE,
+    DROP_OTHER_MODE,
     DROP_FAILED_GROUP,
     DROP_FAILED_AT_COUNT,
     DROP_COUNT
   } drop_t;
+
+  // Pattern width at memory l, with l in the mode's own symbols
+  function automatic int width_of(mode_t mode, int l);
+    return (mode == MODE_PAM4) ? 2 * l + 2 : l + 1;
+  endfunction
 
   // ===========================================================================
   // Model
@@ -77,6 +86,7 @@ package train_model_pkg;
     int lock_words;
     bit served;
     bit retrain_pending;
+    mode_t run_mode;
     int dropped_through;
 
     // checker
@@ -104,6 +114,8 @@ package train_model_pkg;
     int timeouts;
     int loads;
     int loads_at_l[L_MAX+1];
+    int pam4_loads_at_width[PATTERN_W+1];
+    int pam4_samples;
     int empty_writes;
     int unused_writes;
     int low_entries;
@@ -112,6 +124,12 @@ package train_model_pkg;
     int unusable_in_lock[3];
     int unusable_in_group;
     int unusable_in_accumulate[3];
+    int other_mode_in_lock;
+    int other_mode_in_group;
+    int other_mode_in_accumulate;
+    int mode_restarts_at[TRAIN_LOAD+1];
+    int mode_restarts_waiting;
+    int mode_restarts_with_retrain;
 
     function new();
       reset(0);
@@ -124,6 +142,7 @@ package train_model_pkg;
       done            = 1'b0;
       served          = 1'b0;
       retrain_pending = 1'b0;
+      run_mode        = MODE_NRZ;
       clear_training();
       dropped_through = c;
       words.delete();
@@ -145,12 +164,13 @@ package train_model_pkg;
       group_ones   = 0;
     endfunction
 
-    function void restart(int c);
+    function void restart(int c, mode_t target_mode);
       state           = TRAIN_LOCK;
       failed          = 1'b0;
       done            = 1'b0;
       served          = 1'b0;
       retrain_pending = 1'b0;
+      run_mode        = target_mode;
       clear_training();
       dropped_through = c;
     endfunction
@@ -185,7 +205,8 @@ package train_model_pkg;
       end
       pattern = 0;
       for (int j = 0; j <= L_MAX; j++) begin
-        int position = w.position - j;
+        int newest = (w.mode == MODE_PAM4) ? 2 * w.tap + 1 : w.tap;
+        int position = newest - j;
         bit b = (position >= 0) ? predicted[position] : earlier[PRBS_W+position];
         pattern = pattern | (int'(b) << (L_MAX - j));
       end
@@ -210,13 +231,17 @@ package train_model_pkg;
       int errors;
       int ones;
       int pattern;
+      bit other_mode = w.mode != run_mode;
+      bit usable = w.clean && !other_mode;
 
       if (state == TRAIN_LOCK) begin
         bit locked_now = 1'b0;
         lock_words++;
-        if (!w.usable) begin
+        if (!usable) begin
           count_causes(w.squelch, unusable_in_lock);
           if (seeded) unusable_in_group++;
+          if (other_mode) other_mode_in_lock++;
+          if (other_mode && seeded) other_mode_in_group++;
           unseed();
         end else if (!seeded) begin
           if (w.bits[PRBS_W-1:0] != '0) begin
@@ -269,9 +294,10 @@ package train_model_pkg;
       end
 
       // accumulate
-      if (!w.usable) begin
+      if (!usable) begin
         count_causes(w.squelch, unusable_in_accumulate);
-        drops[DROP_UNUSABLE]++;
+        if (other_mode) other_mode_in_accumulate++;
+        drops[other_mode?DROP_OTHER_MODE : DROP_UNUSABLE]++;
         state = TRAIN_LOCK;
         clear_training();
         return 1'b0;
@@ -281,6 +307,7 @@ package train_model_pkg;
       for (int phase = 0; phase < PHASES; phase++) sums[pattern][phase] += w.samples[phase];
       counts[pattern]++;
       count++;
+      if (w.mode == MODE_PAM4) pam4_samples++;
       group_words++;
       group_errors += errors;
       if (group_words >= settings.check_words) begin
@@ -314,10 +341,14 @@ package train_model_pkg;
       return int'(quotient);
     endfunction
 
-    function void schedule_load(int s, int l, table_t active);
-      int fan = 1 << (L_MAX - l);
+    // The merge of 2^(6-P) bins an entry at the pattern width P of the
+    // active mode and memory
+    function void schedule_load(int s, mode_t mode, int l, table_t active);
+      int width = width_of(mode, l);
+      int fan = 1 << (L_MAX + 1 - width);
       loads++;
-      loads_at_l[l]++;
+      if (mode == MODE_PAM4) pam4_loads_at_width[width]++;
+      else loads_at_l[l]++;
       for (int q = 0; q < PATTERNS; q++) begin
         write_t w;
         longint total[PHASES];
@@ -328,7 +359,7 @@ package train_model_pkg;
           w.entry[phase] = int'(active[q][phase]);
           total[phase]   = 0;
         end
-        if (q < (2 << l)) begin
+        if (q < (1 << width)) begin
           for (int j = 0; j < fan; j++) begin
             samples += counts[q*fan+j];
             for (int phase = 0; phase < PHASES; phase++) total[phase] += sums[q*fan+j][phase];
@@ -354,17 +385,29 @@ package train_model_pkg;
     // =========================================================================
 
     // Everything applied at the end of cycle c. Returns the TRAIN_FAIL event
-    // of the cycle.
-    function bit step(int c, settings_t settings, bit retrain, bit grant, bit load_done, int l,
+    // of the cycle. A mode restart acts as a RETRAIN of the same cycle unless
+    // the trainer is idle.
+    function bit step(int c, settings_t settings, bit host_retrain, bit mode_restart,
+                      mode_t target_mode, bit grant, bit load_done, mode_t mode, int l,
                       table_t active);
       bit kept = 1'b0;
       bit now = 1'b0;
       bit have = 1'b0;
+      bit retrain = host_retrain;
       word_t w;
 
       while (words.size() > 0 && words[0].cycle + APPLY_DELAY <= c) begin
         w = words.pop_front();
         have = w.cycle + APPLY_DELAY == c && w.cycle > dropped_through;
+      end
+
+      if (mode_restart) begin
+        mode_restarts_at[state]++;
+        if (state == TRAIN_LOAD && !served) mode_restarts_waiting++;
+        if (state != TRAIN_IDLE) begin
+          if (host_retrain) mode_restarts_with_retrain++;
+          retrain = 1'b1;
+        end
       end
 
       if (retrain) begin
@@ -373,7 +416,7 @@ package train_model_pkg;
       end
       if (load_done && served && (retrain_pending || retrain)) now = 1'b1;
       if (now) begin
-        restart(c);
+        restart(c, target_mode);
         return 1'b0;
       end
       if (kept) retrain_pending = 1'b1;
@@ -381,7 +424,7 @@ package train_model_pkg;
       if (state == TRAIN_LOAD) begin
         if (grant && !served) begin
           served = 1'b1;
-          schedule_load(c, l, active);
+          schedule_load(c, mode, l, active);
         end else if (load_done && served) begin
           state           = TRAIN_IDLE;
           done            = 1'b1;

@@ -12,9 +12,11 @@ package train_stimulus_pkg;
     SAMPLES_LEVEL
   } sample_mode_t;
 
+  // A word of the other mode carries the mode that the line is not in.
   typedef struct {
     bit [SYMBOLS-1:0] bits;
     squelch_t         squelch;
+    bit               other_mode;
     int               samples[PHASES];
   } stimulus_t;
 
@@ -28,6 +30,7 @@ package train_stimulus_pkg;
     int                           errors_low;
     int                           errors_high;
     int                           unusable_rate;
+    int                           other_mode_rate;
     int                           zero_rate;
     int                           ones_rate;
     int                           garbage_rate;
@@ -48,16 +51,17 @@ package train_stimulus_pkg;
     endfunction
 
     function void defaults();
-      stream        = 1'b1;
-      word_rate     = 100;
-      errors_low    = 0;
-      errors_high   = SYMBOLS / 64;
-      unusable_rate = 0;
-      zero_rate     = 0;
-      ones_rate     = 0;
-      garbage_rate  = 0;
-      jump_rate     = 0;
-      sample_mode   = SAMPLES_RANDOM;
+      stream          = 1'b1;
+      word_rate       = 100;
+      errors_low      = 0;
+      errors_high     = SYMBOLS / 64;
+      unusable_rate   = 0;
+      other_mode_rate = 0;
+      zero_rate       = 0;
+      ones_rate       = 0;
+      garbage_rate    = 0;
+      jump_rate       = 0;
+      sample_mode     = SAMPLES_RANDOM;
     endfunction
 
     // =========================================================================
@@ -151,9 +155,10 @@ package train_stimulus_pkg;
     function stimulus_t clean_word();
       stimulus_t word;
       int level;
-      word.bits    = line_word();
-      word.squelch = '0;
-      level        = $countones(word.bits[SYMBOLS/2+:3]);
+      word.bits       = line_word();
+      word.squelch    = '0;
+      word.other_mode = 1'b0;
+      level           = $countones(word.bits[SYMBOLS/2+:3]);
       for (int phase = 0; phase < PHASES; phase++) word.samples[phase] = sample_for(level + phase);
       return word;
     endfunction
@@ -197,6 +202,7 @@ package train_stimulus_pkg;
         for (int k = 0; k < SYMBOLS; k += 32) word.bits[k+:32] = next_random();
       end
       if (chance(unusable_rate)) word.squelch = random_cause();
+      word.other_mode = chance(other_mode_rate);
       return word;
     endfunction
 
