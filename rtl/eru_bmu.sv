@@ -54,31 +54,36 @@ module eru_bmu
   assign o_tag = word_tag_r[BMU_LAT-1];
 
   // ===========================================================================
-  // Valid, bank and L by delay
+  // Valid, bank, mode and L by delay
   // ===========================================================================
 
   // Index d holds the word released d cycles ago, and index 0 is the input.
   logic [LOAD_DELAY_MAX:0] valid_delay;
-  logic [LOAD_DELAY_MAX:0] bank_delay;
-  l_t   [LOAD_DELAY_MAX:0] l_delay;
-  logic [LOAD_DELAY_MAX:1] valid_delay_r;
-  logic [LOAD_DELAY_MAX:1] bank_delay_r;
-  l_t   [LOAD_DELAY_MAX:1] l_delay_r;
+  logic  [LOAD_DELAY_MAX:0] bank_delay;
+  mode_t [LOAD_DELAY_MAX:0] mode_delay;
+  l_t    [LOAD_DELAY_MAX:0] l_delay;
+  logic  [LOAD_DELAY_MAX:1] valid_delay_r;
+  logic  [LOAD_DELAY_MAX:1] bank_delay_r;
+  mode_t [LOAD_DELAY_MAX:1] mode_delay_r;
+  l_t    [LOAD_DELAY_MAX:1] l_delay_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_delay_r <= '0;
       bank_delay_r  <= '0;
+      mode_delay_r  <= {LOAD_DELAY_MAX{MODE_NRZ}};
       l_delay_r     <= '0;
     end else begin
       valid_delay_r <= valid_delay[LOAD_DELAY_MAX-1:0];
       bank_delay_r  <= bank_delay[LOAD_DELAY_MAX-1:0];
+      mode_delay_r  <= mode_delay[LOAD_DELAY_MAX-1:0];
       l_delay_r     <= l_delay[LOAD_DELAY_MAX-1:0];
     end
   end
 
   assign valid_delay = {valid_delay_r, i_tag.valid};
   assign bank_delay  = {bank_delay_r, i_tag.bank};
+  assign mode_delay  = {mode_delay_r, i_tag.mode};
   assign l_delay     = {l_delay_r, i_tag.l};
 
   // ===========================================================================
@@ -135,6 +140,7 @@ module eru_bmu
         .i_epochs (bank_epochs),
         .i_valid  (valid_delay[2*step]),
         .i_bank   (bank_delay[2*step]),
+        .i_mode   (mode_delay[2*step]),
         .i_l      (l_delay[2*step]),
         .i_samples(skewed),
         .o_bm     (step_bm),
@@ -158,9 +164,6 @@ module eru_bmu
   // simulators only.
 `ifndef FORMAL
 
-  localparam l_t SHORTEST = l_t'(L_MIN);
-  localparam l_t LONGEST = l_t'(L_MAX);
-
   default clocking @(posedge i_clk);
   endclocking
 
@@ -168,18 +171,21 @@ module eru_bmu
   assert property (disable iff (!i_rst_n) !$isunknown(i_tag.valid));
 
   a_tag_l_range :
-  assert property (disable iff (!i_rst_n) i_tag.valid |-> i_tag.l inside {[SHORTEST : LONGEST]});
+  assert property (disable iff (!i_rst_n) i_tag.valid |-> l_allowed(i_tag.mode, i_tag.l));
 
   a_tag_latency :
   assert property (disable iff (!i_rst_n) o_tag.valid |-> o_tag == $past(i_tag, BMU_LAT));
 
-  // The step tags are checked against each other without their epoch, which
-  // every step takes from the bank it read.
+  // The first step is checked against the word tag without its epoch, which
+  // every step takes from the bank it read. The later steps must read the
+  // same epoch as the first, because no bank that a word in flight reads is
+  // swapped or copied into.
   // verilog_format: off
   a_first_step :
   assert property (disable iff (!i_rst_n)
       o_step_tags[0].valid == o_tag.valid &&
-      (!o_tag.valid || (o_step_tags[0].bank == o_tag.bank && o_step_tags[0].l == o_tag.l)));
+      (!o_tag.valid || (o_step_tags[0].bank == o_tag.bank && o_step_tags[0].mode == o_tag.mode &&
+                        o_step_tags[0].l == o_tag.l)));
 
   for (genvar step = 1; step < STEPS; step++) begin : g_step_assert
     a_step_follows :
@@ -190,6 +196,8 @@ module eru_bmu
     assert property (disable iff (!i_rst_n)
         o_step_tags[step].valid |->
             o_step_tags[step].bank == $past(o_step_tags[step-1].bank, 2) &&
+            o_step_tags[step].epoch == $past(o_step_tags[step-1].epoch, 2) &&
+            o_step_tags[step].mode == $past(o_step_tags[step-1].mode, 2) &&
             o_step_tags[step].l == $past(o_step_tags[step-1].l, 2));
   end
   // verilog_format: on

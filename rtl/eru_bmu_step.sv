@@ -12,6 +12,7 @@ module eru_bmu_step
     input  epoch_t          [       1:0]                              i_epochs,
     input  logic                                                      i_valid,
     input  logic                                                      i_bank,
+    input  mode_t                                                     i_mode,
     input  l_t                                                        i_l,
     input  symbol_samples_t [BLOCKS-1:0][DIRECTIONS-1:0][        1:0] i_samples,
     output bm4_t            [BLOCKS-1:0][DIRECTIONS-1:0][WINDOWS-1:0] o_bm,
@@ -22,8 +23,9 @@ module eru_bmu_step
   // Group bounds
   // ===========================================================================
 
-  // Group 0 holds every pattern used at L_MIN, and group g adds the patterns
-  // that L_MIN + g needs on top of those of L_MIN + g - 1.
+  // Group 0 holds every pattern of width L_MIN + 1, and group g adds the
+  // patterns that width L_MIN + 1 + g needs on top of those of the width
+  // below. A group is on when the unit reads patterns of at least its width.
   function automatic int group_first(int group);
     return (group == 0) ? 0 : 2 ** (L_MIN + group);
   endfunction
@@ -32,8 +34,19 @@ module eru_bmu_step
     return 2 ** (L_MIN + group + 1) - 1;
   endfunction
 
-  function automatic logic group_on(logic valid, l_t l, int group);
-    return valid && (l >= l_t'(L_MIN + group));
+  function automatic logic group_on(logic valid, l_t width, int group);
+    return valid && (width > l_t'(L_MIN + group));
+  endfunction
+
+  // Widths of the patterns read by the older (low) symbol unit and by the
+  // newer (high) one, which also bounds the windows. They differ only for a
+  // PAM4 word, whose whole window is the pattern of the low unit.
+  function automatic l_t low_width(mode_t mode, l_t l);
+    return pattern_width(mode, l);
+  endfunction
+
+  function automatic l_t high_width(mode_t mode, l_t l);
+    return trellis_l(mode, l) + l_t'(1);
   endfunction
 
   // ===========================================================================
@@ -63,23 +76,29 @@ module eru_bmu_step
   step_tag_t metric_tag_r;
   step_tag_t pair_tag_r;
   step_tag_t out_tag_r;
+  l_t        pair_width_r;
 
   always_comb begin
     load_tag.valid = i_valid;
     load_tag.bank  = i_bank;
     load_tag.epoch = i_epochs[i_bank];
+    load_tag.mode  = i_mode;
     load_tag.l     = i_l;
   end
 
+  // The pattern width of the pair stage is decoded a stage early, so that the
+  // older metric select is driven straight from a register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       metric_tag_r <= '0;
       pair_tag_r   <= '0;
       out_tag_r    <= '0;
+      pair_width_r <= '0;
     end else begin
       metric_tag_r <= load_tag;
       pair_tag_r   <= metric_tag_r;
       out_tag_r    <= pair_tag_r;
+      pair_width_r <= low_width(metric_tag_r.mode, metric_tag_r.l);
     end
   end
 
@@ -101,7 +120,7 @@ module eru_bmu_step
     logic load_clk;
     entry_t [LAST-FIRST:0] entry_r;
 
-    assign load_on[group] = group_on(i_valid, i_l, group);
+    assign load_on[group] = group_on(i_valid, low_width(i_mode, i_l), group);
 
     eru_clock_gate u_gate (
         .i_clk    (i_clk),
@@ -135,33 +154,65 @@ module eru_bmu_step
     end
   end
 
+  // The newer symbol of a PAM4 step has no metric. Its registers load zero
+  // rather than stay gated, because a gated register would keep the metric
+  // of an earlier NRZ word, and so the pair sum needs no select. A PAM4 window
+  // reads newer patterns below 2^(2 PAM4_L_MAX + 1) only, so the groups above
+  // are built without the clear.
+  logic high_clear;
+
+  assign high_clear = metric_tag_r.mode == MODE_PAM4;
+
   for (genvar group = 0; group < GROUPS; group++) begin : g_metric_group
     localparam int FIRST = group_first(group);
     localparam int LAST = group_last(group);
-    logic metric_clk;
+    localparam bit CLEARED = L_MIN + group < 2 * PAM4_L_MAX + 1;
+    logic low_on;
+    logic high_on;
+    logic low_clk;
+    logic high_clk;
 
-    eru_clock_gate u_gate (
+    assign low_on = group_on(
+        metric_tag_r.valid, low_width(metric_tag_r.mode, metric_tag_r.l), group
+    );
+    assign high_on = group_on(
+        metric_tag_r.valid, high_width(metric_tag_r.mode, metric_tag_r.l), group
+    );
+
+    eru_clock_gate u_low_gate (
         .i_clk    (i_clk),
-        .i_enable (group_on(metric_tag_r.valid, metric_tag_r.l, group)),
+        .i_enable (low_on),
         .i_test_en(i_test_en),
-        .o_gclk   (metric_clk)
+        .o_gclk   (low_clk)
+    );
+
+    eru_clock_gate u_high_gate (
+        .i_clk    (i_clk),
+        .i_enable (high_on),
+        .i_test_en(i_test_en),
+        .o_gclk   (high_clk)
     );
 
     for (genvar block = 0; block < BLOCKS; block++) begin : g_block
-      bm_t [DIRECTIONS-1:0][1:0][LAST-FIRST:0] metric_r;
+      bm_t [DIRECTIONS-1:0][LAST-FIRST:0] low_r;
+      bm_t [DIRECTIONS-1:0][LAST-FIRST:0] high_r;
 
-      always_ff @(posedge metric_clk) begin
+      always_ff @(posedge low_clk) begin
         for (int direction = 0; direction < DIRECTIONS; direction++) begin
-          for (int symbol = 0; symbol < 2; symbol++) begin
-            metric_r[direction][symbol] <= metric_nxt[block][direction][symbol][LAST:FIRST];
-          end
+          low_r[direction] <= metric_nxt[block][direction][0][LAST:FIRST];
+        end
+      end
+
+      always_ff @(posedge high_clk) begin
+        for (int direction = 0; direction < DIRECTIONS; direction++) begin
+          if (CLEARED && high_clear) high_r[direction] <= '0;
+          else high_r[direction] <= metric_nxt[block][direction][1][LAST:FIRST];
         end
       end
 
       for (genvar direction = 0; direction < DIRECTIONS; direction++) begin : g_direction
-        for (genvar symbol = 0; symbol < 2; symbol++) begin : g_symbol
-          assign metrics[block][direction][symbol][LAST:FIRST] = metric_r[direction][symbol];
-        end
+        assign metrics[block][direction][0][LAST:FIRST] = low_r[direction];
+        assign metrics[block][direction][1][LAST:FIRST] = high_r[direction];
       end
     end
   end
@@ -170,10 +221,10 @@ module eru_bmu_step
   // Radix-4 pair sum
   // ===========================================================================
 
-  // The pattern of symbol k is the window modulo 2^(L+1), so the metric of
-  // the older symbol is the only one that depends on L. It is chosen among
-  // reads at constant indexes, one for each L, so that no read can pass the
-  // end of the table.
+  // The pattern of the older symbol is the window modulo 2^P, so its metric
+  // is the only one that depends on the pattern width. It is chosen among
+  // reads at constant indexes, one for each width, so that no read can pass
+  // the end of the table.
   bm4_t [BLOCKS-1:0][DIRECTIONS-1:0][WINDOWS-1:0] bm_nxt;
   bm_t                                            older_metric;
 
@@ -182,9 +233,9 @@ module eru_bmu_step
       for (int direction = 0; direction < DIRECTIONS; direction++) begin
         for (int window = 0; window < WINDOWS; window++) begin
           older_metric = metrics[block][direction][0][window%PATTERNS];
-          for (int length = L_MIN; length < L_MAX; length++) begin
-            if (pair_tag_r.l == l_t'(length)) begin
-              older_metric = metrics[block][direction][0][window%(2**(length+1))];
+          for (int width = L_MIN + 1; width <= L_MAX; width++) begin
+            if (pair_width_r == l_t'(width)) begin
+              older_metric = metrics[block][direction][0][window%(2**width)];
             end
           end
           bm_nxt[block][direction][window] =
@@ -201,7 +252,7 @@ module eru_bmu_step
 
     eru_clock_gate u_gate (
         .i_clk    (i_clk),
-        .i_enable (group_on(pair_tag_r.valid, pair_tag_r.l, group)),
+        .i_enable (group_on(pair_tag_r.valid, high_width(pair_tag_r.mode, pair_tag_r.l), group)),
         .i_test_en(i_test_en),
         .o_gclk   (pair_clk)
     );
@@ -229,9 +280,6 @@ module eru_bmu_step
   // simulators only.
 `ifndef FORMAL
 
-  localparam l_t SHORTEST = l_t'(L_MIN);
-  localparam l_t LONGEST = l_t'(L_MAX);
-
   default clocking @(posedge i_clk);
   endclocking
 
@@ -239,16 +287,38 @@ module eru_bmu_step
   assert property (disable iff (!i_rst_n) !$isunknown(i_valid));
 
   a_load_known :
-  assert property (disable iff (!i_rst_n) i_valid |-> !$isunknown({i_bank, i_l}));
+  assert property (disable iff (!i_rst_n) i_valid |-> !$isunknown({i_bank, i_mode, i_l}));
 
   a_load_l_range :
-  assert property (disable iff (!i_rst_n) i_valid |-> i_l inside {[SHORTEST : LONGEST]});
+  assert property (disable iff (!i_rst_n) i_valid |-> l_allowed(i_mode, i_l));
 
+  // verilog_format: off
   a_metric_l_range :
-  assert property (disable iff (!i_rst_n) metric_tag_r.valid |-> metric_tag_r.l inside {[SHORTEST : LONGEST]});
+  assert property (disable iff (!i_rst_n)
+      metric_tag_r.valid |-> l_allowed(metric_tag_r.mode, metric_tag_r.l));
 
   a_pair_l_range :
-  assert property (disable iff (!i_rst_n) pair_tag_r.valid |-> pair_tag_r.l inside {[SHORTEST : LONGEST]});
+  assert property (disable iff (!i_rst_n)
+      pair_tag_r.valid |-> l_allowed(pair_tag_r.mode, pair_tag_r.l));
+
+  a_pair_width :
+  assert property (disable iff (!i_rst_n)
+      pair_tag_r.valid |-> pair_width_r == pattern_width(pair_tag_r.mode, pair_tag_r.l));
+
+  // Every newer-symbol metric that a PAM4 window reads is zero.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_high_assert
+    localparam int FIRST = group_first(group);
+    localparam int LAST = group_last(group);
+
+    for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+      a_pam4_high_zero :
+      assert property (disable iff (!i_rst_n)
+          pair_tag_r.valid && pair_tag_r.mode == MODE_PAM4 &&
+          group_on(1'b1, high_width(pair_tag_r.mode, pair_tag_r.l), group) |->
+              metrics[block][0][1][LAST:FIRST] == '0 && metrics[block][1][1][LAST:FIRST] == '0);
+    end
+  end
+  // verilog_format: on
 
 `endif
 

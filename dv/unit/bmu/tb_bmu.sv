@@ -21,6 +21,9 @@ module tb_bmu;
   localparam int EPOCHS = 16;
   localparam int RESET_BASE = -192;
   localparam int RESET_STEP = 128;
+  localparam int NRZ_LENGTHS = L_MAX - L_MIN + 1;
+  localparam int PAM4_LENGTHS = PAM4_L_MAX - PAM4_L_MIN + 1;
+  localparam int SETTINGS = NRZ_LENGTHS + PAM4_LENGTHS;  // mode and L pairs
 
   // ===========================================================================
   // Device under test
@@ -92,11 +95,40 @@ module tb_bmu;
   endfunction
 
   // ===========================================================================
+  // Modes and memory lengths
+  // ===========================================================================
+
+  // Setting index 0 to NRZ_LENGTHS - 1 is NRZ at L = L_MIN and up, and the
+  // rest is PAM4 at L_p = PAM4_L_MIN and up.
+  function automatic mode_t setting_mode(int setting);
+    return (setting < NRZ_LENGTHS) ? MODE_NRZ : MODE_PAM4;
+  endfunction
+
+  function automatic int setting_l(int setting);
+    return (setting < NRZ_LENGTHS) ? L_MIN + setting : PAM4_L_MIN + setting - NRZ_LENGTHS;
+  endfunction
+
+  function automatic int random_l(mode_t mode);
+    return (mode == MODE_PAM4) ? pick(PAM4_L_MIN, PAM4_L_MAX) : pick(L_MIN, L_MAX);
+  endfunction
+
+  // Pattern width and trellis memory in bits, as the interface specification
+  // gives them for each mode
+  function automatic int pattern_bits(mode_t mode, int length);
+    return (mode == MODE_PAM4) ? 2 * length + 2 : length + 1;
+  endfunction
+
+  function automatic int trellis_bits(mode_t mode, int length);
+    return (mode == MODE_PAM4) ? 2 * length : length;
+  endfunction
+
+  // ===========================================================================
   // Reference table
   // ===========================================================================
 
   int model_entry[2][PATTERNS][PHASES];
   int model_epoch[2];
+  mode_t model_mode[2];
   int model_l[2];
   int model_active;
   int last_load[2];  // last cycle in which a word in flight loads the bank
@@ -113,6 +145,7 @@ module tb_bmu;
       end
     end
     model_epoch  = '{0, 0};
+    model_mode   = '{MODE_NRZ, MODE_NRZ};
     model_l      = '{L_MAX, L_MAX};
     model_active = 0;
     last_load    = '{-1, -1};
@@ -152,7 +185,7 @@ module tb_bmu;
   typedef struct {
     int cycles;
     int valid_percent;
-    int l_mode;  // 0 bank L, 1 random per word, 2 rotating per word
+    int l_mode;  // 0 bank, 1 random, 2 rotating, 3 mode alternating per word
     int sample_mode;  // 0 uniform, 1 rails, 2 mixed
     int entry_mode;  // 0 uniform, 1 rails, 2 mixed
     int write_percent;
@@ -165,27 +198,34 @@ module tb_bmu;
   } segment_t;
 
   segment_t segment;
-  int       cycle;
-  int       rotate_l;
+  int cycle;
+  int rotate_setting;
+  mode_t last_mode;  // mode of the word of the cycle before, if any
+  bit last_valid;
 
   // ===========================================================================
   // Counters
   // ===========================================================================
 
-  longint   words;
-  longint   window_checks;
-  longint   step_checks;
-  longint   saturated_checks;
-  longint   words_at_l       [L_MAX+1];
-  longint   swaps;
-  longint   swaps_in_flight;
-  longint   swap_writes;
-  longint   copies;
-  longint   writes;
-  longint   bad_epochs;
-  longint   resets;
-  longint   other_bank_steps;
-  longint   last_load_writes;
+  longint words;
+  longint window_checks;
+  longint step_checks;
+  longint saturated_checks;
+  longint pam4_after_nrz;
+  longint nrz_after_pam4;
+  longint pam4_windows;
+  longint pam4_saturated;
+  longint mode_swaps;
+  longint swaps;
+  longint swaps_in_flight;
+  longint swap_writes;
+  longint copies;
+  longint writes;
+  longint bad_epochs;
+  longint resets;
+  longint other_bank_steps;
+  longint last_load_writes;
+  longint words_at[2][L_MAX+1];  // by mode and L
 
   // ===========================================================================
   // Checks
@@ -200,6 +240,8 @@ module tb_bmu;
     int older;
     int newer;
     int bank;
+    int length;
+    mode_t mode;
     int pattern;
     int phase;
     int step;
@@ -226,16 +268,19 @@ module tb_bmu;
     end
     if (int'(table_info.bank) != model_active
         || int'(table_info.active_epoch) != model_epoch[model_active]
+        || table_info.active_mode != model_mode[model_active]
         || int'(table_info.active_l) != model_l[model_active]
         || int'(table_info.shadow_epoch) != model_epoch[1-model_active]
+        || table_info.shadow_mode != model_mode[1-model_active]
         || int'(table_info.shadow_l) != model_l[1-model_active])
       $fatal(
           1,
-          "cycle %0d: table information %p, expected bank %0d epochs %p lengths %p",
+          "cycle %0d: table information %p, expected bank %0d epochs %p modes %p lengths %p",
           cycle,
           table_info,
           model_active,
           model_epoch,
+          model_mode,
           model_l
       );
 
@@ -259,6 +304,7 @@ module tb_bmu;
       expected_step.valid = 1'b1;
       expected_step.bank  = history_tag[slot].bank;
       expected_step.epoch = epoch_t'(history_epoch[slot]);
+      expected_step.mode  = history_tag[slot].mode;
       expected_step.l     = history_tag[slot].l;
       if (step_tags[step] != expected_step)
         $fatal(
@@ -280,28 +326,39 @@ module tb_bmu;
       direction = item % DIRECTIONS;
       slot      = RING_W'(cycle - BMU_LAT - 2 * step);
       if (!history_tag[slot].valid) continue;
-      window_count  = 2 ** (int'(history_tag[slot].l) + 2);
-      pattern_count = 2 ** (int'(history_tag[slot].l) + 1);
+      mode          = history_tag[slot].mode;
+      length        = int'(history_tag[slot].l);
+      window_count  = 2 ** (trellis_bits(mode, length) + 2);
+      pattern_count = 2 ** pattern_bits(mode, length);
       k_symbol      = (direction == 0) ? 2 * step : BLOCK_SPAN - 2 - 2 * step;
       for (int window = 0; window < window_count; window++) begin
-        newer    = history_metric[slot][block][k_symbol+1][window/2];
+        // A PAM4 window is the pattern of the one symbol on the even span
+        // position, and there is no pair sum.
+        if (mode == MODE_PAM4) begin
+          newer = 0;
+          pam4_windows++;
+        end else begin
+          newer = history_metric[slot][block][k_symbol+1][window/2];
+        end
         older    = history_metric[slot][block][k_symbol][window%pattern_count];
         expected = newer + older;
         if (int'(bm[block][direction][step][window]) != expected)
           $fatal(
               1,
-              "cycle %0d block %0d direction %0d step %0d window %0d L %0d: %0d, expected %0d",
+              "cycle %0d block %0d direction %0d step %0d window %0d mode %s L %0d: %0d, expected %0d",
               cycle,
               block,
               direction,
               step,
               window,
-              history_tag[slot].l,
+              mode.name(),
+              length,
               bm[block][direction][step][window],
               expected
           );
         window_checks++;
         if (newer == METRIC_LIMIT || older == METRIC_LIMIT) saturated_checks++;
+        if (mode == MODE_PAM4 && older == METRIC_LIMIT) pam4_saturated++;
       end
     end
   endtask
@@ -329,9 +386,10 @@ module tb_bmu;
   // Drives the inputs of one cycle and advances the reference table to the
   // state that follows it. In a reset cycle every input is random and the
   // reference returns to its reset state.
-  task automatic drive_cycle(input bit stamp_bank, input int stamp_epoch, input int stamp_l,
-                             input bit in_reset);
+  task automatic drive_cycle(input bit stamp_bank, input int stamp_epoch, input mode_t stamp_mode,
+                             input int stamp_l, input bit in_reset);
     logic [RING_W-1:0] slot;
+    mode_t mode;
     int length;
     int shadow;
     bit do_write;
@@ -340,6 +398,7 @@ module tb_bmu;
     pattern_t write_pattern;
     int write_entry[PHASES];
     int swap_epoch;
+    mode_t swap_mode;
     int swap_l;
     int block;
     int symbol;
@@ -360,18 +419,30 @@ module tb_bmu;
       table_ctrl  = table_ctrl_t'(next_random());
       model_reset();
       clear_history();
+      last_valid = 1'b0;
       return;
     end
 
     // word
     if (chance(segment.valid_percent)) begin
       case (segment.l_mode)
-        1: length = pick(L_MIN, L_MAX);
-        2: begin
-          length   = rotate_l;
-          rotate_l = (rotate_l == L_MAX) ? L_MIN : rotate_l + 1;
+        1: begin
+          mode   = chance(50) ? MODE_PAM4 : MODE_NRZ;
+          length = random_l(mode);
         end
-        default: length = stamp_l;
+        2: begin
+          mode           = setting_mode(rotate_setting);
+          length         = setting_l(rotate_setting);
+          rotate_setting = (rotate_setting + 1) % SETTINGS;
+        end
+        3: begin
+          mode   = (last_valid && last_mode == MODE_NRZ) ? MODE_PAM4 : MODE_NRZ;
+          length = random_l(mode);
+        end
+        default: begin
+          mode   = stamp_mode;
+          length = stamp_l;
+        end
       endcase
       tag.valid = 1'b1;
       tag.bank  = stamp_bank;
@@ -380,6 +451,7 @@ module tb_bmu;
         tag.epoch = epoch_t'(stamp_epoch + pick(1, EPOCHS - 1));
         bad_epochs++;
       end
+      tag.mode = mode;
       tag.l = l_t'(length);
       tag.squelch = squelch_t'(next_random());
       tag.tap_pos = SYMBOL_W'(next_random());
@@ -395,7 +467,7 @@ module tb_bmu;
       for (int item = 0; item < BLOCKS * BLOCK_SPAN; item++) begin
         block  = item / BLOCK_SPAN;
         symbol = item % BLOCK_SPAN;
-        for (int pattern = 0; pattern < 2 ** (length + 1); pattern++) begin
+        for (int pattern = 0; pattern < 2 ** pattern_bits(mode, length); pattern++) begin
           history_metric[slot][block][symbol][pattern] = reference_metric(
               sample_value[block][symbol][0],
               sample_value[block][symbol][1],
@@ -408,11 +480,18 @@ module tb_bmu;
       history_epoch[slot] = model_epoch[stamp_bank];
       last_load[stamp_bank] = cycle + LAST_LOAD;
       words++;
-      words_at_l[length]++;
+      words_at[mode][length]++;
+      if (last_valid && last_mode != mode) begin
+        if (mode == MODE_PAM4) pam4_after_nrz++;
+        else nrz_after_pam4++;
+      end
+      last_valid = 1'b1;
+      last_mode  = mode;
     end else begin
       for (int item = 0; item < BLOCKS * BLOCK_SPAN; item++) begin
         blocks[item/BLOCK_SPAN][item%BLOCK_SPAN] = symbol_samples_t'(next_random());
       end
+      last_valid = 1'b0;
     end
 
     // table port, kept off a bank that words in flight still read
@@ -423,7 +502,8 @@ module tb_bmu;
     write_pattern = pattern_t'(pick(0, PATTERNS - 1));
     for (phase = 0; phase < PHASES; phase++) write_entry[phase] = random_entry();
     swap_epoch = chance(80) ? (model_epoch[model_active] + 1) % EPOCHS : pick(0, EPOCHS - 1);
-    swap_l = pick(L_MIN, L_MAX);
+    swap_mode = chance(50) ? MODE_PAM4 : MODE_NRZ;
+    swap_l = random_l(swap_mode);
 
     table_write = table_write_t'(next_random());
     table_write.valid = do_write;
@@ -434,6 +514,7 @@ module tb_bmu;
     table_ctrl.swap = do_swap;
     table_ctrl.copy = do_copy;
     table_ctrl.epoch = epoch_t'(swap_epoch);
+    table_ctrl.mode = swap_mode;
     table_ctrl.l = l_t'(swap_l);
 
     // reference table update at the end of the cycle
@@ -448,7 +529,9 @@ module tb_bmu;
     if (do_swap) begin
       if (cycle < last_load[model_active]) swaps_in_flight++;
       if (do_write) swap_writes++;
+      if (model_mode[model_active] != swap_mode) mode_swaps++;
       model_epoch[shadow] = swap_epoch;
+      model_mode[shadow] = swap_mode;
       model_l[shadow] = swap_l;
       model_active = shadow;
       swaps++;
@@ -456,6 +539,7 @@ module tb_bmu;
     if (do_copy) begin
       model_entry[shadow] = model_entry[model_active];
       model_epoch[shadow] = model_epoch[model_active];
+      model_mode[shadow] = model_mode[model_active];
       model_l[shadow] = model_l[model_active];
       copies++;
     end
@@ -490,12 +574,14 @@ module tb_bmu;
     int seed;
     bit stamp_bank;
     int stamp_epoch;
+    mode_t stamp_mode;
     int stamp_l;
     int reset_at;
     bit armed;
     bit in_reset;
     bit next_bank;
     int next_epoch;
+    mode_t next_mode;
     int next_l;
 
     seed = 1;
@@ -514,10 +600,14 @@ module tb_bmu;
     plan.push_back(make_segment(300, 100, 1, 2, 0, 50, 10, 5, 0, 1, 0));
     plan.push_back(make_segment(300, 70, 1, 0, 2, 50, 10, 5, 0, 0, 1));
     plan.push_back(make_segment(300, 100, 0, 2, 2, 90, 50, 0, 0, 0, 0));
+    // NRZ and PAM4 words alternating, back to back and with gaps
+    plan.push_back(make_segment(400, 100, 3, 0, 2, 50, 10, 0, 0, 0, 0));
+    plan.push_back(make_segment(300, 50, 3, 2, 0, 40, 10, 5, 5, 0, 0));
+    plan.push_back(make_segment(200, 100, 3, 1, 1, 30, 5, 0, 0, 1, 0));
     for (int index = 0; index < 8; index++) begin
       segment.cycles            = pick(100, 400);
       segment.valid_percent     = pick(10, 100);
-      segment.l_mode            = pick(0, 2);
+      segment.l_mode            = pick(0, 3);
       segment.sample_mode       = pick(0, 2);
       segment.entry_mode        = pick(0, 2);
       segment.write_percent     = pick(0, 90);
@@ -536,9 +626,12 @@ module tb_bmu;
     // falling edge.
     cycle = 0;
     armed = 1'b0;
-    rotate_l = L_MIN;
+    rotate_setting = 0;
+    last_valid = 1'b0;
+    last_mode = MODE_NRZ;
     stamp_bank = 1'b0;
     stamp_epoch = 0;
+    stamp_mode = MODE_NRZ;
     stamp_l = L_MAX;
     foreach (plan[index]) begin
       segment  = plan[index];
@@ -551,16 +644,19 @@ module tb_bmu;
         // the next word is stamped with the state of this cycle, before its update
         next_bank  = model_active[0];
         next_epoch = model_epoch[model_active];
+        next_mode  = model_mode[model_active];
         next_l     = model_l[model_active];
-        drive_cycle(stamp_bank, stamp_epoch, stamp_l, in_reset);
+        drive_cycle(stamp_bank, stamp_epoch, stamp_mode, stamp_l, in_reset);
         if (in_reset) begin
           armed      = 1'b1;
           next_bank  = model_active[0];
           next_epoch = model_epoch[model_active];
+          next_mode  = model_mode[model_active];
           next_l     = model_l[model_active];
         end
         stamp_bank  = next_bank;
         stamp_epoch = next_epoch;
+        stamp_mode  = next_mode;
         stamp_l     = next_l;
         cycle++;
       end
@@ -568,8 +664,15 @@ module tb_bmu;
 
     // coverage of the stated cases
     for (int length = L_MIN; length <= L_MAX; length++) begin
-      if (words_at_l[length] == 0) $fatal(1, "no word at L = %0d", length);
+      if (words_at[MODE_NRZ][length] == 0) $fatal(1, "no word at L = %0d", length);
     end
+    for (int length = PAM4_L_MIN; length <= PAM4_L_MAX; length++) begin
+      if (words_at[MODE_PAM4][length] == 0) $fatal(1, "no PAM4 word at L_p = %0d", length);
+    end
+    if (pam4_after_nrz == 0) $fatal(1, "no PAM4 word right after an NRZ word");
+    if (nrz_after_pam4 == 0) $fatal(1, "no NRZ word right after a PAM4 word");
+    if (pam4_saturated == 0) $fatal(1, "no saturated PAM4 metric checked");
+    if (mode_swaps == 0) $fatal(1, "no swap to a bank of the other mode");
     if (saturated_checks == 0) $fatal(1, "no saturated symbol metric checked");
     if (swaps_in_flight == 0) $fatal(1, "no swap with words in flight");
     if (swap_writes == 0) $fatal(1, "no write in a swap cycle");
@@ -580,9 +683,10 @@ module tb_bmu;
     if (last_load_writes == 0) $fatal(1, "no write in the cycle of a last bank load");
 
     $display(
-        "PASS tb_bmu seed=%0d cycles=%0d words=%0d steps=%0d windows=%0d saturated=%0d swaps=%0d in_flight=%0d swap_writes=%0d copies=%0d writes=%0d last_load_writes=%0d resets=%0d",
+        "PASS tb_bmu seed=%0d cycles=%0d words=%0d steps=%0d windows=%0d saturated=%0d swaps=%0d in_flight=%0d swap_writes=%0d copies=%0d writes=%0d last_load_writes=%0d resets=%0d pam4_windows=%0d pam4_after_nrz=%0d nrz_after_pam4=%0d mode_swaps=%0d",
         seed, cycle, words, step_checks, window_checks, saturated_checks, swaps, swaps_in_flight,
-        swap_writes, copies, writes, last_load_writes, resets);
+        swap_writes, copies, writes, last_load_writes, resets, pam4_windows, pam4_after_nrz,
+        nrz_after_pam4, mode_swaps);
     $finish;
   end
 
