@@ -30,6 +30,8 @@ module eru_reconf
     output table_ctrl_t          o_table_ctrl,
     output reconf_status_t       o_status,
     output logic                 o_serve,
+    output mode_t                o_target_mode,
+    output logic                 o_mode_restart,
     output irq_t                 o_events
 );
 
@@ -57,6 +59,28 @@ module eru_reconf
   localparam logic [1:0] KIND_LOAD = 2'd2;
   localparam logic [1:0] KIND_TRACK = 2'd3;
 
+  // Reset tables of every mode and L, one REP_W entry per pattern, indexed by
+  // {mode, L, pattern}. Pairs that L_NEXT refuses hold zeros.
+  localparam int MODES = 2;
+  localparam int L_CODES = 2 ** L_W;
+  localparam int ROM_INDEX_W = 1 + L_W + PATTERN_W;
+  localparam int ROM_W = MODES * L_CODES * PATTERNS * REP_W;
+
+  function automatic logic [ROM_W-1:0] reset_rom();
+    logic [ROM_W-1:0] rom;
+    for (int mode = 0; mode < MODES; mode++) begin
+      for (int l = 0; l < L_CODES; l++) begin
+        for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+          rom[((mode*L_CODES+l)*PATTERNS+pattern)*REP_W+:REP_W] = l_allowed(
+              mode_t'(mode), l_t'(l)) ? reset_table_entry(mode_t'(mode), l_t'(l), pattern) : '0;
+        end
+      end
+    end
+    return rom;
+  endfunction
+
+  localparam logic [ROM_W-1:0] RESET_ROM = reset_rom();
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -69,6 +93,13 @@ module eru_reconf
   logic        [COUNT_W-1:0]                        count_nxt;
   l_t                                               l_target_r;
   l_t                                               l_target_nxt;
+  mode_t                                            mode_target_r;
+  mode_t                                            mode_target_nxt;
+  l_t                                               width_target_r;
+  l_t                                               width_target_nxt;
+  logic                                             mode_change_r;
+  logic                                             mode_change_nxt;
+  logic                                             mode_restart_r;
   logic                                             shrink_r;
   logic                                             shrink_nxt;
   logic                                             grow_r;
@@ -102,9 +133,11 @@ module eru_reconf
 
   logic                                             locked;
   logic                                             loading;
+  logic                                             writing;
 
   assign locked  = phase_r != PHASE_IDLE;
   assign loading = phase_r == PHASE_LOAD;
+  assign writing = phase_r == PHASE_WRITE;
 
   // ===========================================================================
   // Requests and service order
@@ -123,32 +156,36 @@ module eru_reconf
   logic serve;
   logic host_write_done;
   logic lose_staging;
+  logic mode_change_now;
+  logic serve_mode_change;
   logic swap;
 
-  assign request_track   = i_track_request && !staging_r;
-  assign want_commit     = pend_commit_r || i_host_req.commit;
-  assign want_l_change   = pend_l_change_r || i_host_req.l_change;
-  assign want_track      = pend_track_r || request_track;
+  assign request_track = i_track_request && !staging_r;
+  assign want_commit = pend_commit_r || i_host_req.commit;
+  assign want_l_change = pend_l_change_r || i_host_req.l_change;
+  assign want_track = pend_track_r || request_track;
 
   // The trainer holds its request up to the serve cycle and withdraws it on
   // a RETRAIN, so only the live request is served, never PEND_LOAD.
-  assign want_load       = i_load_request;
+  assign want_load = i_load_request;
 
-  assign may_serve       = !locked && !i_host_write.valid;
-  assign serve_l_change  = may_serve && want_l_change;
-  assign serve_commit    = may_serve && !want_l_change && want_commit;
-  assign serve_load      = may_serve && !want_l_change && !want_commit && want_load;
-  assign serve_track     = may_serve && !want_l_change && !want_commit && !want_load && want_track;
-  assign serve           = serve_l_change || serve_commit || serve_load || serve_track;
+  assign may_serve = !locked && !i_host_write.valid;
+  assign serve_l_change = may_serve && want_l_change;
+  assign serve_commit = may_serve && !want_l_change && want_commit;
+  assign serve_load = may_serve && !want_l_change && !want_commit && want_load;
+  assign serve_track = may_serve && !want_l_change && !want_commit && !want_load && want_track;
+  assign serve = serve_l_change || serve_commit || serve_load || serve_track;
 
   assign host_write_done = i_host_write.valid && !locked;
-  assign lose_staging    = staging_r && (serve_l_change || serve_load);
+  assign lose_staging = staging_r && (serve_l_change || serve_load);
+  assign mode_change_now = i_cfg.next_mode != i_table_info.active_mode;
+  assign serve_mode_change = serve_l_change && mode_change_now;
 
   // A request that arrives in the serve cycle of its own kind stays pending
   // for a second operation.
   always_comb begin
     pend_commit_nxt = serve_commit ? pend_commit_r && i_host_req.commit : want_commit;
-    if (lose_staging) pend_commit_nxt = 1'b0;
+    if (lose_staging || serve_mode_change) pend_commit_nxt = 1'b0;
 
     pend_l_change_nxt = serve_l_change ? pend_l_change_r && i_host_req.l_change : want_l_change;
     pend_load_nxt = i_load_request && !serve_load;
@@ -168,8 +205,10 @@ module eru_reconf
     if (lose_staging) staging_lost_nxt = 1'b1;
 
     // A training load acquires at its swap, so that no word decoded with the
-    // old table leaves unsquelched.
+    // old table leaves unsquelched. A mode change swaps in an untrained reset
+    // table and so drops the acquisition.
     acquired_nxt = acquired_r || serve_commit || (loading && swap);
+    if (writing && swap && mode_change_r) acquired_nxt = 1'b0;
   end
 
   // ===========================================================================
@@ -184,8 +223,9 @@ module eru_reconf
   // cycle reads pattern 1 with the span that L_NEXT gives.
   table_t active_bank;
   l_t     l_old;
-  l_t     l_new;
-  logic   writing;
+  l_t     width_old;
+  l_t     width_next;
+  l_t     width_new;
   logic   shrink_now;
   logic   grow_now;
   l_t     span_now;
@@ -193,15 +233,17 @@ module eru_reconf
   logic   grow;
   l_t     span;
 
+  // Same-mode changes count patterns by the pattern width P of either side.
   assign active_bank = i_banks[i_table_info.bank];
   assign l_old       = i_table_info.active_l;
-  assign writing     = phase_r == PHASE_WRITE;
+  assign width_old   = pattern_width(i_table_info.active_mode, l_old);
+  assign width_next  = pattern_width(i_cfg.next_mode, i_cfg.next_l);
 
-  assign shrink_now  = i_cfg.next_l < l_old;
-  assign grow_now    = i_cfg.next_l > l_old;
-  assign span_now    = shrink_now ? l_old - i_cfg.next_l : grow_now ? i_cfg.next_l - l_old : '0;
+  assign shrink_now  = !mode_change_now && width_next < width_old;
+  assign grow_now    = !mode_change_now && width_next > width_old;
+  assign span_now    = shrink_now ? width_old - width_next : grow_now ? width_next - width_old : '0;
 
-  assign l_new       = writing ? l_target_r : i_cfg.next_l;
+  assign width_new   = writing ? width_target_r : width_next;
   assign shrink      = writing ? shrink_r : shrink_now;
   assign grow        = writing ? grow_r : grow_now;
   assign span        = writing ? span_r : span_now;
@@ -214,7 +256,7 @@ module eru_reconf
   entry_t                                          single_nxt;
 
   assign read_pattern  = writing ? count_r[PATTERN_W-1:0] + 1'b1 : PATTERN_W'(serve_l_change);
-  assign read_in_range = (read_pattern >> (l_new + 1'b1)) == '0;
+  assign read_in_range = (read_pattern >> width_new) == '0;
 
   always_comb begin
     for (int i = 0; i < FAN; i++) source[i] = (read_pattern << span) | PATTERN_W'(i);
@@ -233,17 +275,27 @@ module eru_reconf
   end
 
   // rounding stage
-  pattern_t                pattern;
-  logic                    in_range;
-  logic                    collapse;
-  logic signed [SUM_W-1:0] sum;
-  logic signed [SUM_W-1:0] half;
-  rep_t                    mean;
+  pattern_t                      pattern;
+  logic                          in_range;
+  logic                          collapse;
+  logic signed [      SUM_W-1:0] sum;
+  logic signed [      SUM_W-1:0] half;
+  rep_t                          mean;
+  logic                          reset_write;
+  logic        [ROM_INDEX_W-1:0] rom_index;
+  rep_t                          reset_value;
 
-  assign pattern  = writing ? count_r[PATTERN_W-1:0] : '0;
-  assign in_range = (pattern >> (l_target_r + 1'b1)) == '0;
+  assign pattern = writing ? count_r[PATTERN_W-1:0] : '0;
+  assign in_range = (pattern >> width_target_r) == '0;
   assign collapse = in_range && shrink;
-  assign half     = (span == '0) ? '0 : SUM_W'(1) <<< (span - 1'b1);
+  assign half = (span == '0) ? '0 : SUM_W'(1) <<< (span - 1'b1);
+
+  // A mode change writes the reset table of its target, which the serve
+  // cycle takes from L_NEXT and later cycles from the registered target.
+  assign reset_write = writing ? mode_change_r : mode_change_now;
+  assign rom_index   = writing ? {mode_target_r, l_target_r, pattern}
+                               : {i_cfg.next_mode, i_cfg.next_l, pattern};
+  assign reset_value = rep_t'(RESET_ROM >> (rom_index * REP_W));
 
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
@@ -252,7 +304,7 @@ module eru_reconf
         if (2 * j < (1 << span)) sum = sum + SUM_W'($signed(pair_r[phase][j]));
       end
       mean = rep_t'((sum + half) >>> span);
-      seq_entry_nxt[phase] = collapse ? mean : single_r[phase];
+      seq_entry_nxt[phase] = reset_write ? reset_value : collapse ? mean : single_r[phase];
     end
   end
 
@@ -273,23 +325,29 @@ module eru_reconf
   assign seq_valid_nxt = serve_l_change || writes_left;
 
   always_comb begin
-    phase_nxt    = phase_r;
-    kind_nxt     = kind_r;
-    count_nxt    = count_r + 1'b1;
-    l_target_nxt = l_target_r;
-    shrink_nxt   = shrink_r;
-    grow_nxt     = grow_r;
-    span_nxt     = span_r;
+    phase_nxt        = phase_r;
+    kind_nxt         = kind_r;
+    count_nxt        = count_r + 1'b1;
+    l_target_nxt     = l_target_r;
+    mode_target_nxt  = mode_target_r;
+    width_target_nxt = width_target_r;
+    mode_change_nxt  = mode_change_r;
+    shrink_nxt       = shrink_r;
+    grow_nxt         = grow_r;
+    span_nxt         = span_r;
 
     if (serve) begin
       count_nxt = COUNT_W'(1);
       if (serve_l_change) begin
-        phase_nxt    = PHASE_WRITE;
-        kind_nxt     = KIND_L_CHANGE;
-        l_target_nxt = i_cfg.next_l;
-        shrink_nxt   = shrink_now;
-        grow_nxt     = grow_now;
-        span_nxt     = span_now;
+        phase_nxt        = PHASE_WRITE;
+        kind_nxt         = KIND_L_CHANGE;
+        l_target_nxt     = i_cfg.next_l;
+        mode_target_nxt  = i_cfg.next_mode;
+        width_target_nxt = width_next;
+        mode_change_nxt  = mode_change_now;
+        shrink_nxt       = shrink_now;
+        grow_nxt         = grow_now;
+        span_nxt         = span_now;
       end else if (serve_load) begin
         phase_nxt = PHASE_LOAD;
         kind_nxt  = KIND_LOAD;
@@ -320,6 +378,10 @@ module eru_reconf
       kind_r          <= KIND_COMMIT;
       count_r         <= '0;
       l_target_r      <= l_t'(L_MAX);
+      mode_target_r   <= MODE_NRZ;
+      width_target_r  <= l_t'(L_MAX + 1);
+      mode_change_r   <= 1'b0;
+      mode_restart_r  <= 1'b0;
       shrink_r        <= 1'b0;
       grow_r          <= 1'b0;
       span_r          <= '0;
@@ -340,6 +402,10 @@ module eru_reconf
       kind_r          <= kind_nxt;
       count_r         <= count_nxt;
       l_target_r      <= l_target_nxt;
+      mode_target_r   <= mode_target_nxt;
+      width_target_r  <= width_target_nxt;
+      mode_change_r   <= mode_change_nxt;
+      mode_restart_r  <= serve_mode_change;
       shrink_r        <= shrink_nxt;
       grow_r          <= grow_nxt;
       span_r          <= span_nxt;
@@ -384,8 +450,14 @@ module eru_reconf
 
   assign o_table_ctrl.swap      = swap;
   assign o_table_ctrl.epoch     = i_table_info.active_epoch + 1'b1;
+  assign o_table_ctrl.mode      = writing ? mode_target_r : i_table_info.active_mode;
   assign o_table_ctrl.l         = writing ? l_target_r : i_table_info.active_l;
   assign o_table_ctrl.copy      = copy;
+
+  // The target mode leads the active mode from s+1 of a mode change to its
+  // swap, so that training restarts in the new mode.
+  assign o_target_mode          = writing ? mode_target_r : i_table_info.active_mode;
+  assign o_mode_restart         = mode_restart_r;
 
   assign o_status.busy          = locked;
   assign o_status.locked        = locked;
@@ -564,6 +636,53 @@ module eru_reconf
   a_staging_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lose_staging |=> staging_lost_r && !staging_r && !pend_commit_r);
+
+  // Mode change
+  logic mode_unacquired_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_unacquired_r <= 1'b0;
+    end else if (writing && swap && mode_change_r) begin
+      mode_unacquired_r <= 1'b1;
+    end else if (serve_commit || (loading && swap)) begin
+      mode_unacquired_r <= 1'b0;
+    end
+  end
+
+  a_mode_change_unacquired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_unacquired_r |-> !acquired_r);
+
+  a_mode_change_cancels_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_mode_change |=> !pend_commit_r);
+
+  a_swap_target_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> o_table_ctrl.mode == o_target_mode);
+
+  a_idle_target_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !locked |-> o_target_mode == i_table_info.active_mode);
+
+  a_mode_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_mode_change |=> o_mode_restart && o_target_mode != i_table_info.active_mode);
+
+  a_mode_restart_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_restart |-> $past(
+      serve_mode_change
+  ));
+
+  a_mode_change_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_mode_change |-> ##PATTERNS swap && o_table_ctrl.mode != i_table_info.active_mode);
+
+  a_mode_change_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_mode_change |-> ##(L_CHANGE_BOUND - 1) locked ##1 !locked);
+
+  a_mode_change_writes_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_valid_r && mode_change_r |-> seq_entry_r[0] == seq_entry_r[1]);
 `endif
 
 endmodule

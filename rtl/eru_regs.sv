@@ -80,7 +80,7 @@ module eru_regs
 
   localparam logic [APB_DATA_W-1:0] CONFIG_VALUE = {
     8'd0, 8'(LATENCY), 4'(BLOCKS), 4'(L_MAX), 8'(SYMBOLS)
-  };
+  } | (APB_DATA_W'(1) << CONFIG_PAM4);
 
   // Sign-extends both entries of a pattern into one table word.
   function automatic logic [APB_DATA_W-1:0] table_word(input entry_t entry);
@@ -142,17 +142,28 @@ module eru_regs
   // Read data and write checks
   // ===========================================================================
 
-  logic                  mapped;
-  logic                  writable;
-  logic                  value_ok;
-  logic [APB_DATA_W-1:0] read_value;
-  logic [APB_DATA_W-1:0] status_value;
-  logic [APB_DATA_W-1:0] train_value;
+  logic                     mapped;
+  logic                     writable;
+  logic                     value_ok;
+  logic [   APB_DATA_W-1:0] read_value;
+  logic [   APB_DATA_W-1:0] status_value;
+  logic [   APB_DATA_W-1:0] train_value;
+  logic [L_NEXT_MODE_W-1:0] written_mode;
+  l_t                       written_l;
+  logic                     written_pair_ok;
+
+  // L_NEXT takes a mode and L only as an allowed pair
+  assign written_mode = i_pwdata[L_NEXT_MODE_LSB+:L_NEXT_MODE_W];
+  assign written_l = i_pwdata[L_NEXT_L_LSB+:L_W];
+  assign written_pair_ok = written_mode[L_NEXT_MODE_W-1:1] == '0 && l_allowed(
+      mode_t'(written_mode[0]), written_l
+  );
 
   always_comb begin
     status_value                            = '0;
     status_value[STATUS_EPOCH_LSB+:EPOCH_W] = i_table_info.active_epoch;
     status_value[STATUS_L_LSB+:L_W]         = i_table_info.active_l;
+    status_value[STATUS_MODE]               = i_table_info.active_mode;
     status_value[STATUS_BUSY]               = i_reconf_status.busy;
     status_value[STATUS_PEND_COMMIT]        = i_reconf_status.pend_commit;
     status_value[STATUS_PEND_L_CHANGE]      = i_reconf_status.pend_l_change;
@@ -200,9 +211,10 @@ module eru_regs
         end
         ADDR_STATUS:        read_value = status_value;
         ADDR_L_NEXT: begin
-          read_value[L_W-1:0] = cfg_r.next_l;
+          read_value[L_NEXT_L_LSB+:L_W] = cfg_r.next_l;
+          read_value[L_NEXT_MODE_LSB+:L_NEXT_MODE_W] = L_NEXT_MODE_W'(cfg_r.next_mode);
           writable = 1'b1;
-          value_ok = i_pwdata[L_W-1:0] >= L_W'(L_MIN) && i_pwdata[L_W-1:0] <= L_W'(L_MAX);
+          value_ok = written_pair_ok;
         end
         ADDR_IN_CTRL: begin
           read_value[1:0] = {cfg_r.phase, cfg_r.polarity};
@@ -272,13 +284,15 @@ module eru_regs
         ADDR_ACTIVE_INFO: begin
           read_value[3:0] = i_table_info.active_epoch;
           read_value[6:4] = i_table_info.active_l;
-          read_value[8]   = i_table_info.bank;
+          read_value[INFO_MODE] = i_table_info.active_mode;
+          read_value[8] = i_table_info.bank;
         end
         ADDR_SHADOW_INFO: begin
           read_value[3:0] = i_table_info.shadow_epoch;
           read_value[6:4] = i_table_info.shadow_l;
-          read_value[8]   = ~i_table_info.bank;
-          read_value[9]   = i_reconf_status.locked;
+          read_value[INFO_MODE] = i_table_info.shadow_mode;
+          read_value[8] = ~i_table_info.bank;
+          read_value[9] = i_reconf_status.locked;
         end
         default:            mapped = 1'b0;
       endcase
@@ -330,7 +344,10 @@ module eru_regs
           host_req_nxt.snapshot      = i_pwdata[CTRL_SNAPSHOT];
           host_req_nxt.staging_clear = i_pwdata[CTRL_STAGING_CLEAR];
         end
-        ADDR_L_NEXT:        cfg_nxt.next_l = i_pwdata[L_W-1:0];
+        ADDR_L_NEXT: begin
+          cfg_nxt.next_mode = mode_t'(written_mode[0]);
+          cfg_nxt.next_l    = written_l;
+        end
         ADDR_IN_CTRL: begin
           cfg_nxt.polarity = i_pwdata[0];
           cfg_nxt.phase    = i_pwdata[1];
@@ -457,6 +474,20 @@ module eru_regs
 
   a_shadow_completes :
   assert property (@(posedge i_clk) o_host_write.valid && i_host_write_ready |-> o_pready);
+
+  a_next_pair_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l_allowed(
+      cfg_r.next_mode, cfg_r.next_l
+  ));
+
+  a_next_refused_unchanged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && i_pwrite && register_addr == ADDR_L_NEXT && !written_pair_ok
+      |-> o_pslverr ##1 $stable(
+      cfg_r.next_mode
+  ) && $stable(
+      cfg_r.next_l
+  ));
 
   a_shadow_refused :
   assert property (@(posedge i_clk)

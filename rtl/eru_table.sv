@@ -19,20 +19,10 @@ module eru_table
   // Reset table
   // ===========================================================================
 
-  function automatic table_t reset_table();
-    table_t result;
-    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
-      for (int phase = 0; phase < PHASES; phase++) begin
-        result[pattern][phase] = reset_entry(MODE_NRZ, l_t'(L_MAX), pattern);
-      end
-    end
-    return result;
-  endfunction
-
-  localparam table_t RESET_TABLE = reset_table();
+  localparam table_t RESET_TABLE = reset_table(MODE_NRZ, l_t'(L_MAX));
 
   // ===========================================================================
-  // Bank pointer, epochs and memory lengths
+  // Bank pointer, epochs, modes and memory lengths
   // ===========================================================================
 
   logic              active_r;
@@ -40,6 +30,8 @@ module eru_table
   logic              shadow;
   epoch_t      [1:0] epoch_r;
   epoch_t      [1:0] epoch_nxt;
+  mode_t       [1:0] mode_r;
+  mode_t       [1:0] mode_nxt;
   l_t          [1:0] l_r;
   l_t          [1:0] l_nxt;
   table_info_t       info_r;
@@ -50,13 +42,16 @@ module eru_table
   always_comb begin
     active_nxt = active_r;
     epoch_nxt  = epoch_r;
+    mode_nxt   = mode_r;
     l_nxt      = l_r;
     if (i_ctrl.swap) begin
       active_nxt        = shadow;
       epoch_nxt[shadow] = i_ctrl.epoch;
+      mode_nxt[shadow]  = i_ctrl.mode;
       l_nxt[shadow]     = i_ctrl.l;
     end else if (i_ctrl.copy) begin
       epoch_nxt[shadow] = epoch_r[active_r];
+      mode_nxt[shadow]  = mode_r[active_r];
       l_nxt[shadow]     = l_r[active_r];
     end
   end
@@ -67,8 +62,10 @@ module eru_table
   always_comb begin
     info_nxt.bank         = active_nxt;
     info_nxt.active_epoch = epoch_nxt[active_nxt];
+    info_nxt.active_mode  = mode_nxt[active_nxt];
     info_nxt.active_l     = l_nxt[active_nxt];
     info_nxt.shadow_epoch = epoch_nxt[!active_nxt];
+    info_nxt.shadow_mode  = mode_nxt[!active_nxt];
     info_nxt.shadow_l     = l_nxt[!active_nxt];
   end
 
@@ -76,6 +73,7 @@ module eru_table
     if (!i_rst_n) begin
       active_r <= 1'b0;
       epoch_r <= '0;
+      mode_r <= {2{MODE_NRZ}};
       l_r <= {2{l_t'(L_MAX)}};
       info_r <= '{
           bank: 1'b0,
@@ -89,6 +87,7 @@ module eru_table
     end else begin
       active_r <= active_nxt;
       epoch_r  <= epoch_nxt;
+      mode_r   <= mode_nxt;
       l_r      <= l_nxt;
       info_r   <= info_nxt;
     end
@@ -143,15 +142,20 @@ module eru_table
   // simulators only.
 `ifndef FORMAL
 
-  localparam l_t SHORTEST = l_t'(L_MIN);
-  localparam l_t LONGEST = l_t'(L_MAX);
-
   default clocking @(posedge i_clk);
   endclocking
 
   a_info_registered :
   assert property (disable iff (!i_rst_n)
-      o_info == {active_r, epoch_r[active_r], l_r[active_r], epoch_r[shadow], l_r[shadow]});
+      o_info == {
+        active_r,
+        epoch_r[active_r],
+        mode_r[active_r],
+        l_r[active_r],
+        epoch_r[shadow],
+        mode_r[shadow],
+        l_r[shadow]
+      });
 
   a_swap_copy_exclusive :
   assert property (disable iff (!i_rst_n) !(i_ctrl.swap && i_ctrl.copy));
@@ -166,7 +170,7 @@ module eru_table
   assert property (disable iff (!i_rst_n) i_write.valid |-> !$isunknown(i_write));
 
   a_swap_l_range :
-  assert property (disable iff (!i_rst_n) i_ctrl.swap |-> i_ctrl.l inside {[SHORTEST : LONGEST]});
+  assert property (disable iff (!i_rst_n) i_ctrl.swap |-> l_allowed(i_ctrl.mode, i_ctrl.l));
 
   a_swap_toggles :
   assert property (disable iff (!i_rst_n) i_ctrl.swap |=> active_r != $past(active_r));
@@ -174,11 +178,19 @@ module eru_table
   a_swap_epoch :
   assert property (disable iff (!i_rst_n) i_ctrl.swap |=> epoch_r[active_r] == $past(i_ctrl.epoch));
 
+  a_swap_mode :
+  assert property (disable iff (!i_rst_n) i_ctrl.swap |=> mode_r[active_r] == $past(
+      i_ctrl.mode
+  ) && l_r[active_r] == $past(
+      i_ctrl.l
+  ));
+
   a_copy_entries :
   assert property (disable iff (!i_rst_n) i_ctrl.copy |=> o_banks[0] == o_banks[1]);
 
   a_copy_info :
-  assert property (disable iff (!i_rst_n) i_ctrl.copy |=> {epoch_r[0], l_r[0]} == {epoch_r[1], l_r[1]});
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.copy |=> {epoch_r[0], mode_r[0], l_r[0]} == {epoch_r[1], mode_r[1], l_r[1]});
 
 `endif
 

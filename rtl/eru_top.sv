@@ -79,6 +79,8 @@ module eru_top
   logic                                                                           host_write_ready;
   reconf_status_t                                                                 reconf_status;
   logic                                                                           serve;
+  mode_t                                                                          target_mode;
+  logic                                                                           mode_restart;
 
   logic                                                                           load_request;
   logic                                                                           load_grant;
@@ -274,6 +276,8 @@ module eru_top
       .o_table_ctrl      (table_ctrl),
       .o_status          (reconf_status),
       .o_serve           (serve),
+      .o_target_mode     (target_mode),
+      .o_mode_restart    (mode_restart),
       .o_events          (reconf_events)
   );
 
@@ -286,6 +290,8 @@ module eru_top
       .i_rst_n       (i_rst_n),
       .i_cfg         (cfg),
       .i_retrain     (host_req.retrain),
+      .i_target_mode (target_mode),
+      .i_mode_restart(mode_restart),
       .i_tap         (tap),
       .i_table_info  (table_info),
       .i_banks       (banks),
@@ -344,22 +350,25 @@ module eru_top
       events == (ingress_events | reconf_events | train_events | mon_events));
 
 `ifndef SYNTHESIS
-  // A word carries the active bank, epoch and L of the cycle before its
-  // release.
+  // A word carries the active bank, epoch, mode and L of the cycle before
+  // its release.
   logic   active_bank_r;
   epoch_t active_epoch_r;
+  mode_t  active_mode_r;
   l_t     active_l_r;
 
   always_ff @(posedge i_clk) begin
     active_bank_r  <= table_info.bank;
     active_epoch_r <= table_info.active_epoch;
+    active_mode_r  <= table_info.active_mode;
     active_l_r     <= table_info.active_l;
   end
 
   a_stamp_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       window_tag.valid |-> window_tag.bank == active_bank_r
-      && window_tag.epoch == active_epoch_r && window_tag.l == active_l_r);
+      && window_tag.epoch == active_epoch_r && window_tag.mode == active_mode_r
+      && window_tag.l == active_l_r);
 
   // One table epoch per word: no bank that a released word still reads
   // takes a write, every step reports the word's bank, epoch and L, and the
@@ -375,6 +384,7 @@ module eru_top
     released.valid = window_tag.valid && i_rst_n;
     released.bank  = window_tag.bank;
     released.epoch = window_tag.epoch;
+    released.mode  = window_tag.mode;
     released.l     = window_tag.l;
   end
 
@@ -406,6 +416,16 @@ module eru_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid |-> released_r[RELEASE_TO_OUT].valid
       && o_dec_epoch == released_r[RELEASE_TO_OUT].epoch);
+
+  // The word's mode and L reach the egress tap as the window stamped them.
+  a_output_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_valid |-> tap.valid && tap.tag.mode == released_r[RELEASE_TO_OUT].mode
+      && tap.tag.l == released_r[RELEASE_TO_OUT].l);
+
+  a_target_mode_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !reconf_status.busy |-> target_mode == table_info.active_mode);
 `endif
 
 endmodule

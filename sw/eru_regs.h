@@ -16,6 +16,8 @@
 #define ERU_PATTERNS                       64u
 #define ERU_L_MIN                          2u
 #define ERU_L_MAX                          5u
+#define ERU_PAM4_L_MIN                     1u
+#define ERU_PAM4_L_MAX                     2u
 #define ERU_EPOCH_MODULUS                  16u
 
 /* =============================================================================
@@ -89,6 +91,8 @@
 #define ERU_CONFIG_BLOCKS_MASK             0x0000F000u
 #define ERU_CONFIG_LATENCY_SHIFT           16u
 #define ERU_CONFIG_LATENCY_MASK            0x00FF0000u
+#define ERU_CONFIG_PAM4_SHIFT              24u
+#define ERU_CONFIG_PAM4_MASK               0x01000000u
 
 /* CTRL */
 #define ERU_CTRL_ENABLE_SHIFT              0u
@@ -111,6 +115,8 @@
 #define ERU_STATUS_EPOCH_MASK              0x0000000Fu
 #define ERU_STATUS_L_SHIFT                 4u
 #define ERU_STATUS_L_MASK                  0x00000070u
+#define ERU_STATUS_MODE_SHIFT              7u
+#define ERU_STATUS_MODE_MASK               0x00000080u
 #define ERU_STATUS_BUSY_SHIFT              8u
 #define ERU_STATUS_BUSY_MASK               0x00000100u
 #define ERU_STATUS_PEND_COMMIT_SHIFT       9u
@@ -136,9 +142,18 @@
 #define ERU_STATUS_MON_LOCKED_SHIFT        19u
 #define ERU_STATUS_MON_LOCKED_MASK         0x00080000u
 
-/* L_NEXT, 2 to 5 */
+/* L_NEXT, L 2 to 5 in NRZ and 1 to 2 in PAM4 */
 #define ERU_L_NEXT_L_SHIFT                 0u
 #define ERU_L_NEXT_L_MASK                  0x00000007u
+#define ERU_L_NEXT_MODE_SHIFT              8u
+#define ERU_L_NEXT_MODE_MASK               0x00000300u
+#define ERU_L_NEXT_VALUE(mode, l)                                              \
+  (((((uint32_t)(mode)) << ERU_L_NEXT_MODE_SHIFT) & ERU_L_NEXT_MODE_MASK) |     \
+   ((((uint32_t)(l)) << ERU_L_NEXT_L_SHIFT) & ERU_L_NEXT_L_MASK))
+
+/* Mode codes of L_NEXT.MODE, STATUS.MODE and the INFO registers */
+#define ERU_MODE_NRZ                       0u
+#define ERU_MODE_PAM4                      1u
 
 /* IN_CTRL */
 #define ERU_IN_CTRL_POLARITY_SHIFT         0u
@@ -226,6 +241,8 @@
 #define ERU_INFO_EPOCH_MASK                0x0000000Fu
 #define ERU_INFO_L_SHIFT                   4u
 #define ERU_INFO_L_MASK                    0x00000070u
+#define ERU_INFO_MODE_SHIFT                7u
+#define ERU_INFO_MODE_MASK                 0x00000080u
 #define ERU_INFO_BANK_SHIFT                8u
 #define ERU_INFO_BANK_MASK                 0x00000100u
 #define ERU_SHADOW_INFO_LOCKED_SHIFT       9u

@@ -79,7 +79,8 @@ module epoch_proof
   // ===========================================================================
 
   // Every change of a bank's entries, epoch or L, taken from the table's own
-  // enables. A swap rewrites the epoch and L of the bank that was the shadow.
+  // enables. A swap rewrites the epoch, mode and L of the bank that was the
+  // shadow.
   logic [1:0] bank_written;
   logic [1:0] bank_written_r;
 
@@ -140,12 +141,13 @@ module epoch_proof
   // Properties
   // ===========================================================================
 
-  // The word carries the active bank, epoch and L of the cycle before its
+  // The word carries the active bank, epoch, mode and L of the cycle before its
   // release, and that bank took no write in that cycle.
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r && start) begin
       a_stamp_bank : assert (u_top.window_tag.bank == info_r.bank);
       a_stamp_epoch : assert (u_top.window_tag.epoch == info_r.active_epoch);
+      a_stamp_mode : assert (u_top.window_tag.mode == info_r.active_mode);
       a_stamp_l : assert (u_top.window_tag.l == info_r.active_l);
       a_stamp_unwritten : assert (!bank_written_r[u_top.window_tag.bank]);
     end
@@ -166,20 +168,23 @@ module epoch_proof
         a_step_load :
         assert (u_top.u_bmu.g_step[step].u_step.i_valid
             && u_top.u_bmu.g_step[step].u_step.i_bank == word.bank
+            && u_top.u_bmu.g_step[step].u_step.i_mode == word.mode
             && u_top.u_bmu.g_step[step].u_step.i_l == word.l);
       end
       if (i_rst_n && following_r && age_r == AGE_W'(2 * step + BMU_LAT)) begin
         a_step_tag :
         assert (u_top.step_tags[step].valid && u_top.step_tags[step].bank == word_r.bank
             && u_top.step_tags[step].epoch == word_r.epoch
+            && u_top.step_tags[step].mode == word_r.mode
             && u_top.step_tags[step].l == word_r.l);
       end
     end
   end
 
-  // The bank, epoch and L pass the trellises, merge and egress unchanged.
+  // The bank, epoch, mode and L pass the trellises, merge and egress unchanged.
   function automatic logic same_table(word_tag_t tag, word_tag_t word);
-    return tag.valid && tag.bank == word.bank && tag.epoch == word.epoch && tag.l == word.l;
+    return tag.valid && tag.bank == word.bank && tag.epoch == word.epoch && tag.mode == word.mode
+        && tag.l == word.l;
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -210,7 +215,8 @@ module epoch_proof
   localparam logic [1:0] PHASE_DRAIN = 2'd2;
 
   function automatic logic same_step(step_tag_t tag, word_tag_t word);
-    return tag.valid && tag.bank == word.bank && tag.epoch == word.epoch && tag.l == word.l;
+    return tag.valid && tag.bank == word.bank && tag.epoch == word.epoch && tag.mode == word.mode
+        && tag.l == word.l;
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -220,6 +226,7 @@ module epoch_proof
       if (reading) begin
         h_bank_epoch :
         assert (u_top.u_bmu.u_table.epoch_r[word.bank] == word.epoch
+            && u_top.u_bmu.u_table.mode_r[word.bank] == word.mode
             && u_top.u_bmu.u_table.l_r[word.bank] == word.l);
         if (word.bank != u_top.table_info.bank) begin
           h_recent_swap :
@@ -230,6 +237,7 @@ module epoch_proof
       if (following_r && age_r <= AGE_W'(LAST_READ)) begin
         h_bank_delay :
         assert (u_top.u_bmu.valid_delay[age_r] && u_top.u_bmu.bank_delay[age_r] == word_r.bank
+            && u_top.u_bmu.mode_delay[age_r] == word_r.mode
             && u_top.u_bmu.l_delay[age_r] == word_r.l);
       end
       if (following_r && age_r == AGE_W'(BMU_LAT + TRELLIS_LAT + MERGE_LAT + 1)) begin

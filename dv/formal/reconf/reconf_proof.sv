@@ -120,11 +120,12 @@ module reconf_proof
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
 
-  // The register file's outputs are cut to free values. It accepts only
-  // L_MIN to L_MAX in L_NEXT, and its host shadow write names its own source.
+  // The register file's outputs are cut to free values. It accepts only an
+  // allowed mode and L pair in L_NEXT, and its host shadow write names its
+  // own source.
   always_comb begin
     if (first_r) assume (!i_rst_n);
-    assume (u_top.cfg.next_l >= l_t'(L_MIN) && u_top.cfg.next_l <= l_t'(L_MAX));
+    assume (l_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
     assume (host_write.src == SRC_HOST);
   end
 
@@ -262,6 +263,50 @@ module reconf_proof
   end
 
   // ===========================================================================
+  // Properties: mode change
+  // ===========================================================================
+
+  // A mode change cancels the host commit pending at the end of its serve
+  // cycle, leads the target mode from s + 1 to its swap, restarts training
+  // in s + 1, swaps in the target mode and leaves ACQUIRED clear to its
+  // unlock.
+  logic  mode_change_r;
+  mode_t mode_target_r;
+  logic  commit_cut_r;
+  logic  mode_operation;
+  logic  restart_due;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_change_r <= 1'b0;
+      mode_target_r <= MODE_NRZ;
+      commit_cut_r  <= 1'b0;
+    end else if (serve) begin
+      commit_cut_r <= status.pend_commit || host_req.commit;
+      mode_change_r <= serve_kind == KIND_L_CHANGE
+          && u_top.cfg.next_mode != u_top.table_info.active_mode;
+      mode_target_r <= u_top.cfg.next_mode;
+    end
+  end
+
+  assign mode_operation = operating_r && age_r < bound && kind_r == KIND_L_CHANGE && mode_change_r;
+  assign restart_due    = mode_operation && age_r == AGE_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      a_mode_restart : assert (u_top.mode_restart == restart_due);
+      if (!status.busy) a_target_idle : assert (u_top.target_mode == u_top.table_info.active_mode);
+      if (mode_operation) begin
+        if (age_r == AGE_W'(1)) a_mode_commit_cancelled : assert (!status.pend_commit);
+        if (age_r <= swap_age) a_mode_target : assert (u_top.target_mode == mode_target_r);
+        if (age_r == swap_age)
+          a_mode_swap : assert (table_ctrl.swap && table_ctrl.mode == mode_target_r);
+        if (age_r > swap_age) a_mode_unacquired : assert (!status.acquired);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties: pending requests
   // ===========================================================================
 
@@ -385,6 +430,11 @@ module reconf_proof
           h_drain_phase :
           assert (u_top.u_reconf.phase_r == PHASE_DRAIN && u_top.u_reconf.count_r == age_r - swap_age);
         end
+        if (kind_r == KIND_L_CHANGE) begin
+          h_mode_change :
+          assert (u_top.u_reconf.mode_change_r == mode_change_r
+              && (!mode_change_r || u_top.u_reconf.mode_target_r == mode_target_r));
+        end
         h_sequencer_write :
         assert (u_top.u_reconf.seq_valid_r == (kind_r == KIND_L_CHANGE && age_r <= AGE_W'(PATTERNS)));
       end else begin
@@ -421,8 +471,9 @@ module reconf_proof
   // Reach
   // ===========================================================================
 
-  // Every kind runs to its unlock, a load also with a RETRAIN during it, and
-  // a RETRAIN withdraws a waiting request.
+  // Every kind runs to its unlock, a load also with a RETRAIN during it, a
+  // RETRAIN withdraws a waiting request, and a mode change with a host commit
+  // pending at its serve runs to its unlock.
   for (genvar kind = 0; kind < 4; kind++) begin : g_reach
     always_ff @(posedge i_clk) begin
       if (i_rst_n && !first_r) c_unlock : cover (busy_end && kind_r == 2'(kind));
@@ -433,6 +484,7 @@ module reconf_proof
     if (i_rst_n && !first_r) begin
       c_load_retrain : cover (busy_end && kind_r == KIND_LOAD && retrain_seen_r);
       c_withdraw : cover (retrain_waiting_r);
+      c_mode_change : cover (busy_end && kind_r == KIND_L_CHANGE && mode_change_r && commit_cut_r);
     end
   end
 

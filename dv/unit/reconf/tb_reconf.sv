@@ -30,6 +30,14 @@ module tb_reconf;
   localparam logic [31:0] BIT_COMMIT = 32'h0000_0100;
   localparam logic [31:0] BIT_L_CHANGE = 32'h0000_0200;
   localparam logic [31:0] BIT_STAGING_CLEAR = 32'h0000_1000;
+  localparam logic [31:0] BIT_CONFIG_PAM4 = 32'h0100_0000;
+
+  // Modes as the registers code them, and the PAM4 memory range
+  localparam int NRZ = 0;
+  localparam int PAM4 = 1;
+  localparam int PAM4_SHORTEST = 1;
+  localparam int PAM4_LONGEST = (L_MAX - 1) / 2;
+  localparam int STATUS_MODE_BIT = 7;
 
   localparam int KIND_COMMIT = 0;
   localparam int KIND_L_CHANGE = 1;
@@ -94,6 +102,8 @@ module tb_reconf;
   table_write_t          track_write;
   logic                  track_applied;
   logic                  reconf_serve;
+  mode_t                 target_mode;
+  logic                  mode_restart;
 
   eru_regs u_regs (
       .i_clk             (clk),
@@ -143,6 +153,8 @@ module tb_reconf;
       .o_table_ctrl      (table_ctrl),
       .o_status          (status),
       .o_serve           (reconf_serve),
+      .o_target_mode     (target_mode),
+      .o_mode_restart    (mode_restart),
       .o_events          (reconf_events)
   );
 
@@ -176,6 +188,10 @@ module tb_reconf;
   int unsigned swap_cycles   [            $];
   int          swap_epochs   [            $];
   int          swap_ls       [            $];
+  int          swap_modes    [            $];
+  int unsigned lead_cycles   [            $];
+  int          lead_modes    [            $];
+  int unsigned restart_cycles[            $];
   int unsigned copy_cycles   [            $];
   int unsigned busy_rises    [            $];
   int unsigned busy_falls    [            $];
@@ -207,7 +223,13 @@ module tb_reconf;
         swap_cycles.push_back(cycle);
         swap_epochs.push_back(int'(table_ctrl.epoch));
         swap_ls.push_back(int'(table_ctrl.l));
+        swap_modes.push_back(int'(table_ctrl.mode));
       end
+      if (target_mode != table_info.active_mode) begin
+        lead_cycles.push_back(cycle);
+        lead_modes.push_back(int'(target_mode));
+      end
+      if (mode_restart) restart_cycles.push_back(cycle);
       if (table_ctrl.copy) copy_cycles.push_back(cycle);
       if (status.busy && !busy_prev) busy_rises.push_back(cycle);
       if (!status.busy && busy_prev) busy_falls.push_back(cycle);
@@ -248,6 +270,10 @@ module tb_reconf;
     swap_cycles.delete();
     swap_epochs.delete();
     swap_ls.delete();
+    swap_modes.delete();
+    lead_cycles.delete();
+    lead_modes.delete();
+    restart_cycles.delete();
     copy_cycles.delete();
     busy_rises.delete();
     busy_falls.delete();
@@ -437,36 +463,19 @@ module tb_reconf;
   int     exp_bank;
   int     exp_epoch;
   int     exp_l;
+  int     exp_mode;
   bit     exp_acquired;
   bit     exp_staging;
   bit     exp_staging_lost;
 
-  function automatic entry_t reset_entry(input int pattern);
-    entry_t entry;
-    for (int phase = 0; phase < PHASES; phase++) begin
-      entry[phase] = 9'(-192 + 128 * (pattern[L_MAX-1] + pattern[L_MAX-2] + pattern[L_MAX-3]));
-    end
-    return entry;
+  function automatic int width_of(input int mode, input int l);
+    return (mode == PAM4) ? 2 * l + 2 : l + 1;
   endfunction
 
-  task automatic model_reset();
-    // Loops that call tasks are kept rolled here and below, because the
-    // simulator inlines every task and would copy it into each iteration.
-    /*verilator unroll_disable*/
-    for (int p = 0; p < PATTERNS; p++) begin
-      exp_active[p] = reset_entry(p);
-      exp_shadow[p] = reset_entry(p);
-    end
-    exp_bank         = 0;
-    exp_epoch        = 0;
-    exp_l            = L_MAX;
-    exp_acquired     = 1'b0;
-    exp_staging      = 1'b0;
-    exp_staging_lost = 1'b0;
-  endtask
-
-  function automatic logic [31:0] word_of(input entry_t entry);
-    return {{7{entry[1][8]}}, entry[1], {7{entry[0][8]}}, entry[0]};
+  function automatic bit pair_allowed(input int mode, input int l);
+    if (mode == NRZ) return l >= L_MIN && l <= L_MAX;
+    if (mode == PAM4) return l >= PAM4_SHORTEST && l <= PAM4_LONGEST;
+    return 1'b0;
   endfunction
 
   function automatic int floor_div(input int numerator, input int denominator);
@@ -476,15 +485,103 @@ module tb_reconf;
     return quotient;
   endfunction
 
-  // Pattern q of the table an L change from l_from to l_to writes.
+  // Reset tables: the longest table of each mode keyed by three NRZ bits or
+  // by the Gray level of the middle PAM4 symbol, and shorter ones collapsed
+  // from it.
+  function automatic int longest_value(input int mode, input int pattern);
+    int key;
+    if (mode == PAM4) begin
+      key = (pattern >> (2 * PAM4_LONGEST - 2)) % 4;
+      return -192 + 128 * (key ^ (key >> 1));
+    end
+    key = 0;
+    for (int i = L_MAX - 3; i < L_MAX; i++) key += (pattern >> i) & 1;
+    return -192 + 128 * key;
+  endfunction
+
+  function automatic int reset_value(input int mode, input int l, input int pattern);
+    int width;
+    int d;
+    int sum;
+    width = width_of(mode, l);
+    d = width_of(mode, (mode == PAM4) ? PAM4_LONGEST : L_MAX) - width;
+    if (pattern >= (1 << width) || d == 0) return longest_value(mode, pattern);
+    sum = 0;
+    for (int j = 0; j < (1 << d); j++) sum += longest_value(mode, pattern * (1 << d) + j);
+    return floor_div(sum + (1 << (d - 1)), 1 << d);
+  endfunction
+
+  function automatic entry_t reset_pair(input int mode, input int l, input int pattern);
+    entry_t entry;
+    for (int phase = 0; phase < PHASES; phase++)
+    entry[phase] = rep_t'(reset_value(mode, l, pattern));
+    return entry;
+  endfunction
+
+  function automatic int ones_in(input int value, input int low, input int high);
+    int count;
+    count = 0;
+    for (int i = low; i <= high; i++) count += (value >> i) & 1;
+    return count;
+  endfunction
+
+  function automatic int gray_of(input int value);
+    return value ^ (value >> 1);
+  endfunction
+
+  // The closed forms of the shipped build's reset tables, below 2^P
+  task automatic check_reset_forms();
+    int expected;
+    if (SYMBOLS != 128) return;
+    /*verilator unroll_disable*/
+    for (int q = 0; q < PATTERNS; q++) begin
+      check(reset_value(NRZ, 5, q) == -192 + 128 * ones_in(q, 2, 4), "R(NRZ, 5) form");
+      if (q < 32) check(reset_value(NRZ, 4, q) == -192 + 128 * ones_in(q, 1, 3), "R(NRZ, 4) form");
+      if (q < 16) check(reset_value(NRZ, 3, q) == -192 + 128 * ones_in(q, 0, 2), "R(NRZ, 3) form");
+      if (q < 8) check(reset_value(NRZ, 2, q) == -128 + 128 * ones_in(q, 0, 1), "R(NRZ, 2) form");
+      expected = -192 + 128 * gray_of((q >> 2) % 4);
+      check(reset_value(PAM4, 2, q) == expected, "R(PAM4, 2) form");
+      if (q < 16) check(reset_value(PAM4, 1, q) == -192 + 128 * gray_of(q % 4), "R(PAM4, 1) form");
+      else check(reset_value(PAM4, 1, q) == expected, "R(PAM4, 1) upper entries");
+    end
+    check(reset_value(PAM4, 2, 4) == -64 && reset_value(PAM4, 2, 8) == 192 && reset_value(
+          PAM4, 2, 12) == 64, "R(PAM4, 2) levels of symbol values 1, 2 and 3");
+  endtask
+
+  task automatic model_reset();
+    // Loops that call tasks are kept rolled here and below, because the
+    // simulator inlines every task and would copy it into each iteration.
+    /*verilator unroll_disable*/
+    for (int p = 0; p < PATTERNS; p++) begin
+      exp_active[p] = reset_pair(NRZ, L_MAX, p);
+      exp_shadow[p] = reset_pair(NRZ, L_MAX, p);
+    end
+    exp_bank         = 0;
+    exp_epoch        = 0;
+    exp_l            = L_MAX;
+    exp_mode         = NRZ;
+    exp_acquired     = 1'b0;
+    exp_staging      = 1'b0;
+    exp_staging_lost = 1'b0;
+  endtask
+
+  function automatic logic [31:0] word_of(input entry_t entry);
+    return {{7{entry[1][8]}}, entry[1], {7{entry[0][8]}}, entry[0]};
+  endfunction
+
+  // Pattern q of the table a same-mode L change from l_from to l_to writes.
   function automatic entry_t transformed(input int l_from, input int l_to, input int q);
     entry_t result;
+    int     width_from;
+    int     width_to;
     int     d;
     int     sum;
     int     mean;
-    if (q >= (1 << (l_to + 1)) || l_to == l_from) return exp_active[q];
-    if (l_to > l_from) return exp_active[q/(1<<(l_to-l_from))];
-    d = l_from - l_to;
+    width_from = width_of(exp_mode, l_from);
+    width_to   = width_of(exp_mode, l_to);
+    if (q >= (1 << width_to) || width_to == width_from) return exp_active[q];
+    if (width_to > width_from) return exp_active[q/(1<<(width_to-width_from))];
+    d = width_from - width_to;
     for (int phase = 0; phase < PHASES; phase++) begin
       sum = 0;
       for (int j = 0; j < (1 << d); j++) sum += int'(exp_active[q*(1<<d)+j][phase]);
@@ -534,6 +631,7 @@ module tb_reconf;
     expected = '0;
     expected[3:0] = 4'(exp_epoch);
     expected[6:4] = 3'(exp_l);
+    expected[STATUS_MODE_BIT] = 1'(exp_mode);
     expected[13] = exp_staging;
     expected[14] = exp_staging_lost;
     expected[15] = exp_acquired;
@@ -552,8 +650,8 @@ module tb_reconf;
     check(bank_epochs[exp_bank] == 4'(exp_epoch) && bank_epochs[1-exp_bank] == 4'(exp_epoch),
           "bank epochs differ from the model");
     expect_status();
-    expect_reg(ADDR_ACTIVE_INFO, 32'(exp_bank << 8 | exp_l << 4 | exp_epoch));
-    expect_reg(ADDR_SHADOW_INFO, 32'((1 - exp_bank) << 8 | exp_l << 4 | exp_epoch));
+    expect_reg(ADDR_ACTIVE_INFO, 32'(exp_bank << 8 | exp_mode << 7 | exp_l << 4 | exp_epoch));
+    expect_reg(ADDR_SHADOW_INFO, 32'((1 - exp_bank) << 8 | exp_mode << 7 | exp_l << 4 | exp_epoch));
     /*verilator unroll_disable*/
     for (int p = 0; p < PATTERNS; p++) begin
       expect_reg(12'(32'h400 + 4 * p), word_of(exp_active[p]));
@@ -683,7 +781,7 @@ module tb_reconf;
   task automatic l_change_idle(input int l_to);
     int unsigned serve;
     entry_t      expected[PATTERNS];
-    write_reg(ADDR_L_NEXT, 32'(l_to));
+    write_reg(ADDR_L_NEXT, 32'(exp_mode << 8 | l_to));
     form_l_change(l_to, expected);
     clear_logs();
     write_reg(ADDR_CTRL, BIT_L_CHANGE);
@@ -692,6 +790,10 @@ module tb_reconf;
     check_counts(1);
     check_operation(0, KIND_L_CHANGE, serve, (exp_epoch + 1) % 16, l_to);
     check_l_change_writes(0, serve, expected);
+    check(swap_modes.size() == 1 && swap_modes[0] == exp_mode,
+          "same-mode L change swapped the mode");
+    check(lead_cycles.size() == 0 && restart_cycles.size() == 0,
+          "same-mode L change moved the target mode or restarted training");
     model_swap(expected, l_to);
     if (exp_staging) begin
       exp_staging      = 1'b0;
@@ -859,7 +961,8 @@ module tb_reconf;
 
   task automatic test_reset_values();
     logic [31:0] config_value;
-    config_value = {8'd0, 8'(SYMBOLS == 128 ? 41 : 37), 4'(SYMBOLS / 32), 4'(L_MAX), 8'(SYMBOLS)};
+    config_value = {8'd0, 8'(SYMBOLS == 128 ? 41 : 37), 4'(SYMBOLS / 32), 4'(L_MAX), 8'(SYMBOLS)}
+        | BIT_CONFIG_PAM4;
     expect_reg(ADDR_ID, 32'h4552_554D);
     check(last_waits == 0, "first access after reset waited");
     expect_reg(ADDR_VERSION, 32'h0001_0000);
@@ -900,9 +1003,11 @@ module tb_reconf;
       data = $urandom & ~32'h1F00;
       rw_check(ADDR_CTRL, data, 32'h3);
       check(cfg.enable == data[0] && cfg.track_enable == data[1], "CTRL fields");
-      data = $urandom & ~32'h7 | 32'($urandom_range(L_MAX, L_MIN));
-      rw_check(ADDR_L_NEXT, data, 32'h7);
-      check(cfg.next_l == data[2:0], "L_NEXT field");
+      data = $urandom & ~32'h307;
+      if ($urandom_range(1) == 0) data |= 32'($urandom_range(L_MAX, L_MIN));
+      else data |= 32'(PAM4 << 8 | $urandom_range(PAM4_LONGEST, PAM4_SHORTEST));
+      rw_check(ADDR_L_NEXT, data, 32'h307);
+      check(cfg.next_l == data[2:0] && int'(cfg.next_mode) == int'(data[9:8]), "L_NEXT fields");
       data = $urandom;
       rw_check(ADDR_IN_CTRL, data, 32'h3);
       check(cfg.polarity == data[0] && cfg.phase == data[1], "IN_CTRL fields");
@@ -941,8 +1046,11 @@ module tb_reconf;
     end
 
     // range limits
-    rw_check(ADDR_L_NEXT, 32'(L_MIN), 32'h7);
-    rw_check(ADDR_L_NEXT, 32'(L_MAX), 32'h7);
+    rw_check(ADDR_L_NEXT, 32'(L_MIN), 32'h307);
+    rw_check(ADDR_L_NEXT, 32'(L_MAX), 32'h307);
+    rw_check(ADDR_L_NEXT, 32'(PAM4 << 8 | PAM4_SHORTEST), 32'h307);
+    rw_check(ADDR_L_NEXT, 32'(PAM4 << 8 | PAM4_LONGEST), 32'h307);
+    rw_check(ADDR_L_NEXT, 32'(L_MAX), 32'h307);
     rw_check(ADDR_LOS_HOLDOFF, 32'd0, 32'h7F);
     rw_check(ADDR_LOS_HOLDOFF, 32'd64, 32'h7F);
     rw_check(ADDR_TRAIN_COUNT, 32'd1, 32'h7FFFF);
@@ -1040,6 +1148,23 @@ module tb_reconf;
     for (int l = 0; l < 8; l++) begin
       if (l < L_MIN || l > L_MAX) expect_refused(1'b1, ADDR_L_NEXT, 32'(l), 4'hF);
     end
+    expect_reg(ADDR_L_NEXT, 32'(L_MAX));
+
+    // refused mode and L pairs leave both fields alone, from either mode
+    write_reg(ADDR_L_NEXT, 32'(PAM4 << 8 | PAM4_SHORTEST));
+    /*verilator unroll_disable*/
+    for (int mode = 0; mode < 4; mode++) begin
+      /*verilator unroll_disable*/
+      for (int l = 0; l < 8; l++) begin
+        if (!pair_allowed(mode, l)) begin
+          expect_refused(1'b1, ADDR_L_NEXT, 32'(mode << 8 | l) | ($urandom & ~32'h307), 4'hF);
+        end
+      end
+    end
+    expect_reg(ADDR_L_NEXT, 32'(PAM4 << 8 | PAM4_SHORTEST));
+    check(cfg.next_mode == MODE_PAM4 && int'(cfg.next_l) == PAM4_SHORTEST,
+          "refused pair changed L_NEXT");
+    write_reg(ADDR_L_NEXT, 32'(L_MAX));
     expect_reg(ADDR_L_NEXT, 32'(L_MAX));
     write_reg(ADDR_LOS_HOLDOFF, 32'd5);
     expect_refused(1'b1, ADDR_LOS_HOLDOFF, 32'd65, 4'hF);
@@ -1780,6 +1905,267 @@ module tb_reconf;
     check_tables();
   endtask
 
+  // ===========================================================================
+  // Mode changes
+  // ===========================================================================
+
+  task automatic reset_table_of(input int mode, input int l, output entry_t expected[PATTERNS]);
+    /*verilator unroll_disable*/
+    for (int q = 0; q < PATTERNS; q++) begin
+      expected[q] = reset_pair(mode, l, q);
+    end
+  endtask
+
+  // Checks the target mode and the restart pulse of a mode change served in
+  // cycle serve, against the logs.
+  task automatic check_mode_signals(input int unsigned serve, input int mode_to);
+    check(
+        lead_cycles.size() == PATTERNS, $sformatf(
+        "target mode led the active mode in %0d cycles, expected %0d", lead_cycles.size(), PATTERNS
+        ));
+    foreach (lead_cycles[i]) begin
+      check(lead_cycles[i] == serve + 1 + i && lead_modes[i] == mode_to, $sformatf(
+            "target mode %0d in %0d, expected %0d from %0d",
+            lead_modes[i],
+            lead_cycles[i],
+            mode_to,
+            serve + 1
+            ));
+    end
+    check(restart_cycles.size() == 1 && restart_cycles[0] == serve + 1, $sformatf(
+          "training restart pulses %0d, the first in %0d, expected one in %0d",
+          restart_cycles.size(),
+          restart_cycles.size() > 0 ? restart_cycles[0] : 0,
+          serve + 1
+          ));
+  endtask
+
+  task automatic model_mode_change(input int mode_to, input int l_to,
+                                   input entry_t expected[PATTERNS]);
+    model_swap(expected, l_to);
+    exp_mode     = mode_to;
+    exp_acquired = 1'b0;
+    if (exp_staging) begin
+      exp_staging      = 1'b0;
+      exp_staging_lost = 1'b1;
+    end
+  endtask
+
+  // A mode change to an idle sequencer, with STATUS read in its swap cycle
+  // and after it.
+  task automatic mode_change_idle(input int mode_to, input int l_to);
+    int unsigned serve;
+    int          epoch;
+    entry_t      expected[PATTERNS];
+    check(mode_to != exp_mode, "mode_change_idle needs another mode");
+    write_reg(ADDR_L_NEXT, 32'(mode_to << 8 | l_to));
+    reset_table_of(mode_to, l_to, expected);
+    epoch = exp_epoch;
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_L_CHANGE);
+    serve = last_access + 1;
+
+    wait_until_end_of(serve + PATTERNS - 2);
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == serve + PATTERNS, "STATUS read in the mode change swap cycle misplaced");
+    check(
+        last_rdata[15] == exp_acquired && last_rdata[STATUS_MODE_BIT] == 1'(exp_mode)
+          && last_rdata[3:0] == 4'(epoch),
+        "ACQUIRED, mode or epoch changed before the end of the mode change swap");
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(
+        !last_rdata[15] && last_rdata[STATUS_MODE_BIT] == 1'(mode_to)
+          && last_rdata[6:4] == 3'(l_to) && last_rdata[3:0] == 4'((epoch + 1) % 16),
+        "ACQUIRED, mode, L or epoch wrong after the mode change swap");
+    wait_idle();
+
+    check_counts(1);
+    check_operation(0, KIND_L_CHANGE, serve, (epoch + 1) % 16, l_to);
+    check(swap_modes.size() == 1 && swap_modes[0] == mode_to, "mode change swapped another mode");
+    check_l_change_writes(0, serve, expected);
+    check_mode_signals(serve, mode_to);
+    model_mode_change(mode_to, l_to, expected);
+    check_tables();
+  endtask
+
+  task automatic test_mode_change();
+    int modes[$];
+    int ls   [$];
+    int pam4_l;
+
+    check_reset_forms();
+    check(exp_mode == NRZ, "mode tests start in NRZ");
+
+    // every reset table, each entered from the other mode with ACQUIRED set
+    pam4_l = PAM4_LONGEST;
+    /*verilator unroll_disable*/
+    for (int l = L_MIN; l <= L_MAX; l++) begin
+      modes.push_back(PAM4);
+      ls.push_back(pam4_l);
+      modes.push_back(NRZ);
+      ls.push_back(l);
+      pam4_l = (pam4_l == PAM4_SHORTEST) ? PAM4_LONGEST : pam4_l - 1;
+    end
+    modes.push_back(PAM4);
+    ls.push_back(PAM4_SHORTEST);
+    modes.push_back(NRZ);
+    ls.push_back(L_MAX);
+    foreach (modes[i]) begin
+      load_random_table();
+      check(exp_acquired, "no acquired table before the mode change");
+      mode_change_idle(modes[i], ls[i]);
+    end
+    check(exp_mode == NRZ && exp_l == L_MAX, "mode sequence did not end in NRZ at L_MAX");
+
+    // same-mode PAM4 changes collapse and expand by the pattern width
+    mode_change_idle(PAM4, PAM4_LONGEST);
+    /*verilator unroll_disable*/
+    for (int l_from = PAM4_SHORTEST; l_from <= PAM4_LONGEST; l_from++) begin
+      /*verilator unroll_disable*/
+      for (int l_to = PAM4_SHORTEST; l_to <= PAM4_LONGEST; l_to++) begin
+        if (exp_l != l_from) l_change_idle(l_from);
+        load_random_table();
+        l_change_idle(l_to);
+        check(exp_acquired, "same-mode L change cleared ACQUIRED");
+        check_tables();
+      end
+    end
+    mode_change_idle(NRZ, L_MAX);
+  endtask
+
+  task automatic test_mode_pending();
+    int unsigned serve;
+    int unsigned unlock;
+    int          epoch;
+    int          mode_to;
+    int          l_to;
+    entry_t      expected[PATTERNS];
+
+    // COMMIT written with L_CHANGE: the mode change is served and the commit
+    // cancelled
+    load_random_table();
+    mode_to = 1 - exp_mode;
+    l_to = (mode_to == PAM4) ? PAM4_LONGEST : L_MIN;
+    write_reg(ADDR_L_NEXT, 32'(mode_to << 8 | l_to));
+    reset_table_of(mode_to, l_to, expected);
+    epoch = exp_epoch;
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
+    serve = last_access + 1;
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == serve + 1, "STATUS read after the mode change serve misplaced");
+    check(last_rdata[8] && !last_rdata[9] && !last_rdata[10],
+          "BUSY low, or a commit or L change pending, after the mode change serve");
+    wait_idle();
+    check_counts(1);
+    check_operation(0, KIND_L_CHANGE, serve, (epoch + 1) % 16, l_to);
+    check_l_change_writes(0, serve, expected);
+    check_mode_signals(serve, mode_to);
+    model_mode_change(mode_to, l_to, expected);
+    check_tables();
+
+    // COMMIT pending behind a tracker commit's drain is cancelled by the
+    // mode change served at the unlock
+    load_random_table();
+    mode_to = 1 - exp_mode;
+    l_to = (mode_to == PAM4) ? PAM4_SHORTEST : L_MAX;
+    write_reg(ADDR_L_NEXT, 32'(mode_to << 8 | l_to));
+    reset_table_of(mode_to, l_to, expected);
+    epoch = exp_epoch;
+    clear_logs();
+    serve = cycle + 1;
+    track_pulse[serve] = 1'b1;
+    unlock = serve + COMMIT_CYCLES;
+    wait_until_end_of(serve);
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    write_reg(ADDR_CTRL, BIT_L_CHANGE);
+    expect_reg(ADDR_STATUS,
+               32'(exp_mode << STATUS_MODE_BIT | 1 << 15 | 1 << 10 | 1 << 9 | 1 << 8
+                                | exp_l << 4 | (epoch + 1) % 16));
+    wait_idle();
+    check_counts(2);
+    check_operation(0, KIND_TRACK, serve, (epoch + 1) % 16, exp_l);
+    model_track_commit();
+    check_operation(1, KIND_L_CHANGE, unlock, (epoch + 2) % 16, l_to);
+    check_l_change_writes(0, unlock, expected);
+    check_mode_signals(unlock, mode_to);
+    model_mode_change(mode_to, l_to, expected);
+    check_tables();
+
+    // COMMIT reaching the sequencer in the serve cycle is cancelled, one
+    // reaching it a cycle later is served after the unlock and acquires
+    /*verilator unroll_disable*/
+    for (int late = 0; late < 2; late++) begin
+      load_random_table();
+      mode_to = 1 - exp_mode;
+      l_to = (mode_to == PAM4) ? PAM4_LONGEST : L_MAX - late;
+      write_reg(ADDR_L_NEXT, 32'(mode_to << 8 | l_to));
+      reset_table_of(mode_to, l_to, expected);
+      epoch = exp_epoch;
+      clear_logs();
+      write_reg(ADDR_CTRL, BIT_COMMIT);
+      serve  = last_access + 1;
+      unlock = serve + COMMIT_CYCLES;
+      write_reg(ADDR_CTRL, BIT_L_CHANGE);
+      wait_until_end_of(unlock - 3 + late);
+      write_reg(ADDR_CTRL, BIT_COMMIT);
+      check(last_access == unlock - 1 + late, "COMMIT around the mode change serve misplaced");
+      transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+      check(last_rdata[9] == 1'(late), $sformatf(
+            "PEND_COMMIT %0d in %0d after a COMMIT reaching the mode change serve cycle %s",
+            last_rdata[9],
+            last_access,
+            late != 0 ? "plus one" : ""
+            ));
+      wait_idle();
+      check_counts(2 + late);
+      check_operation(0, KIND_COMMIT, serve, (epoch + 1) % 16, exp_l);
+      model_commit();
+      check_operation(1, KIND_L_CHANGE, unlock, (epoch + 2) % 16, l_to);
+      check_l_change_writes(0, unlock, expected);
+      check_mode_signals(unlock, mode_to);
+      model_mode_change(mode_to, l_to, expected);
+      if (late == 1) begin
+        check_operation(2, KIND_COMMIT, unlock + L_CHANGE_CYCLES, (epoch + 3) % 16, l_to);
+        check(swap_modes.size() == 3 && swap_modes[2] == mode_to,
+              "commit after a mode change changed mode");
+        model_commit();
+      end
+      check_tables();
+    end
+
+    // host staging is lost to a mode change, which raises STAGING_LOST and
+    // its interrupt at the end of the serve cycle
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_shadow(2, random_entry());
+    write_shadow(PATTERNS - 1, random_entry());
+    expect_status();
+    mode_to = 1 - exp_mode;
+    l_to = (mode_to == PAM4) ? PAM4_SHORTEST : L_MIN;
+    write_reg(ADDR_L_NEXT, 32'(mode_to << 8 | l_to));
+    reset_table_of(mode_to, l_to, expected);
+    epoch = exp_epoch;
+    clear_logs();
+    write_reg(ADDR_CTRL, BIT_L_CHANGE);
+    serve = last_access + 1;
+    wait_idle();
+    check(lost_cycles.size() == 1 && lost_cycles[0] == serve,
+          "STAGING_LOST not raised in the serve cycle");
+    check_counts(1);
+    check_operation(0, KIND_L_CHANGE, serve, (epoch + 1) % 16, l_to);
+    check_l_change_writes(0, serve, expected);
+    model_mode_change(mode_to, l_to, expected);
+    check(exp_staging_lost, "model lost no staging");
+    expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_STAGING_LOST | 1 << IRQ_L_CHANGE_DONE));
+    check_tables();
+    write_reg(ADDR_CTRL, BIT_STAGING_CLEAR);
+    exp_staging_lost = 1'b0;
+    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    if (exp_mode != NRZ) mode_change_idle(NRZ, L_MAX);
+    else if (exp_l != L_MAX) l_change_idle(L_MAX);
+    check_tables();
+  endtask
+
   task automatic test_reset_in_operation();
     int unsigned request;
     write_reg(ADDR_L_NEXT, 32'(L_MIN));
@@ -1912,6 +2298,10 @@ module tb_reconf;
     test_load();
     $display("tb_reconf: tracker commits and candidates");
     test_track();
+    $display("tb_reconf: mode changes");
+    test_mode_change();
+    $display("tb_reconf: mode changes and pending requests");
+    test_mode_pending();
     $display("tb_reconf: reset in operation");
     test_reset_in_operation();
 
