@@ -154,6 +154,31 @@ module eru_egress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid |-> o_dec_epoch == o_tap.tag.epoch);
 
+  // Tap pattern against the decisions, newest bit at the tap position and
+  // negative positions from the word before, in both modes
+  logic tap_pattern_matches;
+
+  always_comb begin
+    int position;
+    tap_pattern_matches = 1'b1;
+    for (int age = 0; age <= L_MAX; age++) begin
+      position = int'(o_tap.tag.tap_pos) - age;
+      if (position >= 0) begin
+        if (o_tap.pattern[L_MAX-age] != o_tap.decisions[position]) tap_pattern_matches = 1'b0;
+      end else if (o_tap.pattern[L_MAX-age] != o_tap.previous[L_MAX+position]) begin
+        tap_pattern_matches = 1'b0;
+      end
+    end
+  end
+
+  a_tap_pattern :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap.valid |-> tap_pattern_matches);
+
+  // A PAM4 tap ends on the high bit of its symbol
+  a_pam4_tap_odd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tap.valid && o_tap.tag.mode == MODE_PAM4 |-> o_tap.tag.tap_pos[0]);
+
 `endif
 
 endmodule

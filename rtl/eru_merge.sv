@@ -78,6 +78,13 @@ module eru_merge
 
   assign o_tag = tag_r[MERGE_LAT-1];
 
+  // Trellis L of the word entering and of the word in the splice stage
+  l_t sum_l;
+  l_t splice_l;
+
+  assign sum_l    = trellis_l(i_tag.mode, i_tag.l);
+  assign splice_l = trellis_l(tag_r[MERGE_LAT-2].mode, tag_r[MERGE_LAT-2].l);
+
   // ===========================================================================
   // Stage one: metrics relative to state 0, sum
   // ===========================================================================
@@ -93,7 +100,7 @@ module eru_merge
     for (int s = 0; s < STATES; s++) begin
       fwd_relative[s] = i_fwd_metrics[s] - i_fwd_metrics[0];
       bwd_relative[s] = i_bwd_metrics[s] - i_bwd_metrics[0];
-      if ((s >> i_tag.l) == 0) begin
+      if ((s >> sum_l) == 0) begin
         sum_nxt[s] = SUM_W'(signed'(fwd_relative[s])) + SUM_W'(signed'(bwd_relative[s]));
       end else begin
         sum_nxt[s] = SUM_EXCLUDED;
@@ -174,7 +181,7 @@ module eru_merge
   always_comb begin
     fwd_half = fwd_options[L_MAX];
     for (int l = L_MIN; l < L_MAX; l++) begin
-      if (tag_r[MERGE_LAT-2].l == l_t'(l)) fwd_half = fwd_options[l];
+      if (splice_l == l_t'(l)) fwd_half = fwd_options[l];
     end
   end
 
@@ -204,7 +211,7 @@ module eru_merge
     reference_sum  = signed'(sum_nxt[0]);
     reference      = '0;
     for (int s = 0; s < STATES; s++) begin
-      if ((s >> i_tag.l) == 0) begin
+      if ((s >> sum_l) == 0) begin
         if (signed'(fwd_relative[s]) > PM_W'(METRIC_SPREAD) ||
             signed'(fwd_relative[s]) < -PM_W'(METRIC_SPREAD) ||
             signed'(bwd_relative[s]) > PM_W'(METRIC_SPREAD) ||
@@ -233,6 +240,22 @@ module eru_merge
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tag.valid |-> ##(MERGE_LAT) o_tag.valid);
+
+  a_l_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid |-> l_allowed(
+      i_tag.mode, i_tag.l
+  ));
+
+  // The splice reads the L of the word whose sums it compared
+  property p_tag_kept;
+    word_tag_t tag;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_tag.valid,
+    tag = i_tag
+    ) |-> ##(MERGE_LAT) o_tag == tag;
+  endproperty
+
+  a_tag_kept :
+  assert property (p_tag_kept);
 
 `endif
 

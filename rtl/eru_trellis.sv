@@ -74,6 +74,15 @@ module eru_trellis
 
   assign o_tag = tag_r[TRELLIS_LAT-1];
 
+  // Trellis L of the word in each stage, twice L_p for a PAM4 word
+  l_t [TRELLIS_LAT-1:0] stage_l;
+
+  always_comb begin
+    for (int stage = 0; stage < TRELLIS_LAT; stage++) begin
+      stage_l[stage] = trellis_l(stage_tag[stage].mode, stage_tag[stage].l);
+    end
+  end
+
   // ===========================================================================
   // Clock-gate enables
   // ===========================================================================
@@ -83,8 +92,7 @@ module eru_trellis
   always_comb begin
     for (int stage = 0; stage < TRELLIS_LAT; stage++) begin
       for (int group = 0; group < GROUPS; group++) begin
-        gate_enable[stage][group] = stage_tag[stage].valid &&
-            (stage_tag[stage].l >= l_t'(L_MIN + group));
+        gate_enable[stage][group] = stage_tag[stage].valid && (stage_l[stage] >= l_t'(L_MIN + group));
       end
     end
   end
@@ -181,7 +189,7 @@ module eru_trellis
           always_comb begin
             bm[f] = bm_options[L_MAX];
             for (int l = L_MIN; l < L_MAX; l++) begin
-              if (stage_tag[ADD].l == l_t'(l)) bm[f] = bm_options[l];
+              if (stage_l[ADD] == l_t'(l)) bm[f] = bm_options[l];
             end
           end
         end
@@ -193,8 +201,8 @@ module eru_trellis
           metrics[f]   = metric_options[f][L_MAX];
           survivors[f] = survivor_options[f][L_MAX];
           for (int l = L_MIN; l < L_MAX; l++) begin
-            if (stage_tag[ADD].l == l_t'(l)) metrics[f] = metric_options[f][l];
-            if (stage_tag[SELECT].l == l_t'(l)) survivors[f] = survivor_options[f][l];
+            if (stage_l[ADD] == l_t'(l)) metrics[f] = metric_options[f][l];
+            if (stage_l[SELECT] == l_t'(l)) survivors[f] = survivor_options[f][l];
           end
         end
       end
@@ -245,15 +253,28 @@ module eru_trellis
 `ifndef FORMAL
 
   a_l_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tag.valid |-> i_tag.l >= l_t'(L_MIN) && i_tag.l <= l_t'(L_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid |-> l_allowed(
+      i_tag.mode, i_tag.l
+  ));
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tag.valid |-> ##(TRELLIS_LAT) o_tag.valid);
 
+  // A word leaves with the tag it came with, so its mode and L hold in every
+  // stage it passes.
+  property p_tag_kept;
+    word_tag_t tag;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_tag.valid,
+    tag = i_tag
+    ) |-> ##(TRELLIS_LAT) o_tag == tag;
+  endproperty
+
+  a_tag_kept :
+  assert property (p_tag_kept);
+
   for (genvar j = 0; j < STEPS; j++) begin : g_check
-    // Every step of a word reads the bank and epoch of that word
+    // Every step of a word reads the bank, epoch, mode and L of that word
     a_step_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_step_tags[j].valid == stage_tag[2*j].valid);
@@ -263,6 +284,7 @@ module eru_trellis
         stage_tag[2*j].valid |->
         i_step_tags[j].epoch == stage_tag[2*j].epoch &&
         i_step_tags[j].bank == stage_tag[2*j].bank &&
+        i_step_tags[j].mode == stage_tag[2*j].mode &&
         i_step_tags[j].l == stage_tag[2*j].l);
 
     // Metric spread after the step stays within the bound the compare needs
@@ -276,7 +298,7 @@ module eru_trellis
       offset_low  = '0;
       for (int s = 1; s < STATES; s++) begin
         offset = (PM_W + 1)'(signed'(pm_t'(step_metrics[j][s] - step_metrics[j][0])));
-        if ((s >> tag_r[2*j+1].l) == 0) begin
+        if ((s >> trellis_l(tag_r[2*j+1].mode, tag_r[2*j+1].l)) == 0) begin
           if (offset > offset_high) offset_high = offset;
           if (offset < offset_low) offset_low = offset;
         end

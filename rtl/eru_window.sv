@@ -95,6 +95,10 @@ module eru_window
   logic                            tail_present;
   symbol_samples_t [     HEAD-1:0] tail;
   symbol_samples_t [WORD_SPAN-1:0] span;
+  symbol_samples_t [WORD_SPAN-1:0] placed;
+  logic                            pam4;
+  logic            [ SYMBOL_W-1:0] tap_pos;
+  logic            [ SYMBOL_W-2:0] pam4_tap;
   squelch_t                        squelch;
   word_tag_t                       tag_nxt;
 
@@ -102,6 +106,21 @@ module eru_window
   assign tail_present = release_normal & ~i_flags.start;
   assign tail         = tail_present ? in_symbols[HEAD-1:0] : '0;
   assign span         = {tail, word_r, head_r};
+  assign pam4         = i_table_info.active_mode == MODE_PAM4;
+
+  // A PAM4 word moves phase 0 of every odd position into phase 1 of the even
+  // position below it, where the low symbol unit of the step reads both
+  // samples of its PAM4 symbol. Odd positions are left as they are.
+  always_comb begin
+    placed = span;
+    for (int position = 0; position < WORD_SPAN; position += 2) begin
+      if (pam4) placed[position][1] = span[position+1][0];
+    end
+  end
+
+  // Tap bit position, T in NRZ and 2T + 1 for PAM4 symbol T
+  assign pam4_tap = seq_r[SYMBOL_W-2:0];
+  assign tap_pos  = pam4 ? {pam4_tap, 1'b1} : seq_r[SYMBOL_W-1:0];
 
   always_comb begin
     squelch.absent  = word_flags_r.start | ~tail_present;
@@ -116,12 +135,17 @@ module eru_window
     tag_nxt.valid       = 1'b1;
     tag_nxt.bank        = i_table_info.bank;
     tag_nxt.epoch       = i_table_info.active_epoch;
+    tag_nxt.mode        = i_table_info.active_mode;
     tag_nxt.l           = i_table_info.active_l;
     tag_nxt.squelch     = squelch;
-    tag_nxt.tap_pos     = seq_r[SYMBOL_W-1:0];
-    tag_nxt.tap_unused  = limit_r & (seq_r[SYMBOL_W-1:0] < SYMBOL_W'(L_MAX));
+    tag_nxt.tap_pos     = tap_pos;
+    tag_nxt.tap_unused  = limit_r & (tap_pos < SYMBOL_W'(L_MAX));
     tag_nxt.tap_samples = word_r[seq_r[SYMBOL_W-1:0]];
-    tag_nxt.seq         = seq_r;
+    if (pam4) begin
+      tag_nxt.tap_samples[0] = word_r[{pam4_tap, 1'b0}][0];
+      tag_nxt.tap_samples[1] = word_r[{pam4_tap, 1'b1}][0];
+    end
+    tag_nxt.seq = seq_r;
   end
 
   // ===========================================================================
@@ -144,7 +168,7 @@ module eru_window
     if (release_word) begin
       tag_r <= tag_nxt;
       for (int block = 0; block < BLOCKS; block++) begin
-        blocks_r[block] <= span[block*BLOCK_SYMBOLS+:BLOCK_SPAN];
+        blocks_r[block] <= placed[block*BLOCK_SYMBOLS+:BLOCK_SPAN];
       end
     end
   end
@@ -197,6 +221,60 @@ module eru_window
       release_word |=> o_tag.tap_unused == ($past(
       limit_r
   ) && o_tag.tap_pos < SYMBOL_W'(L_MAX)));
+
+  // Expected tap of a word by its mode and release number
+  function automatic logic [SYMBOL_W-1:0] tap_of(mode_t mode, seq_t seq);
+    if (mode == MODE_PAM4) return SYMBOL_W'(2 * (int'(seq) % (SYMBOLS / 2)) + 1);
+    return SYMBOL_W'(int'(seq) % SYMBOLS);
+  endfunction
+
+  symbol_samples_t expected_samples;
+  logic            placed_pairs;
+
+  always_comb begin
+    int position;
+    position         = int'(tap_of(i_table_info.active_mode, seq_r));
+    expected_samples = word_r[position];
+    if (pam4) begin
+      expected_samples[0] = word_r[position-1][0];
+      expected_samples[1] = word_r[position][0];
+    end
+  end
+
+  always_comb begin
+    placed_pairs = 1'b1;
+    for (int block = 0; block < BLOCKS; block++) begin
+      for (int position = 0; position < BLOCK_SPAN; position += 2) begin
+        if (o_blocks[block][position][1] != o_blocks[block][position+1][0]) placed_pairs = 1'b0;
+      end
+    end
+  end
+
+  a_table_stamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_word |=> o_tag.mode == $past(
+      i_table_info.active_mode
+  ) && o_tag.l == $past(
+      i_table_info.active_l
+  ) && o_tag.epoch == $past(
+      i_table_info.active_epoch
+  ) && o_tag.bank == $past(
+      i_table_info.bank
+  ));
+
+  a_tap_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_word |=> o_tag.tap_pos == tap_of(
+      o_tag.mode, o_tag.seq
+  ));
+
+  a_tap_samples :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_word |=> o_tag.tap_samples == $past(
+      expected_samples
+  ));
+
+  a_pam4_placement :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tag.valid && o_tag.mode == MODE_PAM4 |-> placed_pairs);
 
   a_idle_no_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_word |=> !o_tag.valid);

@@ -21,6 +21,13 @@ module tb_edge;
     DATA_RAMP
   } data_kind_t;
 
+  // Active mode of the table, held or switched every few cycles
+  typedef enum int {
+    MODES_NRZ,
+    MODES_PAM4,
+    MODES_MIXED
+  } mode_policy_t;
+
   // ===========================================================================
   // Clock and watchdog
   // ===========================================================================
@@ -258,16 +265,31 @@ module tb_edge;
     return epoch_t'(5 * t);
   endfunction
 
-  function automatic l_t l_at(int t);
-    return l_t'(L_MIN + t % 4);
+  function automatic l_t l_at(int t, mode_t mode);
+    if (mode == MODE_PAM4) return l_t'(PAM4_L_MIN + t % PAM4_L_MAX);
+    return l_t'(L_MIN + t % (L_MAX - L_MIN + 1));
+  endfunction
+
+  mode_policy_t mode_policy = MODES_MIXED;
+  mode_t        mode_log                  [WATCHDOG+2];
+
+  function automatic mode_t mode_at(int t);
+    case (mode_policy)
+      MODES_NRZ:  return MODE_NRZ;
+      MODES_PAM4: return MODE_PAM4;
+      default:    return ((t / 3) % 2 == 1) ? MODE_PAM4 : MODE_NRZ;
+    endcase
   endfunction
 
   function automatic table_info_t info_at(int t);
     table_info_t info;
+    mode_log[t]       = mode_at(t);
     info.bank         = bank_at(t);
     info.active_epoch = epoch_at(t);
-    info.active_l     = l_at(t);
+    info.active_mode  = mode_log[t];
+    info.active_l     = l_at(t, mode_log[t]);
     info.shadow_epoch = epoch_t'(3 * t);
+    info.shadow_mode  = mode_t'(t % 2);
     info.shadow_l     = l_t'(L_MAX - t % 4);
     return info;
   endfunction
@@ -387,7 +409,21 @@ module tb_edge;
     return tail ? int'(word_mapped[n+1][2*(symbol-SYMBOLS)+phase]) : 0;
   endfunction
 
+  // A PAM4 symbol on bit positions 2m and 2m + 1 is read at position 2m, as
+  // the phase-0 samples of both positions. Odd positions are not checked.
+  function automatic bit placed_checked(mode_t mode, int symbol);
+    return mode == MODE_NRZ || symbol % 2 == 0;
+  endfunction
+
+  function automatic int placed_sample(mode_t mode, int n, bit tail, int symbol, int phase);
+    if (mode == MODE_PAM4) return span_sample(n, tail, symbol + phase, 0);
+    return span_sample(n, tail, symbol, phase);
+  endfunction
+
   int release_words = 0;
+  int release_pam4 = 0;
+  int pam4_unused_at[3] = '{0, 0, 0};
+  int pam4_used_at_two = 0;
   int release_absent = 0;
   int release_los = 0;
   int release_stuck = 0;
@@ -405,6 +441,9 @@ module tb_edge;
     bit       previous_limit = 1'b0;
     bit       tap_unused;
     bit       head;
+    mode_t    mode;
+    int       tap_symbol;
+    int       tap_position;
     squelch_t squelch;
     for (int n = 0; n < word_count; n++) begin
       expected_release(n, release_cycle, tail, limit);
@@ -417,7 +456,23 @@ module tb_edge;
         seq = seq + 1;
       end
       previous_release = release_cycle;
-      tap_unused = previous_limit && seq % SYMBOLS < L_MAX;
+      mode = mode_log[release_cycle-1];
+
+      // The tap pattern at L_MAX, b(T) down to b(T - 5) in NRZ and b(2T + 1)
+      // down to b(2T - 4) in PAM4, is unused after a hold-limit release when
+      // it reaches into the word before.
+      if (mode == MODE_PAM4) begin
+        tap_symbol   = seq % (SYMBOLS / 2);
+        tap_position = 2 * tap_symbol + 1;
+      end else begin
+        tap_symbol   = seq % SYMBOLS;
+        tap_position = tap_symbol;
+      end
+      tap_unused = previous_limit && tap_position - L_MAX < 0;
+      if (mode == MODE_PAM4 && previous_limit) begin
+        if (tap_symbol < 2) pam4_unused_at[tap_symbol]++;
+        if (tap_symbol == 2 && !tap_unused) pam4_used_at_two++;
+      end
       previous_limit = limit;
       head = !word_start[n];
       squelch.absent = !head || !tail;
@@ -430,36 +485,49 @@ module tb_edge;
         continue;
       end
       release_words++;
+      if (mode == MODE_PAM4) release_pam4++;
       if (squelch.absent) release_absent++;
       if (squelch.los) release_los++;
       if (squelch.stuck) release_stuck++;
       if (squelch.holdoff) release_holdoff++;
       if (limit) release_limit++;
-      if (tap_unused) release_tap_unused++;
+      if (tap_unused && mode == MODE_NRZ) release_tap_unused++;
       check(seen_cycle[k] == release_cycle, $sformatf(
             "word %0d released in cycle %0d, expected %0d", n, seen_cycle[k], release_cycle));
       check(seen_tag[k].squelch == squelch, $sformatf(
             "word %0d squelch %b, expected %b", n, seen_tag[k].squelch, squelch));
       check(seen_tag[k].bank == bank_at(release_cycle - 1) && seen_tag[k].epoch == epoch_at(
-            release_cycle - 1) && seen_tag[k].l == l_at(release_cycle - 1), $sformatf(
-            "word %0d table stamp", n));
+            release_cycle - 1) && seen_tag[k].mode == mode && seen_tag[k].l == l_at(
+            release_cycle - 1, mode), $sformatf("word %0d table stamp", n));
       check(int'(seen_tag[k].seq) == seq % 256, $sformatf(
             "word %0d seq %0d, expected %0d", n, seen_tag[k].seq, seq % 256));
-      check(int'(seen_tag[k].tap_pos) == seq % SYMBOLS, $sformatf("word %0d tap position", n));
+      check(int'(seen_tag[k].tap_pos) == tap_position, $sformatf(
+            "word %0d %s tap position %0d, expected %0d",
+            n,
+            mode.name(),
+            seen_tag[k].tap_pos,
+            tap_position
+            ));
       check(seen_tag[k].tap_unused == tap_unused, $sformatf(
             "word %0d tap unused %b, expected %b", n, seen_tag[k].tap_unused, tap_unused));
       for (int phase = 0; phase < PHASES; phase++) begin
-        check(int'(seen_tag[k].tap_samples[phase]) == int'(word_mapped[n][2*(seq%SYMBOLS)+phase]),
-              $sformatf("word %0d tap sample %0d", n, phase));
+        int expected;
+        if (mode == MODE_PAM4) expected = int'(word_mapped[n][2*(2*tap_symbol+phase)]);
+        else expected = int'(word_mapped[n][2*tap_symbol+phase]);
+        check(int'(seen_tag[k].tap_samples[phase]) == expected, $sformatf(
+              "word %0d %s tap sample %0d", n, mode.name(), phase));
       end
       for (int block = 0; block < BLOCKS; block++) begin
         for (int i = 0; i < BLOCK_SPAN; i++) begin
+          int symbol = block * BLOCK_SYMBOLS - HEAD + i;
+          if (!placed_checked(mode, symbol)) continue;
           for (int phase = 0; phase < PHASES; phase++) begin
-            int expected = span_sample(n, tail, block * BLOCK_SYMBOLS - HEAD + i, phase);
+            int expected = placed_sample(mode, n, tail, symbol, phase);
             if (int'(seen_blocks[k][block][i][phase]) != expected) begin
               check(1'b0, $sformatf(
-                    "word %0d block %0d symbol %0d phase %0d is %0d, expected %0d",
+                    "word %0d %s block %0d symbol %0d phase %0d is %0d, expected %0d",
                     n,
+                    mode.name(),
                     block,
                     i,
                     phase,
@@ -480,12 +548,13 @@ module tb_edge;
   // Egress model and check
   // ===========================================================================
 
-  int                      egress_cycle         [$];
-  logic      [SYMBOLS-1:0] egress_word          [$];
-  word_tag_t               egress_words_tag     [$];
+  int                      egress_cycle          [$];
+  logic      [SYMBOLS-1:0] egress_word           [$];
+  word_tag_t               egress_words_tag      [$];
   logic      [  L_MAX-1:0] egress_previous;
   int                      egress_checked = 0;
   int                      egress_squelched = 0;
+  int                      egress_pam4_early = 0;
 
   task automatic check_idle_egress();
     check(!dec_valid && !dec_squelch && dec_epoch == '0 && dec_data == '0 && !tap.valid,
@@ -500,6 +569,7 @@ module tb_edge;
       word_tag_t               word_tag = egress_words_tag.pop_front();
       bit                      squelched;
       pattern_t                pattern;
+      int                      newest;
       if (reset_in(u, u + EGRESS_LAT - 1)) continue;
       if (u + EGRESS_LAT < cycle) begin
         check(1'b0, "egress word lost");
@@ -507,9 +577,14 @@ module tb_edge;
       end
       matched   = 1'b1;
       squelched = word_tag.squelch != '0;
+
+      // b(T) down to b(T - 5) in NRZ, b(2T + 1) down to b(2T - 4) for PAM4
+      // symbol T, negative positions from the word before
+      newest    = int'(word_tag.tap_pos);
+      if (word_tag.mode == MODE_PAM4 && newest < L_MAX) egress_pam4_early++;
       for (int j = 0; j <= L_MAX; j++) begin
-        int symbol = int'(word_tag.tap_pos) - j;
-        pattern[L_MAX-j] = (symbol >= 0) ? bits[symbol] : egress_previous[L_MAX+symbol];
+        int position = newest - j;
+        pattern[L_MAX-j] = (position >= 0) ? bits[position] : egress_previous[L_MAX+position];
       end
       check(dec_valid, "decision word missing");
       check(dec_squelch == squelched, "decision squelch");
@@ -556,9 +631,11 @@ module tb_edge;
 
   function automatic word_tag_t make_egress_tag();
     word_tag_t word_tag;
+    int tap_symbol;
     word_tag.valid           = 1'b1;
     word_tag.bank            = 1'($urandom_range(0, 1));
     word_tag.epoch           = epoch_t'($urandom_range(0, 15));
+    word_tag.mode            = mode_t'($urandom_range(0, 1));
     word_tag.l               = l_t'($urandom_range(L_MIN, L_MAX));
     word_tag.squelch         = '0;
     word_tag.squelch.absent  = $urandom_range(0, 9) == 0;
@@ -567,9 +644,15 @@ module tb_edge;
     word_tag.squelch.holdoff = $urandom_range(0, 19) == 0;
     word_tag.squelch.acquire = $urandom_range(0, 9) == 0;
     word_tag.tap_pos         = SYMBOL_W'($urandom_range(0, SYMBOLS - 1));
-    word_tag.tap_unused      = $urandom_range(0, 3) == 0;
-    word_tag.tap_samples     = symbol_samples_t'($urandom);
-    word_tag.seq             = seq_t'(egress_seq);
+    if (word_tag.mode == MODE_PAM4) begin
+      word_tag.l = l_t'($urandom_range(PAM4_L_MIN, PAM4_L_MAX));
+      tap_symbol = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 2) :
+          $urandom_range(0, SYMBOLS / 2 - 1);
+      word_tag.tap_pos = SYMBOL_W'(2 * tap_symbol + 1);
+    end
+    word_tag.tap_unused  = $urandom_range(0, 3) == 0;
+    word_tag.tap_samples = symbol_samples_t'($urandom);
+    word_tag.seq         = seq_t'(egress_seq);
     egress_seq++;
     return word_tag;
   endfunction
@@ -828,12 +911,33 @@ module tb_edge;
 
     // A hold-limit release ahead of tap positions 1 to L_MAX, then 0, each
     // followed by an unsquelched word
+    mode_policy = MODES_NRZ;
     for (int position = 1; position <= L_MAX + 1; position++) begin
       restart();
       repeat ((position <= L_MAX) ? position : SYMBOLS) send_word();
       send_idle(HOLD_MAX + 1);
       repeat (3) send_word();
     end
+
+    // The same ahead of PAM4 symbols 1, 2 and 3, then 0. The mode is stamped
+    // at release, so the last words leave before it changes.
+    send_idle(HOLD_MAX + 6);
+    mode_policy = MODES_PAM4;
+    for (int symbol = 1; symbol <= 4; symbol++) begin
+      restart();
+      repeat ((symbol < 4) ? symbol : SYMBOLS / 2) send_word();
+      send_idle(HOLD_MAX + 1);
+      repeat (3) send_word();
+    end
+
+    // PAM4 samples under both sample phases
+    for (int phase = 0; phase < PHASES; phase++) begin
+      stim_cfg.phase = 1'(phase);
+      repeat (8) send_word();
+    end
+    stim_cfg.phase = 1'b0;
+    send_idle(HOLD_MAX + 6);
+    mode_policy = MODES_MIXED;
 
     // successor in the last cycle, so no hold limit and every tap used
     restart();
@@ -941,9 +1045,14 @@ module tb_edge;
         word_count, release_words, release_absent, release_los, release_stuck, release_holdoff);
     $display("tb_edge: %0d released at the hold limit, %0d with the tap unused", release_limit,
              release_tap_unused);
-    $display("tb_edge: %0d egress words (%0d squelched), %0d checks, %0d errors", egress_checked,
-             egress_squelched, checks, errors);
-    if (errors != 0 || release_words == 0 || egress_checked == 0 || release_tap_unused < L_MAX)
+    $display("tb_edge: %0d PAM4 words, after a hold limit %0d at T = 0, %0d at T = 1, %0d at T = 2",
+             release_pam4, pam4_unused_at[0], pam4_unused_at[1], pam4_used_at_two);
+    $display("tb_edge: %0d egress words (%0d squelched, %0d PAM4 taps reaching back), %0d checks",
+             egress_checked, egress_squelched, egress_pam4_early, checks);
+    $display("tb_edge: %0d errors", errors);
+    if (errors != 0 || release_words == 0 || egress_checked == 0 || release_tap_unused < L_MAX ||
+        release_pam4 == 0 || pam4_unused_at[0] == 0 || pam4_unused_at[1] == 0 ||
+        pam4_used_at_two == 0 || egress_pam4_early == 0)
       $fatal(1, "tb_edge: FAIL");
     $display("PASS tb_edge");
     $finish;

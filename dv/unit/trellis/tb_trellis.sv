@@ -15,8 +15,10 @@ module tb_trellis;
   localparam int CYCLE_LIMIT = 60000;
   localparam int NOISE_ROWS = 16;
 
-  // Words of each mode at each L in the opening sweep
-  localparam int MODE_WORDS[MODE_COUNT] = '{40, 20, 4, 10, 10, 40, 6};
+  localparam int MODES = 2;
+
+  // Words of each metric kind at each mode and L in the opening sweep
+  localparam int KIND_WORDS[KIND_COUNT] = '{40, 20, 4, 10, 10, 40, 6};
 
   // ===========================================================================
   // Design under test
@@ -89,31 +91,40 @@ module tb_trellis;
 
   function automatic void add_item(item_kind_t kind, int count);
     plan_item_t item;
-    item.kind  = kind;
-    item.mode  = MODE_SYMBOL;
-    item.l     = L_MAX;
-    item.count = count;
+    item.kind    = kind;
+    item.metric_kind = KIND_SYMBOL;
+    item.mode    = MODE_NRZ;
+    item.length  = L_MAX;
+    item.count   = count;
     plan.push_back(item);
   endfunction
 
-  function automatic void add_word(mode_t mode, int l);
+  function automatic void add_word(kind_t metric_kind, mode_t mode, int length);
     plan_item_t item;
-    item.kind  = ITEM_WORD;
-    item.mode  = mode;
-    item.l     = l;
-    item.count = 1;
+    item.kind    = ITEM_WORD;
+    item.metric_kind = metric_kind;
+    item.mode    = mode;
+    item.length  = length;
+    item.count   = 1;
     plan.push_back(item);
   endfunction
 
-  function automatic mode_t random_mode();
+  function automatic kind_t random_kind();
     int roll = pick(0, 99);
-    if (roll < 40) return MODE_SYMBOL;
-    if (roll < 55) return MODE_UNIFORM;
-    if (roll < 70) return MODE_WRAP;
-    if (roll < 80) return MODE_BINARY;
-    if (roll < 88) return MODE_PAIRS;
-    if (roll < 94) return MODE_EQUAL;
-    return MODE_CONE;
+    if (roll < 40) return KIND_SYMBOL;
+    if (roll < 55) return KIND_UNIFORM;
+    if (roll < 70) return KIND_WRAP;
+    if (roll < 80) return KIND_BINARY;
+    if (roll < 88) return KIND_PAIRS;
+    if (roll < 94) return KIND_EQUAL;
+    return KIND_CONE;
+  endfunction
+
+  // About a third of the random words are PAM4, so that both modes and every
+  // L meet back to back
+  function automatic void add_random_word();
+    if (pick(0, 2) == 0) add_word(random_kind(), MODE_PAM4, pick(PAM4_L_MIN, PAM4_L_MAX));
+    else add_word(random_kind(), MODE_NRZ, pick(L_MIN, L_MAX));
   endfunction
 
   function automatic void add_gap();
@@ -130,35 +141,40 @@ module tb_trellis;
     noise[i/WINDOWS][i%WINDOWS] = bm4_t'(next_random());
     add_item(ITEM_RESET, 4);
 
-    // Every L and every kind of metric, back to back
+    // Every mode, L and kind of metric, back to back
     for (int l = L_MIN; l <= L_MAX; l++) begin
-      for (int mode = 0; mode < MODE_COUNT; mode++) begin
-        repeat (MODE_WORDS[mode]) add_word(mode_t'(mode), l);
+      for (int kind = 0; kind < KIND_COUNT; kind++) begin
+        repeat (KIND_WORDS[kind]) add_word(kind_t'(kind), MODE_NRZ, l);
+      end
+    end
+    for (int l = PAM4_L_MIN; l <= PAM4_L_MAX; l++) begin
+      for (int kind = 0; kind < KIND_COUNT; kind++) begin
+        repeat (KIND_WORDS[kind]) add_word(kind_t'(kind), MODE_PAM4, l);
       end
     end
 
-    // L changing on every word
-    repeat (1500) add_word(random_mode(), pick(L_MIN, L_MAX));
+    // Mode and L changing on every word
+    repeat (1500) add_random_word();
 
     // Gaps
     repeat (1500) begin
       add_gap();
-      add_word(random_mode(), pick(L_MIN, L_MAX));
+      add_random_word();
     end
 
     // Gates forced open
     add_item(ITEM_TEST_EN, 1);
     repeat (300) begin
       add_gap();
-      add_word(random_mode(), pick(L_MIN, L_MAX));
+      add_random_word();
     end
     add_item(ITEM_TEST_EN, 0);
 
     // Reset with words in flight, and a word right after it
     repeat (3) begin
-      repeat (pick(5, 40)) add_word(random_mode(), pick(L_MIN, L_MAX));
+      repeat (pick(5, 40)) add_random_word();
       add_item(ITEM_RESET, pick(1, 3));
-      repeat (60) add_word(random_mode(), pick(L_MIN, L_MAX));
+      repeat (60) add_random_word();
     end
   end
 
@@ -172,15 +188,18 @@ module tb_trellis;
   int       reset_left;
   int       last_issue = -1;
   int       last_l;
+  mode_t    last_mode;
   int       issued;
   int       discarded;
   int       checked;
-  int       words_per_l      [   L_MAX+1];
+  int       words_per_length [     MODES] [   L_MAX+1];
   int       acs_ties;
   int       merge_ties;
   int       wraps            [DIRECTIONS];
-  int       widest           [DIRECTIONS];
+  int       widest           [     MODES] [DIRECTIONS];
+  int       full_pam4_metric;
   int       l_changes;
+  int       mode_changes;
   int       back_to_back;
   int       gaps;
   int       open_gate_words;
@@ -201,9 +220,9 @@ module tb_trellis;
           if (metrics[d][s] !== pm_t'(expected.final_metric[d][s])) begin
             $fatal(
                 1,
-                "tb_trellis: cycle %0d, direction %0d, L %0d, mode %s: metric %0d is %0d, expected %0d mod 2^%0d",
-                cycle, d, expected.l, expected.mode.name(), s, metrics[d][s],
-                expected.final_metric[d][s], PM_W);
+                "tb_trellis: cycle %0d, direction %0d, %s L %0d, %s: metric %0d is %0d, expected %0d mod 2^%0d",
+                cycle, d, expected.mode.name(), expected.length, expected.kind.name(), s,
+                metrics[d][s], expected.final_metric[d][s], PM_W);
           end
         end
       end
@@ -219,17 +238,28 @@ module tb_trellis;
       $fatal(1, "tb_trellis: cycle %0d: merge tag %h, expected %h", cycle, merge_tag, expected.tag);
     end
     if (bits !== expected.bits) begin
-      $fatal(1, "tb_trellis: cycle %0d, L %0d, mode %s: bits %h, expected %h (winner %0d)", cycle,
-             expected.l, expected.mode.name(), bits, expected.bits, expected.winner);
+      $fatal(1, "tb_trellis: cycle %0d, %s L %0d, %s: bits %h, expected %h (winner %0d)", cycle,
+             expected.mode.name(), expected.length, expected.kind.name(), bits, expected.bits,
+             expected.winner);
     end
 
     checked++;
-    words_per_l[expected.l]++;
+    words_per_length[expected.mode][expected.length]++;
     acs_ties += expected.acs_ties;
     if (expected.merge_tie) merge_ties++;
     for (int d = 0; d < DIRECTIONS; d++) begin
       if (expected.wrapped[d]) wraps[d]++;
-      if (expected.max_spread[d] > widest[d]) widest[d] = expected.max_spread[d];
+      if (expected.max_spread[d] > widest[expected.mode][d]) begin
+        widest[expected.mode][d] = expected.max_spread[d];
+      end
+    end
+    if (expected.mode == MODE_PAM4 && expected.kind inside {KIND_EQUAL, KIND_CONE}) begin
+      for (int w = 0; w < 2 ** (expected.l + 2); w++) begin
+        if (expected.bm[FORWARD_DIR][0][w] == BM_MAX) begin
+          full_pam4_metric++;
+          break;
+        end
+      end
     end
   endfunction
 
@@ -256,7 +286,7 @@ module tb_trellis;
         ITEM_IDLE:    idle_left = item.count;
         ITEM_RESET:   reset_left = item.count;
         default: begin
-          word = new(item.mode, item.l);
+          word = new(item.metric_kind, item.mode, item.length);
           break;
         end
       endcase
@@ -279,9 +309,11 @@ module tb_trellis;
       if (last_issue == cycle - 1) back_to_back++;
       else if (last_issue >= 0) gaps++;
       if (last_issue == cycle - 1 && last_l != word.l) l_changes++;
+      if (last_issue == cycle - 1 && last_mode != word.mode) mode_changes++;
       if (test_en) open_gate_words++;
       last_issue = cycle;
       last_l     = word.l;
+      last_mode  = word.mode;
     end
 
     tag_in = (word != null) ? word.tag : '0;
@@ -291,6 +323,7 @@ module tb_trellis;
         step_tags[j].valid = 1'b1;
         step_tags[j].bank  = slot.tag.bank;
         step_tags[j].epoch = slot.tag.epoch;
+        step_tags[j].mode  = slot.tag.mode;
         step_tags[j].l     = slot.tag.l;
         for (int d = 0; d < DIRECTIONS; d++) bm[d][j] = slot.rows[d][j];
       end else begin
@@ -306,25 +339,40 @@ module tb_trellis;
              discarded);
     end
     for (int l = L_MIN; l <= L_MAX; l++) begin
-      if (words_per_l[l] == 0) $fatal(1, "tb_trellis: no word at L = %0d", l);
+      if (words_per_length[MODE_NRZ][l] == 0) $fatal(1, "tb_trellis: no NRZ word at L = %0d", l);
+    end
+    for (int l = PAM4_L_MIN; l <= PAM4_L_MAX; l++) begin
+      if (words_per_length[MODE_PAM4][l] == 0) begin
+        $fatal(1, "tb_trellis: no PAM4 word at L_p = %0d", l);
+      end
     end
     if (acs_ties == 0 || merge_ties == 0) $fatal(1, "tb_trellis: ties not reached");
     if (wraps[FORWARD_DIR] == 0 || wraps[BACKWARD_DIR] == 0) begin
       $fatal(1, "tb_trellis: no final metrics across a 2^%0d wrap", PM_W);
     end
-    if (widest[FORWARD_DIR] < CONE_SPREAD || widest[BACKWARD_DIR] < CONE_SPREAD) begin
-      $fatal(1, "tb_trellis: candidate spread reached %0d and %0d, not %0d", widest[FORWARD_DIR],
-             widest[BACKWARD_DIR], CONE_SPREAD);
+    if (widest[MODE_NRZ][FORWARD_DIR] < CONE_SPREAD ||
+        widest[MODE_NRZ][BACKWARD_DIR] < CONE_SPREAD) begin
+      $fatal(1, "tb_trellis: NRZ candidate spread reached %0d and %0d, not %0d",
+             widest[MODE_NRZ][FORWARD_DIR], widest[MODE_NRZ][BACKWARD_DIR], CONE_SPREAD);
     end
-    if (l_changes == 0 || back_to_back == 0 || gaps == 0 || open_gate_words == 0 ||
-        resets_in_flight == 0) begin
+    if (widest[MODE_PAM4][FORWARD_DIR] < PAM4_CONE_SPREAD ||
+        widest[MODE_PAM4][BACKWARD_DIR] < PAM4_CONE_SPREAD) begin
+      $fatal(1, "tb_trellis: PAM4 candidate spread reached %0d and %0d, not %0d",
+             widest[MODE_PAM4][FORWARD_DIR], widest[MODE_PAM4][BACKWARD_DIR], PAM4_CONE_SPREAD);
+    end
+    if (full_pam4_metric == 0) $fatal(1, "tb_trellis: no PAM4 branch metric of %0d", BM_MAX);
+    if (l_changes == 0 || mode_changes == 0 || back_to_back == 0 || gaps == 0 ||
+        open_gate_words == 0 || resets_in_flight == 0) begin
       $fatal(1, "tb_trellis: sequence cases missing");
     end
 
     $display("PASS tb_trellis seed=%0d words=%0d cycles=%0d discarded=%0d", seed, checked, cycle,
-             discarded, " acs_ties=%0d merge_ties=%0d", acs_ties, merge_ties,
-             " wraps=%0d/%0d spread=%0d/%0d", wraps[FORWARD_DIR], wraps[BACKWARD_DIR],
-             widest[FORWARD_DIR], widest[BACKWARD_DIR], " l_changes=%0d gaps=%0d", l_changes, gaps,
+             discarded, " pam4=%0d", words_per_length[MODE_PAM4].sum(),
+             " acs_ties=%0d merge_ties=%0d", acs_ties, merge_ties, " wraps=%0d/%0d",
+             wraps[FORWARD_DIR], wraps[BACKWARD_DIR], " spread=%0d/%0d pam4_spread=%0d/%0d",
+             widest[MODE_NRZ][FORWARD_DIR], widest[MODE_NRZ][BACKWARD_DIR],
+             widest[MODE_PAM4][FORWARD_DIR], widest[MODE_PAM4][BACKWARD_DIR],
+             " l_changes=%0d mode_changes=%0d gaps=%0d", l_changes, mode_changes, gaps,
              " open_gate=%0d resets=%0d", open_gate_words, resets_in_flight);
     $finish;
   endfunction

@@ -15,17 +15,20 @@ package trellis_model_pkg;
   localparam int SPAN_FIRST = -HEAD;
   localparam int SPAN = BLOCK_SPAN;
   localparam int CONE_SPREAD = ((L_MAX + 1) / 2 + 1) * BRANCH_MAX;
+  localparam int PAM4_TRELLIS_L_MAX = 2 * PAM4_L_MAX;
+  localparam int PAM4_CONE_SPREAD = ((PAM4_TRELLIS_L_MAX + 1) / 2 + 1) * BM_MAX;
 
+  // Kinds of branch metric a word is filled with
   typedef enum int {
-    MODE_SYMBOL,
-    MODE_UNIFORM,
-    MODE_EQUAL,
-    MODE_BINARY,
-    MODE_PAIRS,
-    MODE_WRAP,
-    MODE_CONE,
-    MODE_COUNT
-  } mode_t;
+    KIND_SYMBOL,
+    KIND_UNIFORM,
+    KIND_EQUAL,
+    KIND_BINARY,
+    KIND_PAIRS,
+    KIND_WRAP,
+    KIND_CONE,
+    KIND_COUNT
+  } kind_t;
 
   typedef enum int {
     ITEM_WORD,
@@ -36,8 +39,9 @@ package trellis_model_pkg;
 
   typedef struct {
     item_kind_t kind;
+    kind_t      metric_kind;
     mode_t      mode;
-    int         l;
+    int         length;
     int         count;
   } plan_item_t;
 
@@ -70,28 +74,35 @@ package trellis_model_pkg;
   // ===========================================================================
 
   class word_case;
-    int                            l;
-    mode_t                         mode;
-    word_tag_t                     tag;
-    int                            bm          [DIRECTIONS] [ STEPS] [WINDOWS];
-    bm4_t      [      WINDOWS-1:0] rows        [DIRECTIONS] [ STEPS];
-    int                            final_metric[DIRECTIONS] [STATES];
-    int                            winner;
-    logic      [BLOCK_SYMBOLS-1:0] bits;
+    mode_t mode;
+    int length;  // L in the symbols of the mode
+    int l;  // trellis L
+    int branch_max;
+    kind_t kind;
+    word_tag_t tag;
+    int bm[DIRECTIONS][STEPS][WINDOWS];
+    bm4_t [WINDOWS-1:0] rows[DIRECTIONS][STEPS];
+    int final_metric[DIRECTIONS][STATES];
+    int winner;
+    logic [BLOCK_SYMBOLS-1:0] bits;
 
     // Coverage of the word
-    int                            acs_ties;
-    bit                            merge_tie;
-    bit                            wrapped     [DIRECTIONS];
-    int                            max_spread  [DIRECTIONS];
+    int acs_ties;
+    bit merge_tie;
+    bit wrapped[DIRECTIONS];
+    int max_spread[DIRECTIONS];
 
-    function new(mode_t kind, int length);
+    function new(kind_t metric_kind, mode_t line_mode, int memory);
       longint unsigned raw = {next_random(), next_random()};
-      mode      = kind;
-      l         = length;
-      tag       = raw[$bits(word_tag_t)-1:0];
-      tag.valid = 1'b1;
-      tag.l     = l_t'(l);
+      kind       = metric_kind;
+      mode       = line_mode;
+      length     = memory;
+      l          = (mode == MODE_PAM4) ? 2 * length : length;
+      branch_max = (mode == MODE_PAM4) ? BM_MAX : BRANCH_MAX;
+      tag        = raw[$bits(word_tag_t)-1:0];
+      tag.valid  = 1'b1;
+      tag.mode   = mode;
+      tag.l      = l_t'(length);
       fill();
       decode();
       for (int i = 0; i < DIRECTIONS * STEPS * WINDOWS; i++) begin
@@ -123,8 +134,10 @@ package trellis_model_pkg;
     // Branch metrics
     // =========================================================================
 
+    // A PAM4 window is the pattern of its one symbol, so its branch metric is
+    // one symbol metric, with no pair sum.
     function void fill();
-      int symbol_metric[SPAN][PATTERNS];
+      int symbol_metric[SPAN][WINDOWS];
       int level;
       int pair_value[WINDOWS];
 
@@ -133,35 +146,36 @@ package trellis_model_pkg;
         bm[i/(STEPS*WINDOWS)][(i/WINDOWS)%STEPS][i%WINDOWS] = pick(0, 2 ** BM4_W - 1);
       end
 
-      case (mode)
-        MODE_SYMBOL: begin
+      case (kind)
+        KIND_SYMBOL: begin
           foreach (symbol_metric[k, p]) symbol_metric[k][p] = pick(0, BM_MAX);
           for (int d = 0; d < DIRECTIONS; d++) begin
             for (int j = 0; j < STEPS; j++) begin
               int k = first_symbol(d, j) - SPAN_FIRST;
               for (int w = 0; w < 2 ** (l + 2); w++) begin
-                bm[d][j][w] = symbol_metric[k+1][w>>1] + symbol_metric[k][w%(2**(l+1))];
+                if (mode == MODE_PAM4) bm[d][j][w] = symbol_metric[k/2][w];
+                else bm[d][j][w] = symbol_metric[k+1][w>>1] + symbol_metric[k][w%(2**(l+1))];
               end
             end
           end
         end
-        MODE_UNIFORM: fill_uniform(0, BRANCH_MAX);
-        MODE_EQUAL: begin
+        KIND_UNIFORM: fill_uniform(0, branch_max);
+        KIND_EQUAL: begin
           case (pick(
               0, 2
           ))
             0: level = 0;
-            1: level = BRANCH_MAX;
-            default: level = pick(0, BRANCH_MAX);
+            1: level = branch_max;
+            default: level = pick(0, branch_max);
           endcase
           fill_uniform(level, level);
         end
-        MODE_BINARY: fill_uniform(0, 1);
-        MODE_PAIRS: begin
+        KIND_BINARY: fill_uniform(0, 1);
+        KIND_PAIRS: begin
           // Branches 0 and 1, and 2 and 3, of every state see one value
           for (int d = 0; d < DIRECTIONS; d++) begin
             for (int j = 0; j < STEPS; j++) begin
-              foreach (pair_value[w]) pair_value[w] = pick(0, 3) * 682;
+              foreach (pair_value[w]) pair_value[w] = pick(0, 3) * (branch_max / 3);
               for (int s = 0; s < 2 ** l; s++) begin
                 for (int f = 0; f < 4; f++) begin
                   bm[d][j][window_of(d, s, f)] = pair_value[window_of(d, s, f&2)];
@@ -170,14 +184,26 @@ package trellis_model_pkg;
             end
           end
         end
-        MODE_WRAP: begin
-          // 14 steps of about 1,170 end near 2^14
+        KIND_WRAP: begin
+          // 14 steps of about 1,170 end near 2^14. PAM4 metrics stop at
+          // 1,023, so its words run near the top instead and never wrap.
           level = pick(16384 / STEPS - 12, 16384 / STEPS + 4);
+          if (level + 12 > branch_max) level = pick(branch_max - 24, branch_max - 12);
           fill_uniform(level, level + 12);
         end
-        MODE_CONE: fill_cone();
-        default: $fatal(1, "unknown mode %0d", mode);
+        KIND_CONE: fill_cone();
+        default: $fatal(1, "unknown metric kind %0d", kind);
       endcase
+
+      for (int d = 0; d < DIRECTIONS; d++) begin
+        for (int j = 0; j < STEPS; j++) begin
+          for (int w = 0; w < 2 ** (l + 2); w++) begin
+            if (bm[d][j][w] > branch_max) begin
+              $fatal(1, "model branch metric %0d above %0d", bm[d][j][w], branch_max);
+            end
+          end
+        end
+      end
     endfunction
 
     function void fill_uniform(int low, int high);
@@ -196,12 +222,12 @@ package trellis_model_pkg;
       bit cone[STATES];
       bit wider[STATES];
 
-      fill_uniform(0, BRANCH_MAX);
+      fill_uniform(0, branch_max);
       for (int d = 0; d < DIRECTIONS; d++) begin
         for (int j = 0; j <= depth; j++) begin
           for (int w = 0; w < 2 ** (l + 2); w++) bm[d][j][w] = 0;
         end
-        bm[d][depth][window_of(d, 0, 0)] = BRANCH_MAX;
+        bm[d][depth][window_of(d, 0, 0)] = branch_max;
 
         foreach (cone[s]) cone[s] = (s == 0);
         for (int j = depth - 1; j >= 0; j--) begin
@@ -209,7 +235,7 @@ package trellis_model_pkg;
           for (int s = 0; s < 2 ** l; s++) begin
             if (cone[s]) begin
               for (int f = 0; f < 4; f++) begin
-                bm[d][j][window_of(d, s, f)] = BRANCH_MAX;
+                bm[d][j][window_of(d, s, f)] = branch_max;
                 wider[previous_of(d, s, f)]  = 1;
               end
             end
