@@ -78,8 +78,8 @@ package eru_pkg;
   localparam int DEFAULT_KEY_LSB = L_MAX - 3;  // b(k-3)
   localparam int DEFAULT_KEY_W = 3;
 
-  // PAM4 reset table: the Gray level of symbol m-1, bits b(2m-1) and b(2m-2)
-  // of the longest PAM4 pattern
+  // PAM4 reset table: the Gray levels of symbols m and m-1 of the longest
+  // PAM4 pattern, symbol m-1 in bits b(2m-1) and b(2m-2)
   localparam int PAM4_KEY_LSB = 2 * PAM4_L_MAX - 2;
 
   // ===========================================================================
@@ -162,13 +162,23 @@ package eru_pkg;
   // Reset tables
   // ===========================================================================
 
-  // Entry of the longest memory of a mode, both phases alike
-  function automatic rep_t reset_entry_longest(input mode_t mode, input int pattern);
+  function automatic int gray_level(input int value);
+    return value ^ (value >> 1);
+  endfunction
+
+  // Entry of the longest memory of a mode. NRZ phases are alike. The PAM4
+  // phase 0 sample lies on the boundary after symbol m-1, so it takes the
+  // mean of both levels, and phase 1 the level of symbol m.
+  function automatic rep_t reset_longest_entry(input mode_t mode, input int pattern,
+                                               input int phase);
     int ones;
-    int value;
+    int newest;
+    int previous;
     if (mode == MODE_PAM4) begin
-      value = (pattern >> PAM4_KEY_LSB) & 3;
-      return rep_t'(REP_BASE + REP_STEP * (value ^ (value >> 1)));
+      newest   = gray_level((pattern >> (PAM4_KEY_LSB + 2)) & 3);
+      previous = gray_level((pattern >> PAM4_KEY_LSB) & 3);
+      if (phase == 1) return rep_t'(REP_BASE + REP_STEP * newest);
+      return rep_t'(REP_BASE + REP_STEP / 2 * (newest + previous));
     end
     ones = 0;
     for (int bit_index = 0; bit_index < DEFAULT_KEY_W; bit_index++) begin
@@ -179,18 +189,19 @@ package eru_pkg;
 
   // A shorter memory takes the longest table collapsed by the L change rule,
   // and the patterns from 2^P up keep their longest entries.
-  function automatic rep_t reset_entry(input mode_t mode, input l_t l, input int pattern);
+  function automatic rep_t reset_table_entry(input mode_t mode, input l_t l, input int pattern,
+                                             input int phase);
     int longest;
     int span;
     int sum;
     longest = (mode == MODE_PAM4) ? 2 * PAM4_L_MAX + 2 : L_MAX + 1;
     span = longest - int'(pattern_width(mode, l));
     if (pattern >= 2 ** int'(pattern_width(mode, l)) || span == 0) begin
-      return reset_entry_longest(mode, pattern);
+      return reset_longest_entry(mode, pattern, phase);
     end
     sum = 0;
     for (int index = 0; index < 2 ** span; index++) begin
-      sum += int'(reset_entry_longest(mode, (pattern << span) + index));
+      sum += int'(reset_longest_entry(mode, (pattern << span) + index, phase));
     end
     return rep_t'((sum + 2 ** (span - 1)) >>> span);
   endfunction
@@ -199,7 +210,7 @@ package eru_pkg;
     table_t result;
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        result[pattern][phase] = reset_entry(mode, l, pattern);
+        result[pattern][phase] = reset_table_entry(mode, l, pattern, phase);
       end
     end
     return result;

@@ -59,20 +59,24 @@ module eru_reconf
   localparam logic [1:0] KIND_LOAD = 2'd2;
   localparam logic [1:0] KIND_TRACK = 2'd3;
 
-  // Reset tables of every mode and L, one REP_W entry per pattern, indexed by
+  // Reset tables of every mode and L, one entry per pattern, indexed by
   // {mode, L, pattern}. Pairs that L_NEXT refuses hold zeros.
   localparam int MODES = 2;
   localparam int L_CODES = 2 ** L_W;
   localparam int ROM_INDEX_W = 1 + L_W + PATTERN_W;
-  localparam int ROM_W = MODES * L_CODES * PATTERNS * REP_W;
+  localparam int ENTRY_W = PHASES * REP_W;
+  localparam int ROM_W = MODES * L_CODES * PATTERNS * ENTRY_W;
 
   function automatic logic [ROM_W-1:0] reset_rom();
     logic [ROM_W-1:0] rom;
     for (int mode = 0; mode < MODES; mode++) begin
       for (int l = 0; l < L_CODES; l++) begin
         for (int pattern = 0; pattern < PATTERNS; pattern++) begin
-          rom[((mode*L_CODES+l)*PATTERNS+pattern)*REP_W+:REP_W] = l_allowed(
-              mode_t'(mode), l_t'(l)) ? reset_table_entry(mode_t'(mode), l_t'(l), pattern) : '0;
+          for (int phase = 0; phase < PHASES; phase++) begin
+            rom[((mode*L_CODES+l)*PATTERNS+pattern)*ENTRY_W+phase*REP_W+:REP_W] =
+                l_allowed(mode_t'(mode), l_t'(l)) ?
+                reset_table_entry(mode_t'(mode), l_t'(l), pattern, phase) : '0;
+          end
         end
       end
     end
@@ -283,7 +287,7 @@ module eru_reconf
   rep_t                          mean;
   logic                          reset_write;
   logic        [ROM_INDEX_W-1:0] rom_index;
-  rep_t                          reset_value;
+  entry_t                        reset_value;
 
   assign pattern = writing ? count_r[PATTERN_W-1:0] : '0;
   assign in_range = (pattern >> width_target_r) == '0;
@@ -295,7 +299,7 @@ module eru_reconf
   assign reset_write = writing ? mode_change_r : mode_change_now;
   assign rom_index   = writing ? {mode_target_r, l_target_r, pattern}
                                : {i_cfg.next_mode, i_cfg.next_l, pattern};
-  assign reset_value = rep_t'(RESET_ROM >> (rom_index * REP_W));
+  assign reset_value = entry_t'(RESET_ROM >> (rom_index * ENTRY_W));
 
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
@@ -304,7 +308,7 @@ module eru_reconf
         if (2 * j < (1 << span)) sum = sum + SUM_W'($signed(pair_r[phase][j]));
       end
       mean = rep_t'((sum + half) >>> span);
-      seq_entry_nxt[phase] = reset_write ? reset_value : collapse ? mean : single_r[phase];
+      seq_entry_nxt[phase] = reset_write ? reset_value[phase] : collapse ? mean : single_r[phase];
     end
   end
 
@@ -682,7 +686,12 @@ module eru_reconf
 
   a_mode_change_writes_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_valid_r && mode_change_r |-> seq_entry_r[0] == seq_entry_r[1]);
+      seq_valid_r && mode_change_r |-> seq_entry_r == {
+      reset_table_entry(
+      mode_target_r, l_target_r, int'(seq_pattern_r), 1
+  ), reset_table_entry(
+      mode_target_r, l_target_r, int'(seq_pattern_r), 0
+  )});
 `endif
 
 endmodule

@@ -40,7 +40,7 @@ module eru_track
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
         result[pattern][phase] = {
-          reset_table_entry(MODE_NRZ, l_t'(L_MAX), pattern), TRACK_FRACTION_W'(0)
+          reset_table_entry(MODE_NRZ, l_t'(L_MAX), pattern, phase), TRACK_FRACTION_W'(0)
         };
       end
     end

@@ -37,10 +37,10 @@ module merge_harness
   // congruent to the stored metrics modulo 2^PM_W, and all of them lie in a
   // window below the bound.
   always_comb begin
-    assume (i_tag.l >= l_t'(L_MIN) && i_tag.l <= l_t'(L_MAX));
+    assume (l_allowed(i_tag.mode, i_tag.l));
     assume (i_fwd_true[0] == '0 && i_bwd_true[0] == '0);
     for (int s = 0; s < STATES; s++) begin
-      if ((s >> i_tag.l) == 0) begin
+      if ((s >> trellis_l(i_tag.mode, i_tag.l)) == 0) begin
         assume (pm_t'(i_fwd_true[s]) == pm_t'(i_fwd_metrics[s] - i_fwd_metrics[0]));
         assume (pm_t'(i_bwd_true[s]) == pm_t'(i_bwd_metrics[s] - i_bwd_metrics[0]));
         assume (i_fwd_true[s] >= i_fwd_low && i_fwd_true[s] - i_fwd_low < TRUE_W'(BOUND));
@@ -88,7 +88,7 @@ module merge_harness
 
   always_ff @(posedge i_clk) begin
     exact_sum_r <= exact_sum;
-    length_r    <= i_tag.l;
+    length_r    <= trellis_l(i_tag.mode, i_tag.l);
     valid_r     <= i_tag.valid;
   end
 
@@ -127,7 +127,7 @@ module merge_harness
   logic        [BLOCK_SYMBOLS-1:0] expected;
 
   always_comb begin
-    length = int'(tag.l);
+    length = int'(trellis_l(tag.mode, tag.l));
     winner = '0;
     for (int i = 0; i < STATE_W; i++) begin
       if (i < length) winner[i] = bits[HALF-length+i];

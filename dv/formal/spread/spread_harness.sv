@@ -74,12 +74,13 @@ module spread_harness
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  // Every word has the length under test. A stored metric depends only on
-  // the values its own word met two and one cycles before, so traces that
+  // Every word has the trellis length under test, so a PAM4 word of
+  // L_p = LENGTH / 2 is a word of this job too. A stored metric depends only
+  // on the values its own word met two and one cycles before, so traces that
   // mix lengths add no case.
   always_comb begin
     if (!started_r) assume (!i_rst_n);
-    assume (i_tag.l == l_t'(LENGTH));
+    assume (trellis_l(i_tag.mode, i_tag.l) == l_t'(LENGTH));
     for (int w = 0; w < WINDOWS; w++) assume (i_bm[STEP][w] <= bm4_t'(BRANCH_LIMIT));
   end
 
@@ -163,7 +164,7 @@ module spread_harness
     end
 
     always_comb begin
-      if (add_tag.valid && add_tag.l == l_t'(LENGTH)) begin
+      if (add_tag.valid && trellis_l(add_tag.mode, add_tag.l) == l_t'(LENGTH)) begin
         assume (window_ok);
         assume (reach_ok);
       end
@@ -231,20 +232,24 @@ module spread_harness
     );
 
     always_comb begin
-      if (started_r && stored_tag.valid && stored_tag.l == l_t'(LENGTH)) begin
+      if (started_r && stored_tag.valid && trellis_l(
+              stored_tag.mode, stored_tag.l
+          ) == l_t'(LENGTH)) begin
         a_reach : assert (reach_ok);
       end
     end
   end
 
   always_comb begin
-    if (started_r && add_tag.valid && add_tag.l == l_t'(LENGTH)) begin
+    if (started_r && add_tag.valid && trellis_l(add_tag.mode, add_tag.l) == l_t'(LENGTH)) begin
       a_candidate : assert (candidate_ok);
     end
-    if (started_r && pair_tag.valid && pair_tag.l == l_t'(LENGTH)) begin
+    if (started_r && pair_tag.valid && trellis_l(pair_tag.mode, pair_tag.l) == l_t'(LENGTH)) begin
       a_pair : assert (pair_ok);
     end
-    if (started_r && stored_tag.valid && stored_tag.l == l_t'(LENGTH)) begin
+    if (started_r && stored_tag.valid && trellis_l(
+            stored_tag.mode, stored_tag.l
+        ) == l_t'(LENGTH)) begin
       a_window : assert (window_ok);
     end
   end
