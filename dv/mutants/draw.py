@@ -340,6 +340,38 @@ def default_test(file):
     return "top_replay"
 
 
+def changed_lines(since, rtl_files):
+    """Line numbers that the work tree adds or changes against a commit, by file."""
+    result = {}
+    for file in rtl_files:
+        diff = subprocess.run(["git", "diff", "-U0", since, "--", file], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+        numbers = set()
+        for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            numbers.update(range(start, start + count))
+        result[file] = numbers
+    return result
+
+
+def relocated(rows):
+    """Rows at the line where their text now stands; a row whose text is gone leaves."""
+    kept = []
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines()
+        old = " ".join(row["old"].split())
+        hits = [index + 1 for index, text in enumerate(lines) if " ".join(text.split()) == old]
+        if not hits:
+            print(f"draw: row {row['id']} leaves, its line is gone from {row['file']}")
+            continue
+        number = min(hits, key=lambda hit: abs(hit - int(row["line"])))
+        if number != int(row["line"]):
+            print(f"draw: row {row['id']} moves from line {row['line']} to {number}")
+            row["line"] = number
+        kept.append(row)
+    return kept
+
+
 def make_random_source():
     RANDOM_SOURCE.parent.mkdir(parents=True, exist_ok=True)
     blocks = (hashlib.sha256(f"{SEED}:{index}".encode()).digest() for index in range(32768))
@@ -371,6 +403,12 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidate faults and stop")
     parser.add_argument("--files", nargs="*", default=None,
                         help="draw only from these RTL files, for a unit that joins later")
+    parser.add_argument("--add", type=int, default=0,
+                        help="add this many rows, half in control logic, beyond the table")
+    parser.add_argument("--since", default=None,
+                        help="draw only from lines added or changed since this commit")
+    parser.add_argument("--relocate", action="store_true",
+                        help="move rows to the line where their text now stands, drop rows whose line is gone")
     args = parser.parse_args()
 
     rtl_files = [line.strip() for line in (ROOT / "rtl/eru.f").read_text().splitlines()
@@ -381,8 +419,18 @@ def main():
         return 1
 
     rows = read_table()
+    if args.relocate:
+        rows = relocated(rows)
+        write_table(rows)
+        print(f"draw: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
+        return 0
     used = {(row["file"], " ".join(row["old"].split())) for row in rows}
-    quota = {kind: args.rows // 2 - sum(row["kind"] == kind for row in rows) for kind in ("control", "data")}
+    if args.add:
+        quota = {"control": args.add // 2, "data": args.add - args.add // 2}
+    else:
+        quota = {kind: args.rows // 2 - sum(row["kind"] == kind for row in rows)
+                 for kind in ("control", "data")}
+    changed = changed_lines(args.since, rtl_files) if args.since else None
     if max(quota.values()) <= 0:
         print(f"draw: table already holds {len(rows)} rows")
         return 0
@@ -393,6 +441,8 @@ def main():
         if file in EXCLUDED or (args.files is not None and file not in args.files):
             continue
         for number, text, in_reset in candidate_lines(ROOT / file):
+            if changed is not None and number not in changed.get(file, set()):
+                continue
             faults = faults_for(text, in_reset)
             if faults and (file, " ".join(text.split())) not in used:
                 kind = "control" if is_control(split_comment(text)[0]) else "data"
