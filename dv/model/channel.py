@@ -12,6 +12,11 @@
 # its centre, and sample 2k+1 at the centre. The centre is found after the
 # group delay of the electrical filter is removed. The PMD delay is not
 # removed, so it moves the eye as clock recovery would see it.
+#
+# The PAM4 line carries the same bit rate at half the baud. Every count of a
+# PAM4 run is in bit periods, so a word is 128 bits and 256 samples in both
+# modes, and PAM4 symbol m takes samples 4m (leading boundary), 4m+1, 4m+2
+# (centre) and 4m+3.
 
 import argparse
 import dataclasses
@@ -44,6 +49,15 @@ ELECTRICAL_BANDWIDTH_HZ = 18.75e9  # 0.75 of a 25G-class receiver's rate
 FINE_SAMPLES           = 16       # simulation grid points per symbol
 GUARD_SYMBOLS          = 128      # keeps the circular convolutions apart
 CENTRE_PHASE           = 1        # sample 2k+1 is the symbol centre
+
+# =============================================================================
+# PAM4
+# =============================================================================
+
+PAM4_BITS              = 2        # bits, and bit periods, of one PAM4 symbol
+PAM4_LEVELS            = 4
+PAM4_SAMPLES           = 4        # ADC samples of one PAM4 symbol
+PAM4_CENTRE_SAMPLE     = 2        # sample 4m+2 is the PAM4 symbol centre
 
 # =============================================================================
 # ADC
@@ -103,12 +117,13 @@ class ChannelConfig:
     gamma_period_symbols: float = PMD_PERIOD_SYMBOLS
     drift_symbol: int = 0                # drift time of the first kept symbol
     source: str = "prbs31"               # or "random"
+    mode: str = "nrz"                    # or "pam4"
 
 
-def case_config(length_km, level, pmd=False):
+def case_config(length_km, level, pmd=False, mode="nrz"):
     """Configuration of a named test case (fiber length and noise level)."""
     config = ChannelConfig(length_km=length_km,
-                           snr_db=NOISE_SNR_DB[length_km][level])
+                           snr_db=NOISE_SNR_DB[length_km][level], mode=mode)
     if pmd:
         config.gamma = PMD_GAMMA
         config.dgd_mean_ps = PMD_DGD_MEAN_PS
@@ -225,6 +240,51 @@ def received_field(bits, length_km):
     return scipy.fft.ifft(spectrum, overwrite_x=True, workers=-1)
 
 
+def pam4_values(bits):
+    """Value v = 2 b(2m+1) + b(2m) of each PAM4 symbol of an even bit record."""
+    bits = np.asarray(bits, dtype=np.int64)
+    if len(bits) % PAM4_BITS:
+        raise ValueError("a PAM4 record needs an even number of bits")
+    return 2 * bits[1::2] + bits[0::2]
+
+
+def pam4_levels(bits):
+    """Gray level g = v xor (v >> 1) of each PAM4 symbol, 0 the lowest power."""
+    values = pam4_values(bits)
+    return values ^ (values >> 1)
+
+
+def pam4_bits(levels):
+    """Bits of PAM4 levels, the inverse of pam4_levels()."""
+    levels = np.asarray(levels, dtype=np.int64)
+    values = levels ^ (levels >> 1)
+    bits = np.empty(2 * len(levels), dtype=np.uint8)
+    bits[0::2] = values & 1
+    bits[1::2] = values >> 1
+    return bits
+
+
+def pam4_power(levels):
+    """Settled optical power of each level, equally spaced from the
+    extinction floor to 1."""
+    floor = 10.0 ** (-EXTINCTION_RATIO_DB / 10.0)
+    return floor + (1.0 - floor) * np.asarray(levels, dtype=np.float64) / (PAM4_LEVELS - 1)
+
+
+def received_pam4_field(bits, length_km):
+    """PAM4 field after the modulator, fiber and optical filter.
+
+    The modulator drives the field to the square root of each level's power
+    through the same Gaussian drive response as NRZ, so long runs settle on
+    equally spaced powers."""
+    amplitude = np.sqrt(pam4_power(pam4_levels(bits)))
+    drive = drive_waveform(np.repeat(amplitude, PAM4_BITS))
+    frequency = _frequencies(len(drive))
+    spectrum = scipy.fft.fft(drive, workers=-1)
+    spectrum *= _drive_response(frequency) * _fiber_response(frequency, length_km)
+    return scipy.fft.ifft(spectrum, overwrite_x=True, workers=-1)
+
+
 def drift_symbols(n_fine, first_fine, config):
     """Drift time in symbols at each fine grid point."""
     symbol = (np.arange(n_fine) - first_fine) / FINE_SAMPLES
@@ -312,20 +372,30 @@ def sample_points(n_symbols, first_symbol):
 
 
 def eye_amplitude():
-    """Back-to-back mark minus space power, the reference of the SNR."""
+    """Back-to-back mark minus space power, the reference of the SNR. In
+    PAM4 it spans the outer levels, so each of the three eyes is a third."""
     return 1.0 - 10.0 ** (-EXTINCTION_RATIO_DB / 10.0)
 
 
-def record_layout(n_symbols):
-    """Extended record length and the index of its first kept symbol."""
+def record_layout(n_symbols, mode="nrz"):
+    """Extended record length and the index of its first kept symbol. A
+    PAM4 record is counted in bits and holds whole PAM4 symbols."""
     total = scipy.fft.next_fast_len(n_symbols + 2 * GUARD_SYMBOLS)
+    if mode == "pam4":
+        if n_symbols % PAM4_BITS:
+            raise ValueError("a PAM4 record needs an even number of bits")
+        while total % PAM4_BITS:
+            total = scipy.fft.next_fast_len(total + 1)
     return total, GUARD_SYMBOLS
 
 
 def noiseless_samples(bits_extended, n_symbols, config):
     """Detected and filtered signal at the 2n sample points, without noise."""
     first = GUARD_SYMBOLS
-    field = received_field(bits_extended, config.length_km)
+    if config.mode == "pam4":
+        field = received_pam4_field(bits_extended, config.length_km)
+    else:
+        field = received_field(bits_extended, config.length_km)
     power = detect(field, first * FINE_SAMPLES, config)
     del field
     filtered = electrical_filter(power)
@@ -377,7 +447,7 @@ def simulate_analog(n_symbols, config, seed, snr_list=None):
     Returns (bits[n], analog[2n]) for config.snr_db, or, with snr_list,
     (bits, [analog for each SNR]) sharing one noise realization."""
     bit_rng, noise_rng = _generators(seed)
-    total, first = record_layout(n_symbols)
+    total, first = record_layout(n_symbols, config.mode)
     bits_extended = source_bits(total, config.source, bit_rng)
     bits = bits_extended[first:first + n_symbols].copy()
     clean = noiseless_samples(bits_extended, n_symbols, config)
@@ -420,8 +490,9 @@ def write_case(folder, name, bits, codes, meta):
         handle.write("\n")
 
 
-def _case_name(length_km, level, pmd):
-    return f"len{length_km:g}km_{level}" + ("_pmd" if pmd else "")
+def _case_name(length_km, level, pmd, mode="nrz"):
+    prefix = "pam4_" if mode == "pam4" else ""
+    return prefix + f"len{length_km:g}km_{level}" + ("_pmd" if pmd else "")
 
 
 def main(argv=None):
@@ -430,6 +501,8 @@ def main(argv=None):
     parser.add_argument("--symbols", type=int, default=2 ** 17)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--source", choices=("prbs31", "random"), default="prbs31")
+    parser.add_argument("--mode", choices=("nrz", "pam4"), default="nrz",
+                        help="line code; PAM4 counts --symbols in bits")
     parser.add_argument("--cases", action="store_true",
                         help="write every named length and noise level")
     parser.add_argument("--pmd", action="store_true",
@@ -449,9 +522,9 @@ def main(argv=None):
     if args.cases:
         for length_km in FIBER_LENGTHS_KM:
             for level in NOISE_LEVELS:
-                config = case_config(length_km, level, pmd=args.pmd)
+                config = case_config(length_km, level, pmd=args.pmd, mode=args.mode)
                 config.source = args.source
-                runs.append((_case_name(length_km, level, args.pmd), config))
+                runs.append((_case_name(length_km, level, args.pmd, args.mode), config))
     else:
         config = ChannelConfig(length_km=args.length_km, snr_db=args.snr_db,
                                gamma=args.gamma, dgd_mean_ps=args.dgd_mean_ps,
@@ -459,19 +532,22 @@ def main(argv=None):
                                dgd_period_symbols=args.dgd_period_symbols,
                                gamma_depth=args.gamma_depth,
                                gamma_period_symbols=args.gamma_period_symbols,
-                               source=args.source)
+                               source=args.source, mode=args.mode)
         runs.append((args.name, config))
 
     for name, config in runs:
         bits, codes = simulate(args.symbols, config, args.seed)
         settings = dataclasses.asdict(config)
         # drift fields at their defaults stay out, so older files read the same
-        for field in ("gamma_depth", "gamma_period_symbols", "drift_symbol"):
+        for field in ("gamma_depth", "gamma_period_symbols", "drift_symbol", "mode"):
             if settings[field] == getattr(ChannelConfig, field):
                 del settings[field]
         meta = dict(settings, symbols=args.symbols, seed=args.seed,
                     line_rate_bps=LINE_RATE_BPS, sample_order="2k leading boundary, 2k+1 centre",
                     adc="offset binary, 64 = zero")
+        if config.mode == "pam4":
+            meta["sample_order"] = "4m leading boundary, 4m+2 centre of PAM4 symbol m"
+            meta["symbol_rate_baud"] = LINE_RATE_BPS / PAM4_BITS
         write_case(args.folder, name, bits, codes, meta)
         print(f"{name}: {args.symbols} symbols written to {args.folder}")
     return 0

@@ -155,3 +155,141 @@ def threshold_decisions(samples, phase=0, level=0.0):
     """Plain decision of one sample phase against a level."""
     samples = np.asarray(samples, dtype=np.float64)
     return (samples[phase::PHASES] > level).astype(np.uint8)
+
+
+# =============================================================================
+# PAM4
+# =============================================================================
+
+PAM4_SAMPLES = 4        # ADC samples of one PAM4 symbol
+PAM4_PHASE   = 2        # x0 is sample 4m and x1 sample 4m+2
+
+
+def pam4_pairs(samples):
+    """x0 and x1 of every PAM4 symbol, (..., n, 2) from samples (..., 4n)."""
+    samples = np.asarray(samples, dtype=np.float64)
+    count = samples.shape[-1] // PAM4_SAMPLES
+    quads = samples[..., :PAM4_SAMPLES * count].reshape(samples.shape[:-1] + (count, PAM4_SAMPLES))
+    return quads[..., ::PAM4_PHASE]
+
+
+def pam4_values(bits):
+    """Symbol value v = 2 b(2m+1) + b(2m) of an even bit record."""
+    bits = np.asarray(bits, dtype=np.int64)
+    return 2 * bits[1:len(bits) // 2 * 2:2] + bits[0:len(bits) // 2 * 2:2]
+
+
+def pam4_pattern_indices(bits, memory, delay, n_symbols):
+    """PAM4 pattern of every symbol m < n_symbols at memory L_p and delay d.
+
+    The pattern is v(m+d), v(m+d-1), ..., v(m+d-L_p), two bits each, with
+    v(m+d) in the top bits, so it is the bit pattern b(2m+1) down to
+    b(2m-2L_p) of the decisions. Symbols whose pattern runs outside the
+    known bits get -1."""
+    if not 0 <= delay <= memory:
+        raise ValueError("delay must lie in 0..L_p")
+    values = pam4_values(bits)
+    pattern = np.full(n_symbols, -1, dtype=np.int64)
+    first = memory - delay
+    last = min(n_symbols, len(values) - delay)
+    if last <= first:
+        return pattern
+    value = np.zeros(last - first, dtype=np.int64)
+    for position in range(memory + 1):
+        offset = delay - position
+        value = (value << 2) | values[first + offset:last + offset]
+    pattern[first:last] = value
+    return pattern
+
+
+def pam4_representatives(bits, samples, memory, delay, symbols=None):
+    """Float mean of x0 and x1 per PAM4 pattern (4^(L_p+1) x 2). A pattern
+    never seen takes the mean of every training pair."""
+    pairs = pam4_pairs(samples)
+    pattern = pam4_pattern_indices(bits, memory, delay, len(pairs))
+    if symbols is not None:
+        pattern = pattern[symbols]
+        pairs = pairs[symbols]
+    keep = pattern >= 0
+    pattern, pairs = pattern[keep], pairs[keep]
+    size = 4 ** (memory + 1)
+    counts = np.bincount(pattern, minlength=size)
+    table = np.empty((size, PHASES))
+    for phase in range(PHASES):
+        sums = np.bincount(pattern, weights=pairs[:, phase], minlength=size)
+        table[:, phase] = np.where(counts > 0, sums / np.maximum(counts, 1), pairs[:, phase].mean())
+    return table
+
+
+def pam4_viterbi(samples, table, memory):
+    """Full-sequence Viterbi decisions b(k), k = 0..n-1, of a PAM4 record.
+
+    samples is (2n,) or (B, 2n), four a PAM4 symbol, and table
+    (4^(L_p+1), 2) or (B, 4^(L_p+1), 2). State s holds the L_p newest symbol
+    values, window w = 4s + f adds the oldest value f, its predecessor is
+    w mod 4^L_p, and ties go to the lowest f. Decision symbol m is the newest
+    value of its pattern, bit 2m+1 its high bit."""
+    if not 1 <= memory <= 2:
+        raise ValueError("PAM4 memory must lie in 1..2")
+    pairs = pam4_pairs(samples)
+    table = np.asarray(table, dtype=np.float64)
+    single = pairs.ndim == 2
+    if single:
+        pairs = pairs[None]
+    batch, n_symbols = pairs.shape[:2]
+    if table.ndim == 2:
+        table = np.broadcast_to(table, (batch,) + table.shape)
+    states = 4 ** memory
+    window = np.arange(4 * states).reshape(states, 4)
+    source = window % states
+
+    # add-compare-select, one symbol a step
+    choices = np.empty((n_symbols, batch, states), dtype=np.uint8)
+    metric = np.zeros((batch, states))
+    for start in range(0, n_symbols, CHUNK_STEPS):
+        stop = min(start + CHUNK_STEPS, n_symbols)
+        chunk = symbol_metrics(pairs[:, start:stop].reshape(batch, -1), table)
+        for step in range(stop - start):
+            candidates = metric[:, source] + chunk[:, step, window]
+            choice = candidates.argmin(axis=2)
+            choices[start + step] = choice
+            metric = np.take_along_axis(candidates, choice[..., None], axis=2)[..., 0]
+            metric -= metric.min(axis=1, keepdims=True)
+
+    # traceback
+    rows = np.arange(batch)
+    state = metric.argmin(axis=1)
+    values = np.empty((batch, n_symbols), dtype=np.int64)
+    for step in range(n_symbols - 1, -1, -1):
+        values[:, step] = state >> (2 * memory - 2)
+        state = (4 * state + choices[step, rows, state]) % states
+    bits = np.empty((batch, 2 * n_symbols), dtype=np.uint8)
+    bits[:, 0::2] = values & 1
+    bits[:, 1::2] = values >> 1
+    return bits[0] if single else bits
+
+
+def pam4_equalize(bits, samples, memory, delay, train_symbols):
+    """Learn the PAM4 table on the first train_symbols PAM4 symbols, then
+    decide the whole record. Decision symbol m estimates line symbol m+d."""
+    table = pam4_representatives(bits, samples, memory, delay, slice(0, train_symbols))
+    return pam4_viterbi(samples, table, memory)
+
+
+def pam4_threshold_decisions(samples, levels=None):
+    """Plain decision of the centre sample (4m+2) against three thresholds
+    midway between the given levels, lowest first, Gray-mapped to bits.
+    Without levels the thresholds are those of four equally spaced levels
+    with the samples' mean absolute deviation."""
+    samples = np.asarray(samples, dtype=np.float64)
+    centre = pam4_pairs(samples)[..., 1]
+    if levels is None:
+        spread = np.abs(centre - centre.mean()).mean()
+        levels = centre.mean() + spread * np.array([-1.5, -0.5, 0.5, 1.5])
+    levels = np.sort(np.asarray(levels, dtype=np.float64))
+    level = np.searchsorted(0.5 * (levels[1:] + levels[:-1]), centre)
+    value = level ^ (level >> 1)
+    bits = np.empty(2 * len(centre), dtype=np.uint8)
+    bits[0::2] = value & 1
+    bits[1::2] = value >> 1
+    return bits

@@ -2,6 +2,7 @@
 # test_channel.py : channel model and PRBS31 checks
 # =============================================================================
 
+import hashlib
 import pathlib
 import sys
 
@@ -127,6 +128,18 @@ def test_adc_format_and_agc():
     assert 0 < codes.min() and codes.max() < channel.ADC_MAX
     assert abs(codes.mean() - channel.ADC_MID) < 0.05
     assert abs(np.abs(codes - channel.ADC_MID).mean() - channel.AGC_MEAN_ABS_DEVIATION) < 0.3
+
+
+def test_nrz_runs_keep_their_samples():
+    # digests of bits and codes from the NRZ-only channel, so that the PAM4
+    # line leaves every NRZ seed as it was
+    runs = {(12.0, "mid", False, 9): "f0178205414caa2677560ffd1ed71f87a6ba7bd4edc9aa908e91135db78b1c1d",
+            (15.0, "dirty", True, 4): "efc18f92eb6fdc7c003a12413eb284addc4acf1a3998739188b22e1957a222d5"}
+    for (length_km, level, pmd, seed), digest in runs.items():
+        config = channel.case_config(length_km, level, pmd=pmd)
+        assert config.mode == "nrz"
+        bits, codes = channel.simulate(4096, config, seed)
+        assert hashlib.sha256(bits.tobytes() + codes.tobytes()).hexdigest() == digest
 
 
 def test_seeded_runs_repeat():

@@ -10,6 +10,7 @@ import pytest
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
+import channel  # noqa: E402
 import float_mlse  # noqa: E402
 import learn_table  # noqa: E402
 
@@ -102,3 +103,131 @@ def test_count_errors_alignment():
 def test_bad_memory_refused():
     with pytest.raises(ValueError):
         float_mlse.viterbi(np.zeros(20), np.zeros((128, 2)), 6)
+
+
+# =============================================================================
+# PAM4
+# =============================================================================
+
+
+def pam4_register_exchange(samples, table, memory):
+    """One PAM4 symbol a step on samples 4m and 4m+2, survivors kept as value
+    lists, lowest oldest value wins ties."""
+    states = 4 ** memory
+    metric = [0.0] * states
+    survivor = [[] for _ in range(states)]
+    for m in range(len(samples) // 4):
+        x0, x1 = samples[4 * m], samples[4 * m + 2]
+        new_metric, new_survivor = [], []
+        for state in range(states):
+            best, best_from = None, None
+            for oldest in range(4):
+                pattern = 4 * state + oldest
+                previous = pattern % states
+                value = metric[previous] + (x0 - table[pattern][0]) ** 2 + (x1 - table[pattern][1]) ** 2
+                if best is None or value < best:
+                    best, best_from = value, previous
+            new_metric.append(best)
+            new_survivor.append(survivor[best_from] + [state // 4 ** (memory - 1)])
+        metric, survivor = new_metric, new_survivor
+    values = survivor[int(np.argmin(metric))]
+    bits = []
+    for value in values:
+        bits += [value & 1, value >> 1]
+    return np.array(bits, dtype=np.uint8)
+
+
+def pam4_isi_samples(bits, table, memory, delay, noise, seed):
+    """Samples 4m and 4m+2 from the table entry of each symbol's pattern,
+    the two unused samples random."""
+    count = len(bits) // 2
+    pattern = float_mlse.pam4_pattern_indices(bits, memory, delay, count)
+    pattern = np.where(pattern < 0, 0, pattern)
+    rng = np.random.default_rng(seed)
+    samples = 50.0 * rng.standard_normal((count, 4))
+    samples[:, 0::2] = table[pattern] + noise * rng.standard_normal((count, 2))
+    return samples.reshape(-1)
+
+
+@pytest.mark.parametrize("memory", [1, 2])
+def test_pam4_matches_register_exchange_reference(memory):
+    rng = np.random.default_rng(50 + memory)
+    table = rng.normal(0.0, 20.0, size=(4 ** (memory + 1), 2))
+    samples = rng.normal(0.0, 25.0, size=4 * 201)
+    expected = pam4_register_exchange(samples.tolist(), table.tolist(), memory)
+    assert np.array_equal(float_mlse.pam4_viterbi(samples, table, memory), expected)
+
+
+def test_pam4_batch_equals_single_runs():
+    rng = np.random.default_rng(52)
+    tables = rng.normal(0.0, 20.0, size=(3, 64, 2))
+    samples = rng.normal(0.0, 25.0, size=(3, 4 * 700))
+    batch = float_mlse.pam4_viterbi(samples, tables, 2)
+    for index in range(3):
+        assert np.array_equal(batch[index], float_mlse.pam4_viterbi(samples[index], tables[index], 2))
+
+
+def test_pam4_patterns_are_bit_patterns():
+    # the PAM4 pattern of symbol m at delay d is the bit pattern of bit
+    # 2m at memory 2L_p+1 and delay 2d+1
+    bits = np.random.default_rng(53).integers(0, 2, size=600).astype(np.uint8)
+    for memory in (1, 2):
+        for delay in range(memory + 1):
+            symbols = float_mlse.pam4_pattern_indices(bits, memory, delay, 300)
+            positions = learn_table.pattern_indices(bits, 2 * memory + 1, 2 * delay + 1, 600)
+            assert np.array_equal(symbols, positions[0::2])
+
+
+@pytest.mark.parametrize("memory", [1, 2])
+def test_pam4_known_isi_channel_decodes_every_delay(memory):
+    rng = np.random.default_rng(60 + memory)
+    bits = rng.integers(0, 2, size=30000).astype(np.uint8)
+    table = rng.normal(0.0, 30.0, size=(4 ** (memory + 1), 2))
+    for delay in range(memory + 1):
+        samples = pam4_isi_samples(bits, table, memory, delay, 0.1, seed=delay)
+        learned = float_mlse.pam4_representatives(bits, samples, memory, delay, slice(0, 8000))
+        assert np.abs(learned - table).max() < 0.1
+        decisions = float_mlse.pam4_equalize(bits, samples, memory, delay, 8000)
+        # near both ends the patterns stand on made-up values
+        first, last = 2 * memory, len(bits) - 8 * memory
+        assert float_mlse.count_errors(bits, decisions, 2 * delay, first, last) == (0, last - first)
+
+
+def test_pam4_clean_link_decodes_without_errors():
+    config = channel.ChannelConfig(length_km=channel.FIBER_LENGTHS_KM[0], snr_db=None,
+                                   source="random", mode="pam4")
+    bits, codes = channel.simulate(2 ** 15, config, seed=11)
+    samples = codes.astype(np.float64) - channel.ADC_MID
+    for memory in (1, 2):
+        decisions = float_mlse.pam4_equalize(bits, samples, memory, 1 if memory == 2 else 0, 4096)
+        delay = 2 if memory == 2 else 0
+        errors, compared = float_mlse.count_errors(bits, decisions, delay, 32, len(bits) - 32)
+        assert errors == 0 and compared > 32000
+
+
+def test_pam4_threshold_worse_than_trellis_on_dispersive_link():
+    config = channel.case_config(channel.FIBER_LENGTHS_KM[1], "mid", mode="pam4")
+    config.source = "random"
+    bits, codes = channel.simulate(2 ** 16, config, seed=12)
+    samples = codes.astype(np.float64) - channel.ADC_MID
+    first, last = 2 ** 14, len(bits) - 32
+    threshold = float_mlse.pam4_threshold_decisions(samples)
+    threshold_errors, compared = float_mlse.count_errors(bits, threshold, 0, first, last)
+    decisions = float_mlse.pam4_equalize(bits, samples, 2, 1, 2 ** 13)
+    trellis_errors, _ = float_mlse.count_errors(bits, decisions, 2, first, last)
+    assert threshold_errors > 0.01 * compared
+    assert threshold_errors > 5 * max(trellis_errors, 1)
+
+
+def test_pam4_threshold_follows_gray_levels():
+    levels = np.array([-48.0, -16.0, 16.0, 48.0])
+    samples = np.zeros((4, 4))
+    samples[:, 2] = levels
+    bits = float_mlse.pam4_threshold_decisions(samples.reshape(-1), levels)
+    # levels 0, 1, 2 and 3 carry values 0, 1, 3 and 2, bit 2m+1 high
+    assert bits.tolist() == [0, 0, 1, 0, 1, 1, 0, 1]
+
+
+def test_pam4_bad_memory_refused():
+    with pytest.raises(ValueError):
+        float_mlse.pam4_viterbi(np.zeros(40), np.zeros((256, 2)), 3)
