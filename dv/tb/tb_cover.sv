@@ -62,6 +62,12 @@ module tb_cover
   logic               retrain;
   logic               restart;
   logic               retrain_kept;
+  mode_t              tap_mode;
+  logic               tap_near_start;
+  mode_t              mode_old;
+  mode_t              mode_next;
+  logic               mode_change;
+  logic               mode_restart;
 
   assign tap_valid      = tb_top.u_dut.u_egress.o_tap.valid;
   assign squelch        = tb_top.u_dut.u_egress.o_tap.tag.squelch;
@@ -77,6 +83,12 @@ module tb_cover
   assign retrain        = tb_top.u_dut.u_train.i_retrain;
   assign restart        = tb_top.u_dut.u_train.restart;
   assign retrain_kept   = tb_top.u_dut.u_train.retrain_kept;
+  assign tap_mode       = tb_top.u_dut.u_egress.o_tap.tag.mode;
+  assign tap_near_start = tb_top.u_dut.u_egress.o_tap.tag.tap_pos < SYMBOL_W'(L_MAX);
+  assign mode_old       = tb_top.u_dut.u_reconf.i_table_info.active_mode;
+  assign mode_next      = tb_top.u_dut.u_reconf.i_cfg.next_mode;
+  assign mode_change    = serve_l_change && mode_next != mode_old;
+  assign mode_restart   = tb_top.u_dut.u_train.i_mode_restart;
 
   // ===========================================================================
   // Squelch causes
@@ -123,26 +135,71 @@ module tb_cover
   // ===========================================================================
 
   c_l_2 :
-  cover property (@(posedge i_clk) live && tap_valid && tap_l == 3'd2);
+  cover property (@(posedge i_clk) live && tap_valid && tap_mode == MODE_NRZ && tap_l == 3'd2);
   c_l_3 :
-  cover property (@(posedge i_clk) live && tap_valid && tap_l == 3'd3);
+  cover property (@(posedge i_clk) live && tap_valid && tap_mode == MODE_NRZ && tap_l == 3'd3);
   c_l_4 :
-  cover property (@(posedge i_clk) live && tap_valid && tap_l == 3'd4);
+  cover property (@(posedge i_clk) live && tap_valid && tap_mode == MODE_NRZ && tap_l == 3'd4);
   c_l_5 :
-  cover property (@(posedge i_clk) live && tap_valid && tap_l == 3'd5);
+  cover property (@(posedge i_clk) live && tap_valid && tap_mode == MODE_NRZ && tap_l == 3'd5);
 
   c_l_change_3_4 :
-  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd3 && l_next == 3'd4);
+  cover property (@(posedge i_clk) live && serve_l_change && !mode_change && mode_old == MODE_NRZ
+      && l_old == 3'd3 && l_next == 3'd4);
   c_l_change_3_5 :
-  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd3 && l_next == 3'd5);
+  cover property (@(posedge i_clk) live && serve_l_change && !mode_change && mode_old == MODE_NRZ
+      && l_old == 3'd3 && l_next == 3'd5);
   c_l_change_4_3 :
-  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd4 && l_next == 3'd3);
+  cover property (@(posedge i_clk) live && serve_l_change && !mode_change && mode_old == MODE_NRZ
+      && l_old == 3'd4 && l_next == 3'd3);
   c_l_change_4_5 :
-  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd4 && l_next == 3'd5);
+  cover property (@(posedge i_clk) live && serve_l_change && !mode_change && mode_old == MODE_NRZ
+      && l_old == 3'd4 && l_next == 3'd5);
   c_l_change_5_3 :
-  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd5 && l_next == 3'd3);
+  cover property (@(posedge i_clk) live && serve_l_change && !mode_change && mode_old == MODE_NRZ
+      && l_old == 3'd5 && l_next == 3'd3);
   c_l_change_5_4 :
-  cover property (@(posedge i_clk) live && serve_l_change && l_old == 3'd5 && l_next == 3'd4);
+  cover property (@(posedge i_clk) live && serve_l_change && !mode_change && mode_old == MODE_NRZ
+      && l_old == 3'd5 && l_next == 3'd4);
+
+  // ===========================================================================
+  // PAM4 mode
+  // ===========================================================================
+
+  c_pam4_l_1 :
+  cover property (@(posedge i_clk) live && tap_valid && tap_mode == MODE_PAM4 && tap_l == 3'd1);
+  c_pam4_l_2 :
+  cover property (@(posedge i_clk) live && tap_valid && tap_mode == MODE_PAM4 && tap_l == 3'd2);
+
+  c_mode_change_nrz_pam4 :
+  cover property (@(posedge i_clk) live && mode_change && mode_next == MODE_PAM4);
+  c_mode_change_pam4_nrz :
+  cover property (@(posedge i_clk) live && mode_change && mode_next == MODE_NRZ);
+  c_pam4_l_change_2_1 :
+  cover property (@(posedge i_clk) live && serve_l_change && !mode_change && mode_old == MODE_PAM4
+      && l_old == 3'd2 && l_next == 3'd1);
+  c_pam4_l_change_1_2 :
+  cover property (@(posedge i_clk) live && serve_l_change && !mode_change && mode_old == MODE_PAM4
+      && l_old == 3'd1 && l_next == 3'd2);
+
+  // a PAM4 tap whose pattern reaches into the word before
+  c_pam4_tap_near_start :
+  cover property (@(posedge i_clk) live && tap_valid && tap_mode == MODE_PAM4 && tap_near_start);
+  c_pam4_tap_unused :
+  cover property (@(posedge i_clk) live && tap_valid && tap_mode == MODE_PAM4
+      && tb_top.u_dut.u_egress.o_tap.tag.tap_unused);
+
+  c_meet_mode_change_commit :
+  cover property (@(posedge i_clk) live && mode_change && tb_top.u_dut.u_reconf.want_commit);
+  c_meet_mode_change_staging :
+  cover property (@(posedge i_clk) live && mode_change && tb_top.u_dut.u_reconf.staging_r);
+
+  c_mode_restart_lock :
+  cover property (@(posedge i_clk) live && mode_restart && train_state == TRAIN_LOCK);
+  c_mode_restart_accumulate :
+  cover property (@(posedge i_clk) live && mode_restart && train_state == TRAIN_ACCUMULATE);
+  c_mode_restart_load :
+  cover property (@(posedge i_clk) live && mode_restart && train_state == TRAIN_LOAD);
 
   // ===========================================================================
   // Trainer
