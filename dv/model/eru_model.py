@@ -43,6 +43,18 @@ TRACK_FRACTION = 8
 TRACK_SCALE    = 1024   # Q1.6 sample to the tracker's Q1.16
 
 # =============================================================================
+# Modes
+# =============================================================================
+
+MODE_NRZ        = 0
+MODE_PAM4       = 1
+PAM4_L_MIN      = 1
+PAM4_L_MAX      = 1 if REDUCED else 2
+PAM4_SYMBOLS    = SYMBOLS // 2
+PATTERN_BITS    = L_MAX + 1
+MEMORY_RANGE    = {MODE_NRZ: (L_MIN, L_MAX), MODE_PAM4: (PAM4_L_MIN, PAM4_L_MAX)}
+
+# =============================================================================
 # Timing
 # =============================================================================
 
@@ -109,7 +121,9 @@ VERSION_MINOR = 0
 
 ID_VALUE      = 0x4552554D
 VERSION_VALUE = (VERSION_MAJOR << 16) | VERSION_MINOR
-CONFIG_VALUE  = SYMBOLS | (L_MAX << 8) | (BLOCKS << 12) | (LATENCY << 16)
+CONFIG_PAM4   = 24
+CONFIG_VALUE  = (SYMBOLS | (L_MAX << 8) | (BLOCKS << 12) | (LATENCY << 16)
+                 | (1 << CONFIG_PAM4))
 
 CTRL_ENABLE        = 0
 CTRL_TRACK_ENABLE  = 1
@@ -119,6 +133,7 @@ CTRL_RETRAIN       = 10
 CTRL_SNAPSHOT      = 11
 CTRL_STAGING_CLEAR = 12
 
+STATUS_MODE          = 7
 STATUS_BUSY          = 8
 STATUS_PEND_COMMIT   = 9
 STATUS_PEND_L_CHANGE = 10
@@ -142,6 +157,13 @@ IRQ_MON_LOCK_LOSS = 6
 IRQ_STAGING_LOST  = 7
 IRQ_TRACK_COMMIT  = 8
 IRQ_MASK          = 0x1FF
+
+INFO_L      = 4
+INFO_MODE   = 7
+INFO_BANK   = 8
+INFO_LOCKED = 9
+
+L_NEXT_MODE = 8
 
 TRAIN_STATUS_FAILED = 4
 TRAIN_STATUS_DONE   = 5
@@ -193,7 +215,8 @@ class Field:
 
 # RW registers other than CTRL and the interrupt registers
 FIELDS = {
-    ADDR_L_NEXT:        {"l": Field(0, 3, L_MAX, L_MIN, L_MAX)},
+    ADDR_L_NEXT:        {"l": Field(0, 3, L_MAX, 0, L_MAX),
+                         "mode": Field(L_NEXT_MODE, 2, MODE_NRZ, 0, MODE_PAM4)},
     ADDR_IN_CTRL:       {"polarity": Field(0, 1, 0), "phase": Field(1, 1, 0)},
     ADDR_IN_OFFSET:     {"offset": Field(0, 7, 0)},
     ADDR_IN_CLIP:       {"clip": Field(0, 6, 63)},
@@ -219,27 +242,67 @@ class ModelError(Exception):
 # =============================================================================
 
 
-def reset_table():
-    """Both entries REP_BASE + REP_STEP x (ones among b(k-1), b(k-2), b(k-3))."""
-    pattern = np.arange(PATTERNS)
-    ones = sum((pattern >> (DEFAULT_KEY_LSB + i)) & 1 for i in range(3))
-    entry = REP_BASE + REP_STEP * ones
-    return np.repeat(entry[:, None], PHASES, axis=1).astype(np.int64)
+def memory_legal(mode, memory):
+    """A mode and L pair that L_NEXT accepts, L in the mode's own symbols."""
+    if mode not in MEMORY_RANGE:
+        return False
+    low, high = MEMORY_RANGE[mode]
+    return low <= memory <= high
 
 
-def l_change_table(active, memory, memory_next):
-    """Shadow contents written by an L change from memory to memory_next."""
+def pattern_width(mode, memory):
+    """P of a bank or word: L+1 in NRZ, 2 L_p + 2 in PAM4."""
+    return 2 * memory + 2 if mode == MODE_PAM4 else memory + 1
+
+
+def trellis_memory(mode, memory):
+    return 2 * memory if mode == MODE_PAM4 else memory
+
+
+def gray(value):
+    return value ^ (value >> 1)
+
+
+def collapse_table(active, width, width_next):
+    """Collapse or expand of a table from pattern width P to P'; patterns
+    from 2^P' up keep their entries."""
     active = np.asarray(active, dtype=np.int64)
     result = active.copy()
-    used = 2 ** (memory_next + 1)
+    used = 2 ** width_next
     pattern = np.arange(used)
-    if memory_next < memory:
-        shift = memory - memory_next
+    if width_next < width:
+        shift = width - width_next
         total = sum(active[(pattern << shift) + part] for part in range(2 ** shift))
         result[:used] = (total + 2 ** (shift - 1)) >> shift
-    elif memory_next > memory:
-        result[:used] = active[pattern >> (memory_next - memory)]
+    elif width_next > width:
+        result[:used] = active[pattern >> (width_next - width)]
     return result
+
+
+def reset_table(mode=MODE_NRZ, memory=None):
+    """R(mode, L). Shorter tables are the longest table of the mode
+    collapsed phase by phase."""
+    pattern = np.arange(PATTERNS)
+    if mode == MODE_PAM4:
+        # x1 sees the centre of the newest symbol, x0 its boundary with the
+        # symbol before it
+        newest = gray((pattern >> (PATTERN_BITS - 2)) & 3)
+        previous = gray((pattern >> (PATTERN_BITS - 4)) & 3)
+        longest = np.stack((REP_BASE + REP_STEP // 2 * (newest + previous),
+                            REP_BASE + REP_STEP * newest), axis=1).astype(np.int64)
+    else:
+        ones = sum((pattern >> (DEFAULT_KEY_LSB + i)) & 1 for i in range(3))
+        entry = REP_BASE + REP_STEP * ones
+        longest = np.repeat(entry[:, None], PHASES, axis=1).astype(np.int64)
+    if memory is None:
+        return longest
+    return collapse_table(longest, PATTERN_BITS, pattern_width(mode, memory))
+
+
+def l_change_table(active, memory, memory_next, mode=MODE_NRZ):
+    """Shadow contents written by a same-mode L change from memory to
+    memory_next, both in the mode's own symbols."""
+    return collapse_table(active, pattern_width(mode, memory), pattern_width(mode, memory_next))
 
 
 def table_word(entry):
@@ -335,11 +398,18 @@ def acs_select(candidates, pm_w):
     return metric, choice
 
 
-def decode_blocks(metrics, memory, pm_w=PM_W):
+def decode_blocks(metrics, memory, pm_w=PM_W, pam4=False):
     """Decisions of blocks from their span metrics (B, 56, P), (B, 32).
 
     Forward step j covers span symbols 2j and 2j+1, backward step j covers
-    54-2j and 55-2j. pm_w None runs true-integer metrics."""
+    54-2j and 55-2j. pm_w None runs true-integer metrics. With pam4 set,
+    memory is the trellis L and metrics (B, 28, 2^(L+2)) hold one PAM4
+    symbol a step, whose metric is the whole branch metric."""
+    def branch_at(k):
+        if pam4:
+            return metrics[:, k // 2, :2 ** (memory + 2)]
+        return branch_metrics(metrics, k, memory)
+
     count = metrics.shape[0]
     states = 2 ** memory
     mask = None if pm_w is None else (1 << pm_w) - 1
@@ -356,13 +426,13 @@ def decode_blocks(metrics, memory, pm_w=PM_W):
     forward_choice = np.empty((count, STEPS, states), dtype=np.uint8)
     backward_choice = np.empty((count, STEPS, states), dtype=np.uint8)
     for step in range(STEPS):
-        branch = branch_metrics(metrics, 2 * step, memory)
+        branch = branch_at(2 * step)
         candidates = forward[:, forward_source] + branch[:, forward_window]
         if mask is not None:
             candidates &= mask
         forward, forward_choice[:, step] = acs_select(candidates, pm_w)
 
-        branch = branch_metrics(metrics, BLOCK_SPAN - 2 - 2 * step, memory)
+        branch = branch_at(BLOCK_SPAN - 2 - 2 * step)
         candidates = backward[:, backward_source] + branch[:, backward_window]
         if mask is not None:
             candidates &= mask
@@ -408,19 +478,30 @@ def _signed_array(value, width):
     return np.where(value >= (1 << (width - 1)), value - (1 << width), value)
 
 
-def decode_spans(spans, table, memory, bm_w=BM_W, pm_w=PM_W, chunk=512):
-    """Decisions (W, 128) of words from their spans (W, 152, 2), symbol -12
-    first, with one table (64, 2) at memory L."""
+def pam4_symbols(spans):
+    """PAM4 symbol samples (..., n/2, 2) from bit-position samples (..., n, 2):
+    the phase-0 samples of bit positions 2m and 2m+1."""
     spans = np.asarray(spans)
-    used = np.asarray(table)[:2 ** (memory + 1)]
+    return np.stack((spans[..., 0::2, 0], spans[..., 1::2, 0]), axis=-1)
+
+
+def decode_spans(spans, table, memory, bm_w=BM_W, pm_w=PM_W, chunk=512, mode=MODE_NRZ):
+    """Decisions (W, 128) of words from their spans (W, 152, 2), symbol -12
+    first, with one table (64, 2) at memory L of the mode, in its own
+    symbols. Spans are bit positions in both modes."""
+    spans = np.asarray(spans)
+    pam4 = mode == MODE_PAM4
+    used = np.asarray(table)[:2 ** pattern_width(mode, memory)]
+    step = 2 if pam4 else 1
     result = np.empty((spans.shape[0], SYMBOLS), dtype=np.uint8)
     for start in range(0, spans.shape[0], chunk):
         part = spans[start:start + chunk]
-        metrics = symbol_metrics(part, used, bm_w)
-        blocks = np.stack([metrics[:, BLOCK_SYMBOLS * b:BLOCK_SYMBOLS * b + BLOCK_SPAN]
-                           for b in range(BLOCKS)], axis=1)
-        blocks = blocks.reshape(-1, BLOCK_SPAN, blocks.shape[-1])
-        bits = decode_blocks(blocks, memory, pm_w)
+        metrics = symbol_metrics(pam4_symbols(part) if pam4 else part, used, bm_w)
+        first = BLOCK_SYMBOLS // step
+        span = BLOCK_SPAN // step
+        blocks = np.stack([metrics[:, first * b:first * b + span] for b in range(BLOCKS)], axis=1)
+        blocks = blocks.reshape(-1, span, blocks.shape[-1])
+        bits = decode_blocks(blocks, trellis_memory(mode, memory), pm_w, pam4)
         result[start:start + part.shape[0]] = bits.reshape(part.shape[0], SYMBOLS)
     return result
 
@@ -441,7 +522,7 @@ def word_spans(symbols, predecessor_present, successor_present):
 
 
 def decode_stream(codes, table, memory, bm_w=BM_W, pm_w=PM_W,
-                  polarity=0, offset=0, clip=63, phase=0):
+                  polarity=0, offset=0, clip=63, phase=0, mode=MODE_NRZ):
     """Decisions of a continuous stream of whole words of ADC codes, with
     every word released normally and the ends of the stream absent."""
     codes = np.asarray(codes)
@@ -462,7 +543,7 @@ def decode_stream(codes, table, memory, bm_w=BM_W, pm_w=PM_W,
     successor = present.copy()
     successor[-1] = False
     spans = word_spans(symbols, predecessor, successor)
-    return decode_spans(spans, table, memory, bm_w, pm_w).reshape(-1)
+    return decode_spans(spans, table, memory, bm_w, pm_w, mode=mode).reshape(-1)
 
 
 def bits_to_int(bits):
@@ -556,7 +637,7 @@ class Prbs31Checker:
 
 def window_pattern(current, previous, position):
     """Bits b(T) .. b(T-5) of a word, newest high. Negative positions come
-    from the word before it."""
+    from the word before it. A PAM4 tap passes its bit position 2T+1."""
     joined = (current << SYMBOLS) | previous
     return (joined >> (SYMBOLS + position - L_MAX)) & (PATTERNS - 1)
 
@@ -588,6 +669,7 @@ class Trainer:
         self.done = False
         self.count = 0
         self.lock_words = 0
+        self.mode = MODE_NRZ
 
     def _clear(self):
         self.sums[:] = 0
@@ -599,7 +681,8 @@ class Trainer:
         self.checker.restart()
         self.state = TRAIN_LOCK
 
-    def restart(self):
+    def restart(self, mode=MODE_NRZ):
+        self.mode = mode
         self._clear()
         self.failed = False
         self.done = False
@@ -644,10 +727,11 @@ class Trainer:
         return False
 
 
-def training_table(sums, counts, active, memory):
-    """Entries written by a training load at memory L."""
-    used = 2 ** (memory + 1)
-    group = 2 ** (L_MAX - memory)
+def training_table(sums, counts, active, memory, mode=MODE_NRZ):
+    """Entries written by a training load at memory L of the mode."""
+    width = pattern_width(mode, memory)
+    used = 2 ** width
+    group = 2 ** (PATTERN_BITS - width)
     total = np.asarray(sums, dtype=np.int64).reshape(used, group, PHASES).sum(axis=1)
     count = np.asarray(counts, dtype=np.int64).reshape(used, group).sum(axis=1)[:, None]
     entry = np.floor_divide(8 * total + count, 2 * np.maximum(count, 1))
@@ -782,9 +866,17 @@ class Bank:
     entries: np.ndarray
     epoch: int = 0
     memory: int = L_MAX
+    mode: int = MODE_NRZ
 
     def copy(self):
-        return Bank(self.entries.copy(), self.epoch, self.memory)
+        return Bank(self.entries.copy(), self.epoch, self.memory, self.mode)
+
+    @property
+    def width(self):
+        return pattern_width(self.mode, self.memory)
+
+    def info(self):
+        return self.epoch | self.memory << INFO_L | self.mode << INFO_MODE
 
 
 @dataclasses.dataclass
@@ -813,6 +905,15 @@ class Word:
     tap_used: bool = True
 
     @property
+    def mode(self):
+        return self.bank.mode
+
+    @property
+    def used_pattern(self):
+        """Decided tap pattern at the word's own mode and L (top P bits)."""
+        return self.pattern >> (PATTERN_BITS - self.bank.width)
+
+    @property
     def output_cycle(self):
         return None if self.release_cycle is None else self.release_cycle + RELEASE_TO_OUT
 
@@ -837,6 +938,12 @@ class Operation:
     copy: int
     memory: int
     new_entries: np.ndarray | None = None
+    mode: int = MODE_NRZ
+    old_mode: int = MODE_NRZ
+
+    @property
+    def mode_change(self):
+        return self.kind == "l_change" and self.mode != self.old_mode
 
 
 # =============================================================================
@@ -885,6 +992,7 @@ class Model:
         self.trainer = Trainer()
         self.trainer_cutoff = None
         self.retrain_kept = False
+        self.mode_restart_due = None
         self.tracker = Tracker(self.banks[1].entries)
         self.monitor = Monitor()
         self.retrain_due = set()
@@ -916,8 +1024,7 @@ class Model:
     # -------------------------------------------------------------------------
 
     def _status(self):
-        value = self.banks[self.active].epoch
-        value |= self.banks[self.active].memory << 4
+        value = self.banks[self.active].info()
         value |= int(self.locked) << STATUS_BUSY
         value |= int(self.pending["commit"]) << STATUS_PEND_COMMIT
         value |= int(self.pending["l_change"]) << STATUS_PEND_L_CHANGE
@@ -981,9 +1088,9 @@ class Model:
         if address in (ADDR_ACTIVE_INFO, ADDR_SHADOW_INFO):
             index = self.active if address == ADDR_ACTIVE_INFO else 1 - self.active
             bank = self.banks[index]
-            value = bank.epoch | (bank.memory << 4) | (index << 8)
+            value = bank.info() | (index << INFO_BANK)
             if address == ADDR_SHADOW_INFO:
-                value |= int(self.locked) << 9
+                value |= int(self.locked) << INFO_LOCKED
             return value, False
         return 0, True
 
@@ -1009,6 +1116,9 @@ class Model:
             return bool(data >> CTRL_COMMIT & 1) and self.staging_lost
         if address in (ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE):
             return False
+        if address == ADDR_L_NEXT:
+            fields = FIELDS[address]
+            return not memory_legal(fields["mode"].extract(data), fields["l"].extract(data))
         if address in FIELDS:
             return not all(field.legal(field.extract(data)) for field in FIELDS[address].values())
         return True
@@ -1131,18 +1241,29 @@ class Model:
         events = 0
         self.last_serve = cycle
         if kind in ("commit", "track"):
-            operation = Operation(kind, cycle, cycle, cycle + D_DRAIN + 1, active.memory)
+            operation = Operation(kind, cycle, cycle, cycle + D_DRAIN + 1, active.memory,
+                                  mode=active.mode, old_mode=active.mode)
         else:
+            mode = active.mode
             if kind == "l_change":
                 memory = self.fields["l"]
+                mode = self.fields["mode"]
                 swap = cycle + L_CHANGE_WRITES
-                new_entries = l_change_table(active.entries, active.memory, memory)
+                if mode == active.mode:
+                    new_entries = l_change_table(active.entries, active.memory, memory, mode)
+                else:
+                    new_entries = reset_table(mode, memory)
             else:
                 memory = active.memory
                 swap = cycle + LOAD_SWAP
                 new_entries = training_table(self.trainer.sums, self.trainer.counts,
-                                             active.entries, memory)
-            operation = Operation(kind, cycle, swap, swap + D_DRAIN + 1, memory, new_entries)
+                                             active.entries, memory, mode)
+            operation = Operation(kind, cycle, swap, swap + D_DRAIN + 1, memory, new_entries,
+                                  mode, active.mode)
+            if operation.mode_change:
+                # a pending host commit would set ACQUIRED on an untrained table
+                self.pending["commit"] = False
+                self.mode_restart_due = cycle + 1
             if self.staging:
                 self.staging_lost = True
                 self.pending["commit"] = False
@@ -1153,6 +1274,14 @@ class Model:
         self.operation = operation
         self.locked = True
         return events
+
+    def target_mode(self):
+        """Active mode, or the incoming mode from s+1 of a mode change to
+        its swap."""
+        operation = self.operation
+        if operation is not None and operation.mode_change and operation.serve < self.cycle:
+            return operation.mode
+        return self.banks[self.active].mode
 
     def _shadow_write(self, pattern, entry):
         self.banks[1 - self.active].entries[pattern] = entry
@@ -1182,8 +1311,11 @@ class Model:
             new = self.banks[self.active]
             new.epoch = (old.epoch + 1) % EPOCHS
             new.memory = operation.memory
+            new.mode = operation.mode
             if operation.kind in ("commit", "load"):
                 self.acquired = True
+            if operation.mode_change:
+                self.acquired = False
 
         # drain done, copy and unlock
         if cycle == operation.copy:
@@ -1208,7 +1340,7 @@ class Model:
         groups = {}
         for word in self.undecoded:
             word.squelch_causes = self._squelch_causes(word)
-            key = (word.bank.memory, word.bank.entries.tobytes())
+            key = (word.bank.mode, word.bank.memory, word.bank.entries.tobytes())
             groups.setdefault(key, (word.bank, []))[1].append(word)
         self.undecoded = []
         for bank, members in groups.values():
@@ -1219,7 +1351,8 @@ class Model:
                     spans[index, :HEAD] = word.predecessor.symbols[SYMBOLS - HEAD:]
                 if word.release_rule == "normal":
                     spans[index, HEAD + SYMBOLS:] = word.successor.symbols[:HEAD]
-            bits = decode_spans(spans, bank.entries, bank.memory, self.bm_w, self.pm_w)
+            bits = decode_spans(spans, bank.entries, bank.memory, self.bm_w, self.pm_w,
+                                mode=bank.mode)
             for word, row in zip(members, bits):
                 word.raw = bits_to_int(row)
                 word.data = 0 if word.squelch_causes else word.raw
@@ -1228,8 +1361,14 @@ class Model:
         """Word N on the decision port in cycle o(N)."""
         if word.raw is None:
             self._decode_released()
-        word.position = word.tap_index % SYMBOLS
-        word.samples = tuple(int(x) for x in word.symbols[word.position])
+        if word.bank.mode == MODE_PAM4:
+            # the pattern of PAM4 symbol T is read from its newer bit 2T+1
+            symbol = word.tap_index % PAM4_SYMBOLS
+            word.position = 2 * symbol + 1
+            word.samples = (int(word.symbols[2 * symbol, 0]), int(word.symbols[2 * symbol + 1, 0]))
+        else:
+            word.position = word.tap_index % SYMBOLS
+            word.samples = tuple(int(x) for x in word.symbols[word.position])
         word.pattern = window_pattern(word.raw, self.previous_raw, word.position)
         self.previous_raw = word.raw
 
@@ -1253,14 +1392,14 @@ class Model:
         applied."""
         if word.bank.epoch != self.banks[self.active].epoch or self.trainer.state != TRAIN_IDLE:
             return None
-        pattern = word.pattern >> (L_MAX - word.bank.memory)
+        pattern = word.used_pattern
         copy = self.tracker.offer(pattern, word.samples, self.fields["track_shift"])
         if self.locked or host_shadow_write or self.staging or serve is not None:
             return None
         return pattern, copy
 
     def _restart_trainer(self):
-        self.trainer.restart()
+        self.trainer.restart(self.target_mode())
         self.trainer_cutoff = self.cycle
         self.retrain_kept = False
         self.pending["load"] = False
@@ -1277,13 +1416,13 @@ class Model:
         trainer = self.trainer
         used = self.trainer_cutoff is None or word.output_cycle > self.trainer_cutoff
         if used and trainer.state in (TRAIN_LOCK, TRAIN_ACCUMULATE):
-            if trainer.word(word.raw, usable_for_training(word.squelch_causes), word.position,
-                            word.samples, self.fields):
+            usable = usable_for_training(word.squelch_causes) and word.mode == trainer.mode
+            if trainer.word(word.raw, usable, word.position, word.samples, self.fields):
                 events |= 1 << IRQ_TRAIN_FAIL
             if trainer.state == TRAIN_LOAD:
                 self.pending["load"] = True
 
-        pattern = word.pattern >> (L_MAX - word.bank.memory)
+        pattern = word.used_pattern
         saturation = 2 ** self.bm_w - 1
         metric = tap_metric(word.samples, word.bank.entries[pattern], saturation)
         if self.monitor.word(word.raw, bool(word.squelch_causes), metric, saturation, self.fields,
@@ -1372,8 +1511,16 @@ class Model:
         # end of cycle
         if serve is not None:
             events["set"] |= self._serve(serve)
-        if now in self.retrain_due:
-            self.retrain_due.discard(now)
+        # A mode change restarts a busy trainer in s+1, and a RETRAIN in the
+        # same cycle gives one restart, not two.
+        retrain = now in self.retrain_due
+        self.retrain_due.discard(now)
+        if now == self.mode_restart_due:
+            self.mode_restart_due = None
+            if self.trainer.state != TRAIN_IDLE:
+                self._restart_trainer()
+                retrain = False
+        if retrain:
             self._retrain()
         if now in self.snapshot_due:
             self.snapshot_due.discard(now)

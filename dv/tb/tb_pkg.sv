@@ -25,14 +25,16 @@ package tb_pkg;
   localparam longint COMMIT_CYCLES = 38;
   localparam longint L_CHANGE_CYCLES = 54;
   localparam int L_RESET = 3;
-  localparam logic [31:0] CONFIG_VALUE = {8'd0, 8'd37, 4'd1, 4'd3, 8'd32};
+  localparam int PAM4_L_HIGH = 1;
+  localparam logic [31:0] CONFIG_VALUE = {7'd0, 1'b1, 8'd37, 4'd1, 4'd3, 8'd32};
 `else
   localparam longint LATENCY_CONTINUOUS = 41;
   localparam longint HOLD_LIMIT = 23;
   localparam longint COMMIT_CYCLES = 42;
   localparam longint L_CHANGE_CYCLES = 106;
   localparam int L_RESET = 5;
-  localparam logic [31:0] CONFIG_VALUE = {8'd0, 8'd41, 4'd4, 4'd5, 8'd128};
+  localparam int PAM4_L_HIGH = 2;
+  localparam logic [31:0] CONFIG_VALUE = {7'd0, 1'b1, 8'd41, 4'd4, 4'd5, 8'd128};
 `endif
 
   typedef logic [DATA_W-1:0] adc_data_t;
@@ -189,6 +191,13 @@ package tb_pkg;
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
   localparam logic [15:0] VERSION_MINOR = 16'd0;
 
+  // Mode fields of Section 14.7
+  localparam int L_NEXT_MODE_POSITION = 8;
+  localparam int MODE_FIELD_BIT = 7;
+  localparam int PAM4_L_LOW = 1;
+  localparam int NRZ_L_LOW = 2;
+  localparam data_t L_NEXT_MASK = 32'h0000_0307;
+
   localparam data_t STATUS_RESET = data_t'(L_RESET) << 4;
   localparam data_t ACTIVE_INFO_RESET = data_t'(L_RESET) << 4;
   localparam data_t SHADOW_INFO_RESET = 32'h0000_0100 | data_t'(L_RESET) << 4;
@@ -201,7 +210,7 @@ package tb_pkg;
     specs.push_back('{"CONFIG", ADDR_CONFIG, ACCESS_RO, CONFIG_VALUE, 32'h0});
     specs.push_back('{"CTRL", ADDR_CTRL, ACCESS_CTRL, 32'h0, CTRL_RW_MASK});
     specs.push_back('{"STATUS", ADDR_STATUS, ACCESS_RO, STATUS_RESET, 32'h0});
-    specs.push_back('{"L_NEXT", ADDR_L_NEXT, ACCESS_RW, data_t'(L_RESET), 32'h0000_0007});
+    specs.push_back('{"L_NEXT", ADDR_L_NEXT, ACCESS_RW, data_t'(L_RESET), L_NEXT_MASK});
     specs.push_back('{"IN_CTRL", ADDR_IN_CTRL, ACCESS_RW, 32'd0, 32'h0000_0003});
     specs.push_back('{"IN_OFFSET", ADDR_IN_OFFSET, ACCESS_RW, 32'd0, 32'h0000_007F});
     specs.push_back('{"IN_CLIP", ADDR_IN_CLIP, ACCESS_RW, 32'd63, 32'h0000_003F});
@@ -239,10 +248,17 @@ package tb_pkg;
     return 0;
   endfunction
 
+  // Mode and L pairs that L_NEXT takes, L in the mode's own symbols
+  function automatic bit l_next_allowed(int mode, int l);
+    if (mode == 0) return l >= NRZ_L_LOW && l <= L_RESET;
+    if (mode == 1) return l >= PAM4_L_LOW && l <= PAM4_L_HIGH;
+    return 0;
+  endfunction
+
   // Field ranges of Section 11.3; a write outside them is refused whole.
   function automatic bit write_in_range(addr_t addr, data_t data);
     case (addr)
-      ADDR_L_NEXT:        return data[2:0] >= 2 && int'(data[2:0]) <= L_RESET;
+      ADDR_L_NEXT:        return l_next_allowed(int'(data[9:8]), int'(data[2:0]));
       ADDR_LOS_HOLDOFF:   return data[6:0] <= 64;
       ADDR_TRAIN_COUNT:   return data[18:0] >= 1 && data[18:0] <= 262144;
       ADDR_TRAIN_LOCK:    return data[7:0] != 0;
@@ -261,6 +277,49 @@ package tb_pkg;
     rep_t value;
     // -192 plus 128 for each one among b(k-1), b(k-2) and b(k-3)
     value = rep_t'(-192 + 128 * (pattern[L_MAX-1] + pattern[L_MAX-2] + pattern[L_MAX-3]));
+    return '{value, value};
+  endfunction
+
+  // Reset table R(mode, L) of Section 14.3 by its closed forms. Patterns
+  // from 2^P up keep the longest table's entry.
+  function automatic int ones(int value, int low, int high);
+    int count;
+    count = 0;
+    for (int i = low; i <= high; i++) count += (value >> i) & 1;
+    return count;
+  endfunction
+
+  function automatic int gray_level(int value);
+    return (value & 3) ^ ((value & 3) >> 1);
+  endfunction
+
+  // PAM4 entry keyed by the newest symbol, bits top..top-1, and the one
+  // before it. Phase 0 sits on their boundary and phase 1 on the newest.
+  function automatic entry_t pam4_entry(int pattern, int top);
+    entry_t entry;
+    int     newest;
+    int     previous;
+    newest   = gray_level(pattern >> (top - 1));
+    previous = gray_level(pattern >> (top - 3));
+    entry[0] = rep_t'(-192 + 64 * (newest + previous));
+    entry[1] = rep_t'(-192 + 128 * newest);
+    return entry;
+  endfunction
+
+  function automatic entry_t mode_reset_entry(bit pam4, int l, int pattern);
+    rep_t value;
+    int   width;
+    width = pam4 ? 2 * l + 2 : l + 1;
+    if (pattern >= (1 << width)) begin
+      if (pam4) return pam4_entry(pattern, L_MAX);
+      else return reset_entry(pattern);
+    end else if (pam4) begin
+      return pam4_entry(pattern, width - 1);
+    end else if (l == 2) begin
+      value = rep_t'(-128 + 128 * ones(pattern, 0, 1));
+    end else begin
+      value = rep_t'(-192 + 128 * ones(pattern, l - 3, l - 1));
+    end
     return '{value, value};
   endfunction
 

@@ -4,6 +4,8 @@
 
 class tb_regs extends tb_base;
 
+  bit active_pam4_model = 1'b0;
+
   function new(virtual tb_if bus, string test_name = "regs");
     super.new(bus, test_name);
   endfunction
@@ -16,7 +18,11 @@ class tb_regs extends tb_base;
     data_t value;
     value = rng_next();
     case (addr)
-      ADDR_L_NEXT:        value[2:0] = 3'(2 + rng_below(L_RESET - 1));
+      ADDR_L_NEXT: begin
+        value[9:8] = 2'(rng_below(2));
+        value[2:0] = value[8] ? 3'(PAM4_L_LOW + rng_below(PAM4_L_HIGH - PAM4_L_LOW + 1)) :
+            3'(NRZ_L_LOW + rng_below(L_RESET - NRZ_L_LOW + 1));
+      end
       ADDR_LOS_HOLDOFF:   value[6:0] = 7'(rng_below(65));
       ADDR_TRAIN_COUNT:   value[18:0] = 19'(1 + rng_below(262144));
       ADDR_TRAIN_LOCK:    value[7:0] = 8'(1 + rng_below(255));
@@ -157,7 +163,12 @@ class tb_regs extends tb_base;
         '{ADDR_L_NEXT, 32'd6, 1},
         '{ADDR_L_NEXT, 32'd7, 1},
         '{ADDR_L_NEXT, 32'd2, 0},
-        '{ADDR_L_NEXT, 32'hFFFF_FFFD, L_RESET < 5},
+        '{ADDR_L_NEXT, 32'hFFFF_FFFD, 1},
+        '{ADDR_L_NEXT, 32'hFFFF_FCFD, L_RESET < 5},
+        '{ADDR_L_NEXT, 32'hFFFF_FDF9, 0},
+        '{ADDR_L_NEXT, 32'h0000_0101, 0},
+        '{ADDR_L_NEXT, 32'h0000_0100, 1},
+        '{ADDR_L_NEXT, 32'h0000_0105, 1},
         '{ADDR_LOS_HOLDOFF, 32'd65, 1},
         '{ADDR_LOS_HOLDOFF, 32'd127, 1},
         '{ADDR_LOS_HOLDOFF, 32'd64, 0},
@@ -197,6 +208,39 @@ class tb_regs extends tb_base;
     end
   endtask
 
+  // Every mode and L pair, each written over a different allowed pair so
+  // that a refused write which is taken anyway shows in the read back.
+  task check_l_next_pairs();
+    data_t allowed[$];
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int l = 0; l < 8; l++) begin
+        if (l_next_allowed(mode, l)) allowed.push_back(data_t'(mode << L_NEXT_MODE_POSITION | l));
+      end
+    end
+    if (allowed.size() != L_RESET - NRZ_L_LOW + 1 + PAM4_L_HIGH - PAM4_L_LOW + 1) begin
+      $fatal(1, "testbench lists %0d allowed L_NEXT pairs", allowed.size());
+    end
+    for (int mode = 0; mode < 4; mode++) begin
+      for (int l = 0; l < 8; l++) begin
+        data_t value;
+        data_t setup_value;
+        string what;
+        value = (rng_next() & ~L_NEXT_MASK) | data_t'(mode << L_NEXT_MODE_POSITION | l);
+        do
+        setup_value = allowed[rng_below(allowed.size())];
+        while (setup_value == (value & L_NEXT_MASK));
+        what = $sformatf("L_NEXT mode %0d L %0d", mode, l);
+        if (model_refuses(1'b1, ADDR_L_NEXT, value, 4'b1111) == l_next_allowed(mode, l)) begin
+          $fatal(1, "testbench L_NEXT rule disagrees on %s", what);
+        end
+        write_model(ADDR_L_NEXT, setup_value, 4'b1111, {what, " setup"});
+        write_model(ADDR_L_NEXT, value, 4'b1111, what);
+        read_model(ADDR_L_NEXT, what);
+      end
+    end
+    write_model(ADDR_L_NEXT, data_t'(L_RESET), 4'b1111, "L_NEXT restore");
+  endtask
+
   task check_random_rw(input int rounds);
     repeat (rounds) begin
       foreach (specs[i]) begin
@@ -223,6 +267,112 @@ class tb_regs extends tb_base;
     end
     write_model(ADDR_CTRL, 32'h0000_1003, 4'b1111, "CTRL STAGING_CLEAR");
     read_model(ADDR_CTRL, "CTRL write-pulse bit");
+  endtask
+
+  // ===========================================================================
+  // Mode fields
+  // ===========================================================================
+
+  // Active and shadow tables against R(mode, L), both phases.
+  task check_mode_tables(bit pam4, int l, string what);
+    for (int p = 0; p < PATTERNS; p++) begin
+      data_t expected;
+      expected = table_word(mode_reset_entry(pam4, l, p));
+      read_expect(ADDR_ACTIVE_TABLE + addr_t'(4 * p), expected, 1'b0, $sformatf(
+                  "%s ACTIVE_TABLE[%0d]", what, p));
+      read_expect(ADDR_SHADOW_TABLE + addr_t'(4 * p), expected, 1'b0, $sformatf(
+                  "%s SHADOW_TABLE[%0d]", what, p));
+    end
+  endtask
+
+  // Writes L_NEXT and CTRL.L_CHANGE (with COMMIT when asked), then reads
+  // STATUS back to back until BUSY reads 0. The swap is PATTERNS cycles after
+  // the serve cycle and the unlock the L change's bound after it. A mode change
+  // clears ACQUIRED at its swap and cancels the commit, so no PEND bit and no
+  // second operation may show.
+  task mode_change(bit pam4, int l, bit with_commit, string what);
+    data_t  rdata;
+    bit     error;
+    longint serve;
+    longint access_cycle;
+    int     new_epoch;
+    bit     swapped;
+    bit     changes_mode;
+    data_t  expected;
+    changes_mode = pam4 != active_pam4_model;
+    new_epoch = (active_epoch_model + 1) % 16;
+    write_model(ADDR_L_NEXT, data_t'(int'(pam4) << L_NEXT_MODE_POSITION | l), 4'b1111, what);
+    write_model(ADDR_CTRL, reg_model[ADDR_CTRL] | 32'h0000_0200 | (with_commit ? 32'h0000_0100 : 0),
+                4'b1111, what);
+    serve = apb_done_cycle + 1;
+    epoch_changes.push_back('{serve + PATTERNS + 1, new_epoch});
+    do begin
+      apb_read(ADDR_STATUS, rdata, error);
+      access_cycle = apb_done_cycle;
+      swapped = access_cycle > serve + PATTERNS;
+      expected = status_model();
+      expected[STATUS_BUSY] = access_cycle < serve + L_CHANGE_CYCLES;
+      expected[MODE_FIELD_BIT] = active_pam4_model;
+      if (swapped) begin
+        expected[3:0] = 4'(new_epoch);
+        expected[6:4] = 3'(l);
+        expected[MODE_FIELD_BIT] = pam4;
+        if (changes_mode) expected[STATUS_ACQUIRED] = 1'b0;
+      end
+      if (error || rdata != expected) begin
+        fail($sformatf(
+             "%s: STATUS %08h in cycle %0d, serve cycle %0d, expected %08h",
+             what,
+             rdata,
+             access_cycle,
+             serve,
+             expected
+             ));
+      end
+    end while (access_cycle < serve + L_CHANGE_CYCLES);
+    repeat (4) read_expect(ADDR_STATUS, expected, 1'b0, {what, " after the unlock"});
+
+    active_pam4_model = pam4;
+    active_l_model = l;
+    active_epoch_model = new_epoch;
+    bank_model = !bank_model;
+    shadow_l_model = l_t'(l);
+    shadow_epoch_model = epoch_t'(new_epoch);
+    if (changes_mode) acquired_model = 1'b0;
+    irq_model[IRQ_L_CHANGE_DONE] = 1'b1;
+    read_expect(ADDR_ACTIVE_INFO, model_read(ADDR_ACTIVE_INFO) | data_t'(pam4) << MODE_FIELD_BIT,
+                1'b0, {what, " ACTIVE_INFO"});
+    read_expect(ADDR_SHADOW_INFO, model_read(ADDR_SHADOW_INFO) | data_t'(pam4) << MODE_FIELD_BIT,
+                1'b0, {what, " SHADOW_INFO"});
+    read_expect(ADDR_IRQ_STATUS, data_t'(irq_model), 1'b0, {what, " IRQ_STATUS"});
+    read_expect(ADDR_L_NEXT, data_t'(int'(pam4) << L_NEXT_MODE_POSITION | l), 1'b0, {what, " L_NEXT"
+                });
+    check_mode_tables(pam4, l, what);
+  endtask
+
+  // NRZ to PAM4 with a commit in the same write, a PAM4 L change, then back
+  // to NRZ at the reset L. Runs with ENABLE low, so no word carries a tag.
+  task check_mode_fields();
+    longint serve;
+    write_model(ADDR_CTRL, reg_model[ADDR_CTRL] | 32'h0000_0100, 4'b1111,
+                "commit before mode change");
+    serve = apb_done_cycle + 1;
+    poll(ADDR_STATUS, 32'h0000_0100, 32'h0000_0000, int'(COMMIT_CYCLES),
+         "commit before mode change");
+    epoch_changes.push_back('{serve + 1, (active_epoch_model + 1) % 16});
+    active_epoch_model = (active_epoch_model + 1) % 16;
+    bank_model = !bank_model;
+    shadow_epoch_model = epoch_t'(active_epoch_model);
+    acquired_model = 1'b1;
+    irq_model[IRQ_COMMIT_DONE] = 1'b1;
+    read_model(ADDR_STATUS, "commit before mode change");
+
+    mode_change(1'b1, PAM4_L_HIGH, 1'b1, "NRZ to PAM4 with COMMIT");
+    mode_change(1'b1, PAM4_L_LOW, 1'b0, "PAM4 L change");
+    mode_change(1'b0, L_RESET, 1'b0, "PAM4 to NRZ");
+    write_model(ADDR_IRQ_STATUS, 32'h0000_0003, 4'b1111, "W1C operation events");
+    write_model(ADDR_L_NEXT, data_t'(L_RESET), 4'b1111, "L_NEXT restore");
+    check_all("after mode changes");
   endtask
 
   // ===========================================================================
@@ -344,6 +494,8 @@ class tb_regs extends tb_base;
     check_unmapped();
     check_strobes();
     check_ranges();
+    check_l_next_pairs();
+    check_mode_fields();
     check_random_rw(12);
     check_ctrl();
     check_all("after CTRL writes");

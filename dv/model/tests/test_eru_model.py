@@ -564,7 +564,7 @@ def test_reads_and_reserved_bits():
         case.read(address)
     case.read(0x00C, error=True)
     case.read(0x016, error=True)
-    case.write(m.ADDR_L_NEXT, 0xFFFFFFF3)
+    case.write(m.ADDR_L_NEXT, 0xFFFFFCF3)
     case.read(m.ADDR_L_NEXT)
     case.write(m.ADDR_IN_OFFSET, 0xFFFFFF80 | 0x7B)
     case.read(m.ADDR_IN_OFFSET)
@@ -574,7 +574,7 @@ def test_reads_and_reserved_bits():
     case.read(m.ADDR_CTRL)
     case.finish(None)
     reads = [t.read_data for t in case.model.transfers if not t.write]
-    assert reads == [0x4552554D, 0x00010000, 0x00294580, 0x50, 0x150, 262144, 8,
+    assert reads == [0x4552554D, 0x00010000, 0x01294580, 0x50, 0x150, 262144, 8,
                      0, 0, 3, 0x7B, 0x1FF, 1]
     assert case.model.fields["offset"] == -5
 

@@ -38,7 +38,7 @@ def test_reduced_sizes_follow_the_sizes_section():
     # 32 symbols, one block, L_MAX 3, HEAD 8, 12 steps, 16 patterns, LATENCY 37,
     # HOLD_MAX 27, release to output 33, D_DRAIN 36, bounds 38, 54 and 242
     assert sizes.split() == ["32", "64", "1", "3", "8", "12", "16", "37", "27", "33", "36",
-                             "38", "54", "242", hex(32 | 3 << 8 | 1 << 12 | 37 << 16), "3"]
+                             "38", "54", "242", hex(32 | 3 << 8 | 1 << 12 | 37 << 16 | 1 << 24), "3"]
     # reset table keyed by pattern bits 2 to 0
     expected = [-192 + 128 * bin(pattern & 7).count("1") for pattern in range(16)]
     assert [int(value) for value in table.split()] == expected
@@ -77,3 +77,43 @@ def test_shipped_sizes_without_the_switch(value):
     result = subprocess.run([sys.executable, "-c", code], capture_output=True, text=True,
                             env=environment, timeout=600)
     assert result.stdout.split() == ["128", "23", "37", "40"]
+
+
+PAM4 = """
+import sys
+sys.path.insert(0, {model!r})
+import numpy as np
+import eru_model as m
+print(m.PAM4_L_MAX, m.PAM4_SYMBOLS, m.memory_legal(1, 1), m.memory_legal(1, 2),
+      m.memory_legal(0, 3), m.memory_legal(0, 4))
+print(" ".join(str(int(v)) for v in m.reset_table(1, 1).reshape(-1)))
+
+# noiseless PAM4 at L_p = 1 through a channel with one symbol of postcursor
+rng = np.random.default_rng(4)
+bits = rng.integers(0, 2, size=6 * m.SYMBOLS)
+level = m.gray(2 * bits[1::2] + bits[0::2])
+amplitude = np.array([-36, -12, 12, 36])[level]
+value = amplitude + np.concatenate(([0], amplitude[:-1] // 4))
+samples = np.repeat(value, 4)
+codes = (samples + 64).astype(np.uint8)
+pattern = np.arange(16)
+entry = 4 * (np.array([-36, -12, 12, 36])[m.gray(pattern >> 2)]
+             + np.array([-36, -12, 12, 36])[m.gray(pattern & 3)] // 4)
+table = np.repeat(entry[:, None], 2, axis=1)
+print(int(np.count_nonzero(m.decode_stream(codes, table, 1, mode=1) != bits)))
+"""
+
+
+def test_reduced_pam4_mode():
+    limits, table, errors = run_reduced(PAM4.format(model=str(MODEL)))
+    # PAM4_L_MAX 1, tap modulo 16, L_NEXT takes PAM4 at L_p 1 and NRZ up to 3
+    assert limits.split() == ["1", "16", "True", "False", "True", "False"]
+    # R(PAM4, 1) is the longest PAM4 table here, keyed by the Gray levels of
+    # pattern bits 3:2 (newest symbol) and 1:0 (the symbol before it)
+    gray = [0, 1, 3, 2]
+    expected = []
+    for q in range(16):
+        newest, previous = gray[q >> 2 & 3], gray[q & 3]
+        expected += [-192 + 64 * (newest + previous), -192 + 128 * newest]
+    assert [int(v) for v in table.split()] == expected
+    assert errors == "0"
