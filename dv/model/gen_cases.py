@@ -6,6 +6,7 @@
 import argparse
 import collections
 import copy
+import importlib
 import itertools
 import os
 import pathlib
@@ -29,7 +30,11 @@ IDLE_LINE = "1 0 0 - -"
 DATA_DIGITS = m.SAMPLES * m.SAMPLE_W // 4
 WORD_DIGITS = m.SYMBOLS // 4
 TRAIN_SYMBOLS = 2 ** 15
-CYCLE_BUDGET = 60000
+# The NRZ cases keep their 60,000 cycles. The PAM4 line cases and the
+# mode-change cases add 20,000 each, because every mode change is followed by
+# a training load of 822 cycles even at a short TRAIN_COUNT.
+CYCLE_BUDGET = 100000
+CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes")
 
 TrainStatus = collections.namedtuple("TrainStatus", "state failed done count")
 
@@ -2104,6 +2109,14 @@ def generate(folder, reduced=False):
     builders += [lambda f, p=position: hold_tap_case(f, p) for position in range(m.L_MAX + 1)]
     builders += [disable_hold_case, reenable_hold_case]
     builders += cases_cover.BUILDERS
+    for name in CASE_MODULES:
+        try:
+            module = importlib.import_module(name)
+        except ModuleNotFoundError as error:
+            if error.name != name:
+                raise
+            raise SystemExit(f"case module {name} not found") from error
+        builders += module.BUILDERS
     return write_cases(folder, builders)
 
 
