@@ -485,36 +485,43 @@ module tb_reconf;
     return quotient;
   endfunction
 
-  // Reset tables: the longest table of each mode keyed by three NRZ bits or
-  // by the Gray level of the middle PAM4 symbol, and shorter ones collapsed
-  // from it.
-  function automatic int longest_value(input int mode, input int pattern);
+  // Reset tables: the longest table of each mode keyed by three NRZ bits, or
+  // by the Gray levels of the newest PAM4 symbol and the one before it, and
+  // shorter ones collapsed from it phase by phase.
+  function automatic int longest_value(input int mode, input int pattern, input int phase);
     int key;
+    int newest;
+    int previous;
     if (mode == PAM4) begin
-      key = (pattern >> (2 * PAM4_LONGEST - 2)) % 4;
-      return -192 + 128 * (key ^ (key >> 1));
+      newest   = (pattern >> (2 * PAM4_LONGEST)) % 4;
+      previous = (pattern >> (2 * PAM4_LONGEST - 2)) % 4;
+      newest   = newest ^ (newest >> 1);
+      previous = previous ^ (previous >> 1);
+      if (phase == 0) return -192 + 64 * (newest + previous);
+      return -192 + 128 * newest;
     end
     key = 0;
     for (int i = L_MAX - 3; i < L_MAX; i++) key += (pattern >> i) & 1;
     return -192 + 128 * key;
   endfunction
 
-  function automatic int reset_value(input int mode, input int l, input int pattern);
+  function automatic int reset_value(input int mode, input int l, input int pattern,
+                                     input int phase);
     int width;
     int d;
     int sum;
     width = width_of(mode, l);
     d = width_of(mode, (mode == PAM4) ? PAM4_LONGEST : L_MAX) - width;
-    if (pattern >= (1 << width) || d == 0) return longest_value(mode, pattern);
+    if (pattern >= (1 << width) || d == 0) return longest_value(mode, pattern, phase);
     sum = 0;
-    for (int j = 0; j < (1 << d); j++) sum += longest_value(mode, pattern * (1 << d) + j);
+    for (int j = 0; j < (1 << d); j++) sum += longest_value(mode, pattern * (1 << d) + j, phase);
     return floor_div(sum + (1 << (d - 1)), 1 << d);
   endfunction
 
   function automatic entry_t reset_pair(input int mode, input int l, input int pattern);
     entry_t entry;
     for (int phase = 0; phase < PHASES; phase++)
-    entry[phase] = rep_t'(reset_value(mode, l, pattern));
+    entry[phase] = rep_t'(reset_value(mode, l, pattern, phase));
     return entry;
   endfunction
 
@@ -529,23 +536,46 @@ module tb_reconf;
     return value ^ (value >> 1);
   endfunction
 
-  // The closed forms of the shipped build's reset tables, below 2^P
+  // PAM4 closed form of Section 14.3 keyed at bits i+1..i and i-1..i-2
+  function automatic int pam4_form(input int q, input int i, input int phase);
+    if (phase == 0) return -192 + 64 * (gray_of((q >> i) % 4) + gray_of((q >> (i - 2)) % 4));
+    return -192 + 128 * gray_of((q >> i) % 4);
+  endfunction
+
+  // The closed forms of the reset tables below 2^P, and the longest
+  // table's own entries above it
   task automatic check_reset_forms();
-    int expected;
-    if (SYMBOLS != 128) return;
+    int levels[4] = '{-192, -64, 192, 64};
     /*verilator unroll_disable*/
     for (int q = 0; q < PATTERNS; q++) begin
-      check(reset_value(NRZ, 5, q) == -192 + 128 * ones_in(q, 2, 4), "R(NRZ, 5) form");
-      if (q < 32) check(reset_value(NRZ, 4, q) == -192 + 128 * ones_in(q, 1, 3), "R(NRZ, 4) form");
-      if (q < 16) check(reset_value(NRZ, 3, q) == -192 + 128 * ones_in(q, 0, 2), "R(NRZ, 3) form");
-      if (q < 8) check(reset_value(NRZ, 2, q) == -128 + 128 * ones_in(q, 0, 1), "R(NRZ, 2) form");
-      expected = -192 + 128 * gray_of((q >> 2) % 4);
-      check(reset_value(PAM4, 2, q) == expected, "R(PAM4, 2) form");
-      if (q < 16) check(reset_value(PAM4, 1, q) == -192 + 128 * gray_of(q % 4), "R(PAM4, 1) form");
-      else check(reset_value(PAM4, 1, q) == expected, "R(PAM4, 1) upper entries");
+      for (int phase = 0; phase < PHASES; phase++) begin
+        if (SYMBOLS == 128) begin
+          check(reset_value(NRZ, 5, q, phase) == -192 + 128 * ones_in(q, 2, 4), "R(NRZ, 5) form");
+          if (q < 32)
+            check(reset_value(NRZ, 4, q, phase) == -192 + 128 * ones_in(q, 1, 3), "R(NRZ, 4) form");
+          check(reset_value(PAM4, 2, q, phase) == pam4_form(q, 4, phase), "R(PAM4, 2) form");
+          if (q >= 16)
+            check(reset_value(PAM4, 1, q, phase) == pam4_form(q, 4, phase),
+                  "R(PAM4, 1) upper entries");
+        end
+        if (q < 16)
+          check(reset_value(NRZ, 3, q, phase) == -192 + 128 * ones_in(q, 0, 2), "R(NRZ, 3) form");
+        if (q < 8)
+          check(reset_value(NRZ, 2, q, phase) == -128 + 128 * ones_in(q, 0, 1), "R(NRZ, 2) form");
+        if (q < 16)
+          check(reset_value(PAM4, 1, q, phase) == pam4_form(q, 2, phase), "R(PAM4, 1) form");
+      end
     end
-    check(reset_value(PAM4, 2, 4) == -64 && reset_value(PAM4, 2, 8) == 192 && reset_value(
-          PAM4, 2, 12) == 64, "R(PAM4, 2) levels of symbol values 1, 2 and 3");
+
+    // Symbol values 0, 1, 2 and 3 of the newest symbol give levels -192,
+    // -64, +192 and +64, and phase 0 is the mean with the symbol before it.
+    for (int value = 0; value < 4; value++) begin
+      check(reset_value(PAM4, PAM4_LONGEST, value << (2 * PAM4_LONGEST), 1) == levels[value],
+            "PAM4 newest-symbol levels");
+    end
+    check(reset_value(PAM4, PAM4_LONGEST, 3 << (2 * PAM4_LONGEST) | 2 << (2 * PAM4_LONGEST - 2), 0
+          ) == 128 && reset_value(PAM4, PAM4_LONGEST, 1 << (2 * PAM4_LONGEST), 0) == -128,
+          "PAM4 boundary levels");
   endtask
 
   task automatic model_reset();
