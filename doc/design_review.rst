@@ -13,9 +13,12 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan added cases C1 to C3, the
 acquisition study of the channel model added C4, and a review of the known
-issues of the first complete design added C5 to C7. The following table
-gives each finding with its severity, its fix and the test or run that covers
-it.
+issues of the first complete design added C5 to C7. The PAM4 mode was
+reviewed in the same way before its design work, against the requirements
+and the released interface specification, and gave P1 to P6. The PAM4
+channel model's check of the reset key added P7. The following
+table gives each finding with its severity, its fix and the test or run that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -217,3 +220,96 @@ it.
        word's own later bits either costs more words than it saves or
        rejects good locks at 15 km with dirty noise.
      - double-lock study (``make acquire``)
+   * - P1
+     - PAM4 at L_p = 2 runs the trellis of L = 4, whose NRZ rules count 32
+       patterns. A training load then merges bins 2 and 3 into entry 1 and
+       never trains entries 32 to 63, and an L_p change from 2 to 1
+       collapses only patterns 0 to 7.
+     - high
+     - Every rule that counts patterns uses the pattern width P, L+1 in NRZ
+       and 2 L_p + 2 in PAM4 (interface Sections 7.3, 8.3 and 14.1), and
+       tags and banks carry the mode beside L.
+     - top-level cases ``pam4_l_steps`` and ``mode_live_nrz_pam4`` (L_p 2, 1,
+       2 with tracking, tables read back), training loads at L_p = 2 and 1
+       (``pam4_train_cold_12km``, ``mode_retrain_pam4_l1``), the reconf unit
+       test's collapse and expand by P and the train unit test's merge at
+       P = 4 and 6 (``make test``)
+   * - P2
+     - One CTRL write sets L_CHANGE (NRZ to PAM4) and RETRAIN. The trainer
+       locks and fills on NRZ words still in flight, and its load, served
+       after the swap, writes NRZ averages into the PAM4 table and sets
+       ACQUIRED.
+     - high
+     - The sequencer holds a target mode from the serve of a mode change, a
+       run takes it at its start, words of another mode are unusable, and
+       a mode change served while the trainer is not idle restarts it in
+       the new mode and withdraws a waiting load request (interface
+       Section 14.6).
+     - top-level cases ``mode_retrain_with_change``,
+       ``mode_retrain_during``, ``mode_at_retrain_start``,
+       ``mode_in_lock``, ``mode_in_accumulate`` and ``mode_load_pending``,
+       the train unit test (``make test``), and the restart pulse of the
+       bound proof (``reconf``, ``make formal``)
+   * - P3
+     - A mode change into NRZ at L = 2 writes the raw L = 5 reset table,
+       whose entries 0 to 7 are then keyed on the newest bit alone. About
+       25 % of raw decisions are wrong and the PRBS lock times out. PAM4 at
+       L_p = 1 has the same fault.
+     - high
+     - A reset table exists for every mode and L, the longest table of the
+       mode collapsed by the L change rule, and a mode change writes the one
+       of its target (interface Sections 14.3 and 14.5).
+     - top-level cases ``mode_retrain_nrz_l2`` and ``mode_retrain_pam4_l1``,
+       each a mode change followed by a retrain that locks and loads, and
+       the reconf unit test's writes of all six reset tables
+       (``make test``)
+   * - P4
+     - The idle symbol unit of a PAM4 step keeps its last metric under its
+       clock gate, so the pair sum needs a select in the stage with 1 ps of
+       estimated slack, and a stage added for it changes every depth
+       figure.
+     - high
+     - The window places the PAM4 samples on the even bit position, the low
+       unit's pattern select takes w mod 2^P, and the high unit's square
+       registers are cleared for PAM4 words rather than gated (interface
+       Section 14.2).
+     - synthesis of the BMU step alone, +9 ps at 2,572 ps
+       (``make synth-unit-eru_bmu_step``), the bmu unit test with PAM4
+       words after NRZ words and the reverse, and the latency of 41 cycles
+       on every word of the PAM4 replay cases (``make test``). The
+       whole-path timing of the design with the PAM4 mode is not yet run.
+   * - P5
+     - COMMIT and L_CHANGE in one write, or a COMMIT waiting behind a
+       drain, is served after the mode change and sets ACQUIRED on the
+       untrained reset table, so PAM4 words leave unsquelched.
+     - medium
+     - A mode change cancels a pending host commit and clears ACQUIRED at
+       its swap (interface Section 14.5).
+     - top-level cases ``mode_commit_with_change`` and
+       ``mode_commit_behind_drain``, the reconf unit test (COMMIT in the
+       serve cycle and after it) (``make test``), and the mode properties of
+       the bound proof (``reconf``, ``make formal``)
+   * - P6
+     - After a hold-limit release the NRZ rule marks the tap unused for
+       T < 5, which for a PAM4 tap could be read as T < 5, 2T < 5 or T < 2.
+     - low
+     - The tap is unused when its pattern reaches into the previous word,
+       which in PAM4 is T < 2 (interface Section 14.4).
+     - top-level cases ``pam4_hold_tap_0``, ``pam4_hold_tap_1`` and
+       ``pam4_hold_tap_2`` with tracking on, and the edge unit test
+       (``make test``)
+   * - P7
+     - The PAM4 symbol is sampled at its leading boundary and its centre, as
+       NRZ is. A reset table keyed on one symbol with equal entries in both
+       phases models the boundary sample as one level although it sees two
+       symbols, so 16 % to 19 % of the raw decisions are wrong and the PRBS
+       lock from R(PAM4, 2) fails in up to nine of ten starts at 15 km.
+     - high
+     - The PAM4 reset table gives the phase-1 entry the level of the newest
+       symbol and the phase-0 entry the mean of the levels of the newest and
+       the previous symbol (interface Section 14.3). The raw decisions then
+       have 0.6 % to 4 % bit errors and lock in every start.
+     - the lock of raw decisions from R(PAM4, 2) and R(PAM4, 1) at both
+       fiber lengths and three noise levels in the model tests, and the
+       top-level cases ``pam4_train_cold_12km``, ``pam4_train_cold_15km``
+       and ``mode_retrain_pam4_l1`` (``make test``)

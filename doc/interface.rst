@@ -322,7 +322,7 @@ Section 5.1, when r(N) >= w + 3).
 The shadow is *locked* from the end of cycle s to the unlock. STATUS.BUSY
 reads 1 while it is locked. After the swap the old bank is still read by words
 released earlier. The sequencer therefore waits D_DRAIN = 40 cycles from the
-swap cycle, copies the active bank (entries, epoch and L) into the shadow at
+swap cycle, copies the active bank (entries, epoch, mode and L) into the shadow at
 the end of cycle swap + D_DRAIN + 1, and unlocks. The following table gives the
 operations and their bounds, counted from s to the first cycle in which BUSY
 reads 0.
@@ -690,8 +690,9 @@ edge at which ``i_rst_n`` was low:
 - ``o_pready``, ``o_dec_valid`` and ``o_irq`` are low, and ``o_prdata`` and
   ``o_pslverr`` are 0;
 - no word is accepted;
-- every register returns to its reset value, both banks hold the reset table
-  with epoch 0 and L = 5, and words in flight are discarded and never output.
+- every register returns to its reset value, both banks hold the NRZ reset
+  table with epoch 0, the NRZ mode and L = L_MAX, and words in flight are
+  discarded and never output.
 
 The first rising edge with ``i_rst_n`` high ends reset. An APB setup phase may
 start in the next cycle, and its access phase completes with no wait and sees
@@ -758,8 +759,8 @@ Offset   Name                Access  Description
 0x080    MON_SQUELCHED       RO      squelched words
 0x090    IRQ_STATUS          W1C     interrupt events
 0x094    IRQ_ENABLE          RW      interrupt enables
-0x0A0    ACTIVE_INFO         RO      active bank index, epoch and L
-0x0A4    SHADOW_INFO         RO      shadow bank index, epoch, L and lock
+0x0A0    ACTIVE_INFO         RO      active bank index, epoch, mode and L
+0x0A4    SHADOW_INFO         RO      shadow bank index, epoch, mode, L and lock
 0x400    ACTIVE_TABLE[64]    RO      active entries, pattern p at 0x400+4p
 0x500    SHADOW_TABLE[64]    RW      shadow entries, pattern p at 0x500+4p
 =======  ==================  ======  =======================================
@@ -893,8 +894,8 @@ patterns, 32 symbols a word, LATENCY = 37, HOLD_MAX = 27, D_DRAIN = 36 and
 bounds of 38 (commit), 54 (L change) and 242 (training load). Reset leaves
 L = 3, the reset table is keyed by pattern bits 2 to 0, and L_NEXT accepts 2
 and 3 in NRZ. PAM4_L_MAX is 1, so the PAM4 mode runs at L_p = 1 only, its
-reset table is keyed by pattern bits 1 and 0, and its tap position runs
-modulo 16. The following table gives the
+reset table is keyed by pattern bits 3 to 0, its tap position runs modulo
+16, and a PAM4 tap after a hold-limit release is unused at T = 0 only. The following table gives the
 shipped sizes.
 
 ============  =====  =======================================================
@@ -963,7 +964,10 @@ The two samples of PAM4 symbol m are x0, the phase-0 sample of bit position
 2m, and x1, the phase-0 sample of bit position 2m+1, both after the phase
 mapping of Section 4.1. With IN_CTRL.PHASE = 0 they are corrected samples 4m
 and 4m+2, and with PHASE = 1 samples 4m-1 and 4m+1. The phase-1 samples of a
-PAM4 word are not used.
+PAM4 word are not used. With the sampling of the NRZ mode, in which sample
+2k lies on the leading boundary of bit period k and sample 2k+1 at its
+centre, x0 lies on the boundary between PAM4 symbols m-1 and m and x1 at
+the centre of symbol m.
 
 The trellis of a PAM4 word runs at L = 2 L_p over the same bit positions and
 steps as Section 4.4, so step j covers bit positions k = 2m and k+1 of one
@@ -982,24 +986,30 @@ words give the head and tail as in Section 4.2.
 14.3 Reset tables
 -----------------
 
-A reset table R(mode, L) exists for every mode and L. Both entries of a
-pattern are equal, and every entry is a constant of the design.
+A reset table R(mode, L) exists for every mode and L, and every entry is a
+constant of the design.
 
 The longest tables are R(NRZ, 5), which is the reset table of Section 3.4,
-and R(PAM4, 2), whose entry of pattern p is -192 + 128 g, with g the Gray
-level of Section 14.1 of the symbol value v = (p >> 2) mod 4. That symbol is
-m-1, bits b(2m-1) and b(2m-2) of the pattern, so the values 0, 1, 2 and 3 of
-those bits give -192, -64, +192 and +64. Centring the key on the middle
-symbol puts one PAM4 symbol of precursor and one of postcursor ISI inside the
-model, as the NRZ key does, and the raw decisions then pass the PRBS lock of
-Section 8.2 from this table.
+and R(PAM4, 2). Let g(m) and g(m-1) be the Gray levels of Section 14.1 of the
+newest symbol of pattern p, bits b(2m+1) and b(2m), and of the symbol before
+it, bits b(2m-1) and b(2m-2). The phase-1 entry of p is -192 + 128 g(m), the
+level of the symbol whose centre x1 samples, and the phase-0 entry is
+-192 + 64 (g(m) + g(m-1)), the mean of the two levels whose boundary x0
+samples. The symbol bit values 0, 1, 2 and 3 give the levels -192, -64, +192
+and +64. The raw decisions from R(PAM4, 2) and R(PAM4, 1) then have 0.6 % to
+4 % bit errors at the shipped fiber lengths and pass the PRBS lock of
+Section 8.2 with the reset TRAIN_LOCK. A key of one symbol with equal
+entries, as the NRZ table has, leaves 16 % to 19 % of the bits wrong, because
+the boundary sample sees two symbols, and often fails to lock.
 
 A shorter table is the longest table of its mode collapsed by the rule of
-Section 7.3. With P the width of the shorter table and d the longest width
-less P (6 - P), entry q for q < 2^P is floor((sum + 2^(d-1)) / 2^d) over the
-longest entries q 2^d to q 2^d + 2^d - 1, and every entry from 2^P up is the
-longest table's own entry. The following table gives the result for q < 2^P,
-where n(q, i..j) counts the ones among bits i to j of q.
+Section 7.3, phase by phase. With P the width of the shorter table and d the
+longest width less P (6 - P), entry q for q < 2^P is
+floor((sum + 2^(d-1)) / 2^d) over the longest entries q 2^d to
+q 2^d + 2^d - 1, and every entry from 2^P up is the longest table's own
+entry. The following table gives the result for q < 2^P, where n(q, i..j)
+counts the ones among bits i to j of q and g(q, i) is the Gray level of bits
+i+1 and i of q. NRZ entries are the same in both phases.
 
 ==============  ==============================================================
 Table           Entry q, q < 2^P
@@ -1008,8 +1018,10 @@ R(NRZ, 5)       -192 + 128 n(q, 2..4)
 R(NRZ, 4)       -192 + 128 n(q, 1..3)
 R(NRZ, 3)       -192 + 128 n(q, 0..2)
 R(NRZ, 2)       -128 + 128 n(q, 0..1)
-R(PAM4, 2)      -192 + 128 g((q >> 2) mod 4)
-R(PAM4, 1)      -192 + 128 g(q mod 4)
+R(PAM4, 2)      phase 0: -192 + 64 (g(q, 4) + g(q, 2)),
+                phase 1: -192 + 128 g(q, 4)
+R(PAM4, 1)      phase 0: -192 + 64 (g(q, 2) + g(q, 0)),
+                phase 1: -192 + 128 g(q, 2)
 ==============  ==============================================================
 
 Reset loads R(NRZ, 5) into both banks. A mode change into NRZ at L = 2
@@ -1026,7 +1038,8 @@ high, where a negative position names a decision of the word output before
 word N. Its decided pattern at the word's L_p is the top P bits of that value.
 
 When the word output before word N was released at the hold limit and
-T(N) < 2, the tap of a PAM4 word is *unused*, with the effects of Section 8.1.
+2T(N) + 1 < L_MAX, which is T(N) < 2, the pattern reaches into that word and
+the tap of a PAM4 word is *unused*, with the effects of Section 8.1.
 
 The trainer's predicted pattern, its 64 bins and its merge, the tracker's
 update and the monitor's tap metric take this tap as they take the NRZ tap,
