@@ -156,23 +156,20 @@ module eru_egress
 
   // Tap pattern against the decisions, newest bit at the tap position and
   // negative positions from the word before, in both modes
-  logic tap_pattern_matches;
+  pattern_t tap_pattern_expected;
 
   always_comb begin
     int position;
-    tap_pattern_matches = 1'b1;
     for (int age = 0; age <= L_MAX; age++) begin
       position = int'(o_tap.tag.tap_pos) - age;
-      if (position >= 0) begin
-        if (o_tap.pattern[L_MAX-age] != o_tap.decisions[position]) tap_pattern_matches = 1'b0;
-      end else if (o_tap.pattern[L_MAX-age] != o_tap.previous[L_MAX+position]) begin
-        tap_pattern_matches = 1'b0;
-      end
+      tap_pattern_expected[L_MAX-age] = (position >= 0) ? o_tap.decisions[position]
+          : o_tap.previous[L_MAX+position];
     end
   end
 
   a_tap_pattern :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap.valid |-> tap_pattern_matches);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tap.valid |-> o_tap.pattern == tap_pattern_expected);
 
   // A PAM4 tap ends on the high bit of its symbol
   a_pam4_tap_odd :

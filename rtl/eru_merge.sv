@@ -247,15 +247,11 @@ module eru_merge
   ));
 
   // The splice reads the L of the word whose sums it compared
-  property p_tag_kept;
-    word_tag_t tag;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_tag.valid,
-    tag = i_tag
-    ) |-> ##(MERGE_LAT) o_tag == tag;
-  endproperty
-
   a_tag_kept :
-  assert property (p_tag_kept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tag.valid |-> ##(MERGE_LAT) o_tag == $past(
+      i_tag, MERGE_LAT
+  ));
 
 `endif
 

@@ -263,15 +263,11 @@ module eru_trellis
 
   // A word leaves with the tag it came with, so its mode and L hold in every
   // stage it passes.
-  property p_tag_kept;
-    word_tag_t tag;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_tag.valid,
-    tag = i_tag
-    ) |-> ##(TRELLIS_LAT) o_tag == tag;
-  endproperty
-
   a_tag_kept :
-  assert property (p_tag_kept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tag.valid |-> ##(TRELLIS_LAT) o_tag == $past(
+      i_tag, TRELLIS_LAT
+  ));
 
   for (genvar j = 0; j < STEPS; j++) begin : g_check
     // Every step of a word reads the bank, epoch, mode and L of that word

@@ -224,8 +224,8 @@ module eru_window
 
   // Expected tap of a word by its mode and release number
   function automatic logic [SYMBOL_W-1:0] tap_of(mode_t mode, seq_t seq);
-    if (mode == MODE_PAM4) return SYMBOL_W'(2 * (int'(seq) % (SYMBOLS / 2)) + 1);
-    return SYMBOL_W'(int'(seq) % SYMBOLS);
+    return (mode == MODE_PAM4) ? SYMBOL_W'(2 * (int'(seq) % (SYMBOLS / 2)) + 1)
+        : SYMBOL_W'(int'(seq) % SYMBOLS);
   endfunction
 
   symbol_samples_t expected_samples;
