@@ -192,9 +192,12 @@ TEST_REQUIRED  = model top_cases top_build $(addprefix top_,$(TOP_DIRECTED)) $(a
 
 test-all: test-top test-units test-model test-sva
 
-test-model:
+# The model tests check the case files that the testbench replays, so they
+# wait for the generator.
+test-model: top-cases
 	@mkdir -p $(STATUS_DIR)
-	@rc=0; $(LOW_PRIORITY) $(PYTHON) -m pytest -q dv/model/tests > $(STATUS_DIR)/model.log 2>&1 || rc=$$?; \
+	@rc=0; ERU_CASE_DIR=$(abspath $(CASE_DIR)) $(LOW_PRIORITY) $(PYTHON) -m pytest -q dv/model/tests \
+	  > $(STATUS_DIR)/model.log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL pytest exit $$rc"; fi > $(STATUS_DIR)/model.status; \
 	  tail -n 1 $(STATUS_DIR)/model.log
 

@@ -2,6 +2,7 @@
 # test_eru_model.py : hand-worked checks of the reference model
 # =============================================================================
 
+import os
 import pathlib
 import sys
 
@@ -627,8 +628,16 @@ def test_case_files_round_trip(tmp_path):
         == [(t.read_data, t.error) for t in written if not t.write]
 
 
+# The test target gives the folder that its testbench replays, so that these
+# checks read the same files and the cases are generated once.
 @pytest.fixture(scope="module")
 def generated(tmp_path_factory):
+    given = os.environ.get("ERU_CASE_DIR")
+    if given:
+        folder = pathlib.Path(given)
+        if not (folder / "tests.txt").is_file():
+            pytest.fail(f"ERU_CASE_DIR {given} holds no generated cases")
+        return folder
     folder = tmp_path_factory.mktemp("cases")
     g.generate(folder)
     return folder
