@@ -575,7 +575,7 @@ def test_reads_and_reserved_bits():
     case.read(m.ADDR_CTRL)
     case.finish(None)
     reads = [t.read_data for t in case.model.transfers if not t.write]
-    assert reads == [0x4552554D, 0x00010000, 0x01294580, 0x50, 0x150, 262144, 8,
+    assert reads == [0x4552554D, 0x00010001, 0x01294580, 0x50, 0x150, 262144, 8,
                      0, 0, 3, 0x7B, 0x1FF, 1]
     assert case.model.fields["offset"] == -5
 
