@@ -185,6 +185,7 @@ array set port_kind {
     i_epochs            register
     i_valid             register
     i_bank              register
+    i_mode              register
     i_l                 register
     i_samples           register
     o_bm                acs_add
@@ -238,6 +239,8 @@ array set port_kind {
     o_table_ctrl        table_write
     o_status            register_read
     o_serve             gate
+    o_target_mode       gate
+    o_mode_restart      gate
     o_events            gate
   }
   eru_train {
@@ -249,6 +252,8 @@ array set port_kind {
     i_banks             register
     i_load_grant        gate
     i_load_done         gate
+    i_target_mode       table_ctrl
+    i_mode_restart      register
     o_load_request      gate
     o_table_write       write_request
     o_status            register_read
