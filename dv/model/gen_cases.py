@@ -35,6 +35,7 @@ TRAIN_SYMBOLS = 2 ** 15
 # a training load of 822 cycles even at a short TRAIN_COUNT.
 CYCLE_BUDGET = 100000
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes")
+REDUCED_MODULE = "cases_pam4_reduced"
 
 TrainStatus = collections.namedtuple("TrainStatus", "state failed done count")
 
@@ -2078,7 +2079,7 @@ def generate(folder, reduced=False):
     if reduced != m.REDUCED:
         raise SystemExit("the model was imported at the other build's sizes")
     if reduced:
-        return write_cases(folder, [reduced_case])
+        return write_cases(folder, [reduced_case] + importlib.import_module(REDUCED_MODULE).BUILDERS)
     builders = []
     seed = 1000
     for length_km in LENGTHS:
@@ -2153,7 +2154,7 @@ def write_cases(folder, builders):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write top-level test cases.")
     parser.add_argument("folder", help="output folder")
-    parser.add_argument("--reduced", action="store_true", help="reduced build's sizes and case")
+    parser.add_argument("--reduced", action="store_true", help="reduced build's sizes and cases")
     args = parser.parse_args(argv)
     generate(args.folder, args.reduced)
     return 0
