@@ -510,20 +510,50 @@ mutants-draw:
 # =============================================================================
 
 .PHONY: ber acquire track-ber
+# Fixed-point against float MLSE BER, the threshold and float MLSE table and
+# the alignment study, in each mode. Every study runs even after one fails,
+# and the target then fails.
+BER_MODES ?= nrz pam4
+BER_DIR   := $(BUILD)/ber
+
 ber:
-	$(PYTHON) dv/model/ber_fixed.py
-	$(PYTHON) dv/model/ber_float.py
-	$(PYTHON) dv/model/alignment.py --memories 3,5
+	@test -n "$(strip $(BER_MODES))" || { echo "ber: no mode given"; exit 1; }
+	@rm -rf $(BER_DIR) && mkdir -p $(BER_DIR)
+	@rc=0; for mode in $(BER_MODES); do for study in ber_fixed ber_float alignment; do \
+	  echo "ber: $$study --mode $$mode"; \
+	  $(PYTHON) dv/model/$$study.py --mode $$mode 2>&1 | tee $(BER_DIR)/$${study}_$$mode.log \
+	    || { echo "ber: $$study --mode $$mode FAILED"; rc=1; }; \
+	done; done; exit $$rc
 
-# Trainer lock time from the reset table, both lengths and noise levels, and
-# the false locks of seeds with bit errors
+# Trainer lock time from the reset tables of each mode, both lengths and
+# noise levels, and the false locks of seeds with bit errors. Every study
+# runs even after one fails, and the target then fails.
+ACQUIRE_MODES ?= nrz pam4
+ACQUIRE_DIR   := $(BUILD)/acquire
+
 acquire:
-	$(PYTHON) dv/model/acquisition.py
-	$(PYTHON) dv/model/double_lock.py
+	@test -n "$(strip $(ACQUIRE_MODES))" || { echo "acquire: no mode given"; exit 1; }
+	@rm -rf $(ACQUIRE_DIR) && mkdir -p $(ACQUIRE_DIR)
+	@rc=0; for mode in $(ACQUIRE_MODES); do for study in acquisition double_lock; do \
+	  echo "acquire: $$study --mode $$mode"; \
+	  $(PYTHON) dv/model/$$study.py --mode $$mode 2>&1 | tee $(ACQUIRE_DIR)/$${study}_$$mode.log \
+	    || { echo "acquire: $$study --mode $$mode FAILED"; rc=1; }; \
+	done; done; exit $$rc
 
-# Error rate under PMD drift of three periods, frozen, tracked and instant tables
+# Error rate under PMD drift of three periods, frozen, tracked and instant
+# tables, in each mode. Both modes run even after one fails, and the target
+# then fails.
+TRACK_MODES ?= nrz pam4
+TRACK_DIR   := $(BUILD)/track-ber
+
 track-ber:
-	$(PYTHON) dv/model/tracking_ber.py
+	@test -n "$(strip $(TRACK_MODES))" || { echo "track-ber: no mode given"; exit 1; }
+	@rm -rf $(TRACK_DIR) && mkdir -p $(TRACK_DIR)
+	@rc=0; for mode in $(TRACK_MODES); do \
+	  echo "track-ber: tracking_ber --mode $$mode"; \
+	  $(PYTHON) dv/model/tracking_ber.py --mode $$mode 2>&1 | tee $(TRACK_DIR)/tracking_ber_$$mode.log \
+	    || { echo "track-ber: tracking_ber --mode $$mode FAILED"; rc=1; }; \
+	done; exit $$rc
 
 # =============================================================================
 # SVA in the second simulator

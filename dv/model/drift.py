@@ -15,6 +15,7 @@ import scipy.fft
 
 import channel
 import eru_model as m
+import float_mlse
 import learn_table
 
 PROBE_SYMBOLS = 2048    # record of the single-bit and impulse probes
@@ -327,3 +328,119 @@ def track(table, patterns, samples, shift, interval, memory=m.L_MAX, used=None):
                 tables.append(np.array(copy, dtype=np.int64) >> m.TRACK_FRACTION)
     shadow = np.array(copy, dtype=np.int64) >> m.TRACK_FRACTION
     return TrackedRun(np.array(first_word), tables, applied, shadow)
+
+
+# =============================================================================
+# PAM4 line
+# =============================================================================
+#
+# Drift periods and positions stay in bit periods, two to a PAM4 symbol, as in
+# the channel model. The PAM4 field is the NRZ bit response weighted by each
+# bit's share of its symbol's amplitude, so the tap channel probed on the NRZ
+# line serves both.
+
+PAM4_DELAY = DELAY // channel.PAM4_BITS     # decision symbol m is line symbol m + 1
+
+
+@dataclasses.dataclass
+class Pam4Drift(Drift):
+    """The same drift on the PAM4 line."""
+
+    def config(self, first_symbol=0):
+        return dataclasses.replace(super().config(first_symbol), mode="pam4")
+
+    def frozen(self, symbol):
+        return dataclasses.replace(super().frozen(symbol), mode="pam4")
+
+
+def pam4_weights(bits):
+    """Weight of every bit of an even record on the NRZ bit field, 0 for the
+    space and 1 for the mark: its symbol's amplitude over the NRZ swing."""
+    space = 10.0 ** (-channel.EXTINCTION_RATIO_DB / 20.0)
+    amplitude = np.sqrt(channel.pam4_power(channel.pam4_levels(bits)))
+    return np.repeat((amplitude - space) / (1.0 - space), channel.PAM4_BITS)
+
+
+def pam4_tap_samples(taps, bits, first_bits, dgd_ps, gamma, chunk=2 ** 14):
+    """Analog x0 and x1 (n, 2) of the PAM4 symbols that start at the given
+    bits, the phase-0 samples of both bit positions. dgd_ps and gamma hold
+    the state at each of the two (n, 2)."""
+    first_bits = np.asarray(first_bits, dtype=np.int64)
+    if (first_bits % channel.PAM4_BITS).any():
+        raise ValueError("a PAM4 symbol starts on an even bit")
+    dgd_ps = np.asarray(dgd_ps, dtype=np.float64).reshape(-1, channel.PAM4_BITS)
+    gamma = np.asarray(gamma, dtype=np.float64).reshape(-1, channel.PAM4_BITS)
+    result = np.empty((len(first_bits), channel.PAM4_BITS))
+    for start in range(0, len(first_bits), chunk):
+        part = slice(start, start + chunk)
+        positions = first_bits[part, None] + np.arange(channel.PAM4_BITS)
+
+        # weights of the bits that reach this chunk, whole symbols only
+        low = (positions.min() + taps.bit_low) // channel.PAM4_BITS * channel.PAM4_BITS
+        high = positions.max() + taps.bit_high + 1
+        high += (high - low) % channel.PAM4_BITS
+        if low < 0 or high > len(bits):
+            raise ValueError("tap symbols too close to the ends of the bit record")
+        weights = pam4_weights(bits[low:high])
+
+        analog = taps.samples(weights, (positions - low).reshape(-1), dgd_ps[part].reshape(-1),
+                              gamma[part].reshape(-1))
+        result[part] = analog[:, 0].reshape(-1, channel.PAM4_BITS)
+    return result
+
+
+@functools.lru_cache(maxsize=1)
+def pam4_noise_correlation():
+    """Correlation of the filtered noise at x0 and x1 of a PAM4 symbol, one
+    bit period apart."""
+    n_fine = PROBE_SYMBOLS * channel.FINE_SAMPLES
+    gain = np.abs(channel.electrical_response(n_fine)) ** 2
+    autocorrelation = scipy.fft.irfft(gain, n=n_fine)
+    return float(autocorrelation[channel.FINE_SAMPLES] / autocorrelation[0])
+
+
+def pam4_tap_noise(count, sigma, rng):
+    """Filtered noise at x0 and x1 of count far-apart PAM4 symbols."""
+    rho = pam4_noise_correlation()
+    white = rng.standard_normal((count, 2))
+    return sigma * np.stack([white[:, 0], rho * white[:, 0] + math.sqrt(1.0 - rho * rho) * white[:, 1]],
+                            axis=1)
+
+
+def pam4_tap_patterns(bits, first_bits):
+    """Decided pattern of each PAM4 tap symbol when every decision is right.
+    The tap's decisions b(2T+1) down to b(2T-4) are the line bits two later,
+    so the NRZ pattern of the symbol's second bit is the same six bits."""
+    return tap_patterns(bits, np.asarray(first_bits, dtype=np.int64) + 1)
+
+
+def pam4_window_codes(bits, first, count, drift, converter, rng, drift_symbol):
+    """ADC codes (2 count) of bits first..first+count-1 of the bit record
+    from the full PAM4 channel model, the first at the given drift symbol."""
+    total, guard = channel.record_layout(count, "pam4")
+    if (first - guard) % channel.PAM4_BITS:
+        raise ValueError("a PAM4 window starts on an even bit")
+    if first - guard < 0 or first - guard + total > len(bits):
+        raise ValueError("window too close to the ends of the bit record")
+    extended = bits[first - guard:first - guard + total]
+    config = dataclasses.replace(drift.config(drift_symbol), mode="pam4")
+    clean = channel.noiseless_samples(extended, count, config)
+    noise = channel.unit_noise_samples(total, count, rng)
+    return converter(clean + channel.noise_sigma(config.snr_db) * noise)
+
+
+def pam4_instant_table(count, config, converter, seed, memory=m.PAM4_L_MAX):
+    """Table at L_p learned with known bits from a PAM4 channel held in one
+    state, x0 and x1 averaged per pattern at one symbol of delay."""
+    config = dataclasses.replace(config, mode="pam4")
+    bits, codes = frozen_codes(count, config, converter, seed)
+    pairs = float_mlse.pam4_pairs(codes.astype(np.int64) - channel.ADC_MID)
+    pattern = float_mlse.pam4_pattern_indices(bits, memory, PAM4_DELAY, len(pairs))
+    keep = pattern >= 0
+    used = 2 ** m.pattern_width(m.MODE_PAM4, memory)
+    counts = np.bincount(pattern[keep], minlength=used)
+    sums = np.stack([np.bincount(pattern[keep], weights=pairs[keep, phase], minlength=used)
+                     for phase in range(m.PHASES)], axis=1).round().astype(np.int64)
+    full = m.reset_table(m.MODE_PAM4, memory)
+    full[:used] = learn_table.table_entries(sums, counts, full[:used])
+    return full

@@ -88,3 +88,54 @@ def learn_table(bits, codes, memory, delay, default, symbols=None):
     sums, counts = pattern_sums(bits, codes, memory, delay, symbols)
     default = np.broadcast_to(np.asarray(default, dtype=np.int64), sums.shape)
     return table_entries(sums, counts, default)
+
+
+# =============================================================================
+# PAM4
+# =============================================================================
+
+PAM4_SAMPLES = 4
+
+
+def pam4_pattern_indices(bits, memory, delay, n_symbols):
+    """Pattern of every PAM4 symbol m < n_symbols at memory L_p and delay d
+    in PAM4 symbols.
+
+    The pattern is the 2 L_p + 2 bits t(2m+2d+1) down to t(2m+2d-2L_p),
+    newest bit high, which is the bit pattern at memory 2 L_p + 1 and delay
+    2d + 1 taken at bit 2m. Symbols whose pattern runs outside the known
+    bits get -1."""
+    if not 0 <= delay <= memory:
+        raise ValueError("delay must lie in 0..L_p")
+    return pattern_indices(bits, 2 * memory + 1, 2 * delay + 1, 2 * n_symbols)[0::2]
+
+
+def pam4_pattern_sums(bits, codes, memory, delay, symbols=None):
+    """Per PAM4 pattern and phase, the sum of signed x0 (sample 4m) and x1
+    (sample 4m+2) and the count, over the PAM4 symbols selected by a slice
+    or index array."""
+    codes = np.asarray(codes)
+    n_symbols = len(codes) // PAM4_SAMPLES
+    quads = codes[:n_symbols * PAM4_SAMPLES].astype(np.int64).reshape(n_symbols, PAM4_SAMPLES)
+    pairs = quads[:, 0::2] - ADC_MID
+    pattern = pam4_pattern_indices(bits, memory, delay, n_symbols)
+    if symbols is not None:
+        pattern = pattern[symbols]
+        pairs = pairs[symbols]
+    keep = pattern >= 0
+    pattern = pattern[keep]
+    pairs = pairs[keep]
+    size = 4 ** (memory + 1)
+    counts = np.bincount(pattern, minlength=size)
+    sums = np.stack([np.bincount(pattern, weights=pairs[:, phase], minlength=size)
+                     for phase in range(PHASES)], axis=1)
+    return sums.round().astype(np.int64), counts.astype(np.int64)
+
+
+def learn_pam4_table(bits, codes, memory, delay, default, symbols=None):
+    """Hardware-format PAM4 table (4^(L_p+1) patterns x 2 phases, signed
+    Q1.8) from known line bits and ADC codes at memory L_p and delay d, in
+    PAM4 symbols."""
+    sums, counts = pam4_pattern_sums(bits, codes, memory, delay, symbols)
+    default = np.broadcast_to(np.asarray(default, dtype=np.int64), sums.shape)
+    return table_entries(sums, counts, default)

@@ -5,6 +5,7 @@
 
 import argparse
 import dataclasses
+import functools
 import math
 import multiprocessing
 import os
@@ -39,6 +40,48 @@ SWEEP_SHIFTS    = (4, 5, 6, 7, 8, 9)
 SWEEP_INTERVALS = (64, 256, 1024, 4096)
 CHECK_PERIOD    = 2 ** 20
 HELD_SYMBOLS    = 2 ** 24
+PAM4_MEMORY     = 2
+TAP_CHECK_BITS  = 6000
+TAP_CHECK_DRIFT = 2 ** 13
+TAP_TOLERANCE   = 1e-3      # of the eye, the model tests' bound on the NRZ taps
+
+# The tracked table must be no worse than the frozen one in every quarter of
+# these periods. At 2^20 the tracker lags the drift, and with the channel held
+# it only adds the noise of its average, so those rows are reported alone.
+JUDGED_PERIODS  = (2 ** 23, 2 ** 26)
+
+# =============================================================================
+# Line codes
+# =============================================================================
+
+
+@dataclasses.dataclass(frozen=True)
+class LineCode:
+    """Mode of the study's words and L in the mode's own symbols."""
+
+    name: str
+    mode: int
+    memory: int
+
+    @property
+    def pam4(self):
+        return self.mode == m.MODE_PAM4
+
+    @property
+    def width(self):
+        return m.pattern_width(self.mode, self.memory)
+
+    @property
+    def memory_label(self):
+        return f"L_p = {self.memory}" if self.pam4 else f"L = {self.memory}"
+
+    @property
+    def line_code(self):
+        return "pam4" if self.pam4 else "nrz"
+
+
+CODES = {"nrz":  LineCode("NRZ", m.MODE_NRZ, m.L_MAX),
+         "pam4": LineCode("PAM4", m.MODE_PAM4, PAM4_MEMORY)}
 
 # =============================================================================
 # Drifting line
@@ -47,6 +90,7 @@ HELD_SYMBOLS    = 2 ** 24
 
 @dataclasses.dataclass
 class Setup:
+    code: LineCode
     drift: drift.Drift
     converter: drift.Converter
     start: np.ndarray           # table learned at drift symbol 0
@@ -65,19 +109,53 @@ def window_centre(index):
     return (index + 0.5) / CHECKPOINTS
 
 
-def make_setup(period, seed, pool=None):
+def make_setup(period, seed, pool=None, code=CODES["nrz"]):
     """Converter, start table and instant tables. The drift state at each
     checkpoint is the same fraction of every period, so the instant tables
     serve every period."""
     snr_db = channel.NOISE_SNR_DB[LENGTH_KM][LEVEL]
-    line = drift.Drift(LENGTH_KM, snr_db, period)
+    line = (drift.Pam4Drift if code.pam4 else drift.Drift)(LENGTH_KM, snr_db, period)
     _, analog = channel.simulate_analog(SETTLE_SYMBOLS, dataclasses.replace(line.frozen(0), source="random"),
                                         seed)
     converter = drift.Converter.settle(analog)
     states = [line.frozen(0)] + [line.frozen(window_centre(index) * period) for index in range(CHECKPOINTS)]
     jobs = [(INSTANT_SYMBOLS, state, converter, seed + 1 + index) for index, state in enumerate(states)]
-    tables = pool.starmap(drift.instant_table, jobs) if pool else [drift.instant_table(*job) for job in jobs]
-    return Setup(line, converter, tables[0], tables[1:])
+    learn = drift.instant_table
+    if code.pam4:
+        learn = functools.partial(drift.pam4_instant_table, memory=code.memory)
+    tables = pool.starmap(learn, jobs) if pool else [learn(*job) for job in jobs]
+    return Setup(code, line, converter, tables[0], tables[1:])
+
+
+def tap_bits(words, code):
+    """First bit of each word's tap symbol from the first bit of the run. The
+    tap advances one symbol a word, two bits in PAM4."""
+    index = np.arange(words)
+    if code.pam4:
+        return index * m.SYMBOLS + channel.PAM4_BITS * ((index + drift.TAP_OFFSET) % m.PAM4_SYMBOLS)
+    return index * m.SYMBOLS + (index + drift.TAP_OFFSET) % m.SYMBOLS
+
+
+def tap_error(code, seed):
+    """Largest error of the tap samples against the full waveform of a fast
+    drifting record, as a fraction of the eye."""
+    line = (drift.Pam4Drift if code.pam4 else drift.Drift)(LENGTH_KM, None, TAP_CHECK_DRIFT)
+    total, guard = channel.record_layout(TAP_CHECK_BITS, code.line_code)
+    bits = channel.prbs31(total, channel.prbs31_state(np.random.default_rng(seed)))
+    full = channel.noiseless_samples(bits, TAP_CHECK_BITS, line.config(0)).reshape(-1, m.PHASES)
+    first = np.arange(64, TAP_CHECK_BITS - 64, 10)
+    taps = drift.TapChannel(LENGTH_KM, line.dgd_mean_ps + line.dgd_depth_ps)
+    if code.pam4:
+        positions = first[:, None] + np.arange(channel.PAM4_BITS)
+        dgd, gamma = line.state(positions)
+        sparse = drift.pam4_tap_samples(taps, bits, first + guard, dgd, gamma)
+        expected = full[positions, 0]
+    else:
+        # the state between the two samples, half a bit apart
+        dgd, gamma = line.state(first + 0.25)
+        sparse = taps.samples(bits, first + guard, dgd, gamma)
+        expected = full[first]
+    return float(np.abs(sparse - expected).max() / channel.eye_amplitude())
 
 
 def line_bits(words, seed):
@@ -92,7 +170,7 @@ def line_bits(words, seed):
 # =============================================================================
 
 
-def window_errors(bits, margin, first_word, codes, tables, table_of_word):
+def window_errors(bits, margin, first_word, codes, tables, table_of_word, code=CODES["nrz"]):
     """Errors and bits of the inner words of one window decoded from its
     codes, word w with tables[table_of_word[w]]."""
     count = len(codes) // m.SAMPLES
@@ -105,7 +183,7 @@ def window_errors(bits, margin, first_word, codes, tables, table_of_word):
     table_of_word = np.asarray(table_of_word)
     for index in np.unique(table_of_word):
         rows = np.flatnonzero(table_of_word == index)
-        decisions[rows] = m.decode_spans(spans[rows], tables[index], m.L_MAX)
+        decisions[rows] = m.decode_spans(spans[rows], tables[index], code.memory, mode=code.mode)
     first = margin + (first_word + 1) * m.SYMBOLS + DELAY
     inner = decisions[1:-1].reshape(-1)
     expected = bits[first:first + len(inner)]
@@ -126,22 +204,34 @@ def period_study(period, setup, seed, settings, held=False):
         instants = [setup.start] * CHECKPOINTS
 
     # one tap a word, decisions from the line
-    symbols = margin + np.arange(words) * m.SYMBOLS + (np.arange(words) + drift.TAP_OFFSET) % m.SYMBOLS
-    dgd, gamma = line.state(symbols - margin)
+    code = setup.code
     taps = drift.TapChannel(LENGTH_KM, setup.drift.dgd_mean_ps + setup.drift.dgd_depth_ps)
-    analog = taps.samples(bits, symbols, dgd, gamma)
-    analog += drift.tap_noise(words, channel.noise_sigma(line.snr_db), rng)
+    sigma = channel.noise_sigma(line.snr_db)
+    if code.pam4:
+        first = margin + tap_bits(words, code)
+        dgd, gamma = line.state(first[:, None] + np.arange(channel.PAM4_BITS) - margin)
+        analog = drift.pam4_tap_samples(taps, bits, first, dgd, gamma)
+        analog += drift.pam4_tap_noise(words, sigma, rng)
+        patterns = drift.pam4_tap_patterns(bits, first)
+        del first
+    else:
+        symbols = margin + tap_bits(words, code)
+        dgd, gamma = line.state(symbols - margin)
+        analog = taps.samples(bits, symbols, dgd, gamma)
+        analog += drift.tap_noise(words, sigma, rng)
+        patterns = drift.tap_patterns(bits, symbols)
+        del symbols
     samples = drift.signed_samples(setup.converter(analog))
-    patterns = drift.tap_patterns(bits, symbols)
-    del analog, dgd, gamma, symbols
+    del analog, dgd, gamma
 
     # windows of the full channel model
+    window_codes = drift.pam4_window_codes if code.pam4 else drift.window_codes
     starts = checkpoint_words(words)
     windows = []
     for start in starts:
         first = margin + start * m.SYMBOLS
-        codes = drift.window_codes(bits, first, WINDOW_WORDS * m.SYMBOLS, line, setup.converter, rng,
-                                   start * m.SYMBOLS)
+        codes = window_codes(bits, first, WINDOW_WORDS * m.SYMBOLS, line, setup.converter, rng,
+                             start * m.SYMBOLS)
         windows.append(codes)
 
     # errors and bits of each window
@@ -149,17 +239,18 @@ def period_study(period, setup, seed, settings, held=False):
     frozen = np.zeros((CHECKPOINTS, 2), dtype=np.int64)
     instant = np.zeros((CHECKPOINTS, 2), dtype=np.int64)
     for index, (start, codes) in enumerate(zip(starts, windows)):
-        frozen[index] = window_errors(bits, margin, start, codes, [setup.start], ones)
-        instant[index] = window_errors(bits, margin, start, codes, [instants[index]], ones)
+        frozen[index] = window_errors(bits, margin, start, codes, [setup.start], ones, code)
+        instant[index] = window_errors(bits, margin, start, codes, [instants[index]], ones, code)
 
     tracked = {}
     commits = {}
     for shift, interval in settings:
-        run = drift.track(setup.start, patterns, samples, shift, interval)
+        # the tracker takes the NRZ L of the same pattern width
+        run = drift.track(setup.start, patterns, samples, shift, interval, memory=code.width - 1)
         counts = np.zeros((CHECKPOINTS, 2), dtype=np.int64)
         for index, (start, codes) in enumerate(zip(starts, windows)):
             which = run.table_index(start + np.arange(WINDOW_WORDS))
-            counts[index] = window_errors(bits, margin, start, codes, run.tables, which)
+            counts[index] = window_errors(bits, margin, start, codes, run.tables, which, code)
         tracked[shift, interval] = counts
         commits[shift, interval] = len(run.tables) - 1
     return dict(period=period, held=held, frozen=frozen, instant=instant, tracked=tracked,
@@ -171,13 +262,17 @@ def period_study(period, setup, seed, settings, held=False):
 # =============================================================================
 
 
-def run(line, table, words, tracking, shift, interval):
+def run(line, table, words, tracking, shift, interval, code=CODES["nrz"]):
     """Output words and the case that ran them from reset, with the
-    learned table committed and tracking on or off."""
+    learned table committed and tracking on or off. A PAM4 run changes the
+    mode before the table is written."""
     case = g.Case("tracking_ber")
     case.line = line.copy()
     case.line.position = 0
     case.reset()
+    if code.pam4:
+        case.write(m.ADDR_L_NEXT, code.mode << m.L_NEXT_MODE | code.memory)
+        case.pulse(l_change=1)
     case.load_table(table)
     case.write(m.ADDR_TRACK_CTRL, shift | interval << 16)
     case.tracking = int(tracking)
@@ -210,9 +305,9 @@ class DriftLine(g.Line):
     def __init__(self, count, line, converter, seed, margin=8):
         symbols = (count + margin) * m.SYMBOLS
         bits_rng, noise_rng = np.random.default_rng(seed), np.random.default_rng(seed + 1)
-        total, first = channel.record_layout(symbols)
-        extended = channel.prbs31(total, channel.prbs31_state(bits_rng))
         config = line.config(0)
+        total, first = channel.record_layout(symbols, config.mode)
+        extended = channel.prbs31(total, channel.prbs31_state(bits_rng))
         clean = channel.noiseless_samples(extended, symbols, config)
         noise = channel.unit_noise_samples(total, symbols, noise_rng)
         self.bits = extended[first:first + symbols].copy()
@@ -231,24 +326,29 @@ def cross_check(setup, seed, shift, interval, held=False):
     """Tracked BER of one period of CHECK_PERIOD symbols, or as many with the
     channel held, from the block model on every word and from the faster
     path on the same samples."""
+    code = setup.code
     words = CHECK_PERIOD // m.SYMBOLS
     line = dataclasses.replace(setup.drift, period=CHECK_PERIOD)
     line = DriftLine(words, held_drift(line) if held else line, setup.converter, seed)
-    output, case = run(line, setup.start, words, True, shift, interval)
+    output, case = run(line, setup.start, words, True, shift, interval, code)
     model = output_errors(output, case, words)
 
     # faster path: taps of the same samples with line decisions, every word
     # decoded with the table the schedule gives it
-    symbols = np.arange(words) * m.SYMBOLS + np.arange(words) % m.SYMBOLS
+    first = tap_bits(words, code)
     codes = line.codes[:2 * words * m.SYMBOLS].reshape(-1, m.PHASES)
-    samples = drift.signed_samples(codes[symbols])
     padded = np.concatenate((np.zeros(m.L_MAX, dtype=np.uint8), line.bits))
-    patterns = drift.tap_patterns(padded, symbols + m.L_MAX)
-    tracked = drift.track(setup.start, patterns, samples, shift, interval,
+    if code.pam4:
+        samples = drift.signed_samples(codes[first[:, None] + np.arange(channel.PAM4_BITS), 0])
+        patterns = drift.pam4_tap_patterns(padded, first + m.L_MAX)
+    else:
+        samples = drift.signed_samples(codes[first])
+        patterns = drift.tap_patterns(padded, first + m.L_MAX)
+    tracked = drift.track(setup.start, patterns, samples, shift, interval, memory=code.width - 1,
                           used=np.arange(words) > 0)
     which = tracked.table_index(np.arange(words))
     errors, count = window_errors(line.bits, 0, 0, line.codes[:2 * words * m.SYMBOLS],
-                                  tracked.tables, which)
+                                  tracked.tables, which, code)
     return model, (errors, count)
 
 
@@ -277,6 +377,7 @@ def quarter_states(line, quarter):
 def report(results, setup, checks):
     line = setup.drift
     reset = (SHIFT, INTERVAL)
+    print(f"{setup.code.name} at {setup.code.memory_label}, periods in bit periods")
     print(f"{LENGTH_KM:g} km, {LEVEL} ({line.snr_db} dB), DGD {line.dgd_mean_ps:g} +- "
           f"{line.dgd_depth_ps:g} ps (sine), gamma {line.gamma:g} +- {line.gamma_depth:g} (cosine), "
           f"one period each")
@@ -333,24 +434,64 @@ def report(results, setup, checks):
               f"faster path {rate(fast):.3e} ({fast[1]} bits)")
 
 
+def failures(results, checks, tap):
+    """Reasons the study fails: tap samples off the full waveform, a row,
+    quarter or cross-check that counted no bits, and a quarter of a judged
+    period in which the tracked table is worse than the frozen one."""
+    reset = (SHIFT, INTERVAL)
+    span = CHECKPOINTS // 4
+    found = []
+    if not tap <= TAP_TOLERANCE:
+        found.append(f"tap samples {tap:.1e} of the eye off the full waveform")
+    for result in results:
+        label = period_label(result)
+        for name, counts in (("frozen", result["frozen"]), ("tracked", result["tracked"][reset]),
+                             ("instant", result["instant"])):
+            empty = [quarter + 1 for quarter in range(4)
+                     if counts[quarter * span:(quarter + 1) * span, 1].sum() == 0]
+            if empty:
+                found.append(f"{label}: no {name} bits counted in quarters {empty}")
+        if result["held"] or result["period"] not in JUDGED_PERIODS:
+            continue
+        for quarter in range(4):
+            rows = slice(quarter * span, (quarter + 1) * span)
+            frozen, tracked = rate(result["frozen"][rows]), rate(result["tracked"][reset][rows])
+            if tracked > frozen:
+                found.append(f"{label} quarter {quarter + 1}: tracked {tracked:.2e} above frozen "
+                             f"{frozen:.2e}")
+    for index, pair in enumerate(checks):
+        for name, counts in zip(("block model", "faster path"), pair):
+            if counts[1] == 0:
+                found.append(f"cross-check {index + 1}: no {name} bits counted")
+    if not any(not result["held"] and result["period"] in JUDGED_PERIODS for result in results):
+        found.append("none of the judged periods ran")
+    return found
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="BER under PMD drift: start, tracked and instant tables.")
-    parser.add_argument("--periods", default=",".join(str(p) for p in PERIODS))
+    parser.add_argument("--mode", choices=sorted(CODES), default="nrz",
+                        help="line code, NRZ at L = 5 or PAM4 at L_p = 2")
+    parser.add_argument("--periods", default=",".join(str(p) for p in PERIODS),
+                        help="drift periods in bit periods")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=41)
-    parser.add_argument("--no-sweep", action="store_true", help="only the reset SHIFT and INTERVAL")
+    parser.add_argument("--no-sweep", action="store_true",
+                        help="only the reset SHIFT and INTERVAL, which PAM4 always runs alone")
     parser.add_argument("--no-held", action="store_true", help="skip the held channel")
     parser.add_argument("--no-check", action="store_true", help="skip the block-model cross-check")
     args = parser.parse_args(argv)
 
     started = time.time()
+    code = CODES[args.mode]
+    tap = tap_error(code, args.seed)
     periods = [int(text) for text in args.periods.split(",")]
     settings = [(SHIFT, INTERVAL)]
-    if not args.no_sweep:
+    if not args.no_sweep and not code.pam4:
         settings += [(shift, interval) for shift in SWEEP_SHIFTS for interval in SWEEP_INTERVALS
                      if (shift, interval) != (SHIFT, INTERVAL)]
     with multiprocessing.Pool(max(1, args.jobs)) as pool:
-        setup = make_setup(periods[0], args.seed, pool)
+        setup = make_setup(periods[0], args.seed, pool, code)
         jobs = [(period, setup, args.seed + 1000 * index, settings) for index, period in enumerate(periods)]
         if not args.no_held:
             jobs.append((HELD_SYMBOLS, setup, args.seed + 1000 * len(periods), settings, True))
@@ -363,8 +504,18 @@ def main(argv=None):
         results = [pending[index].get() for index in range(len(jobs))]
         checks = [job.get() for job in checking]
     report(results, setup, checks)
+    print()
+    print(f"tap samples against the full waveform, drift period 2^{int(math.log2(TAP_CHECK_DRIFT))}: "
+          f"largest error {tap:.1e} of the eye")
+    found = failures(results, checks, tap)
+    print()
+    for reason in found:
+        print(f"FAIL {reason}")
+    if not found:
+        print(f"PASS tracked no worse than frozen in every quarter of "
+              f"{', '.join(f'2^{int(math.log2(period))}' for period in JUDGED_PERIODS if period in periods)}")
     print(f"run {time.time() - started:.0f} s")
-    return 0
+    return 1 if found else 0
 
 
 if __name__ == "__main__":
