@@ -116,15 +116,20 @@ proc pin_role {pin} {
 proc crossings {path route} {
   set count 0
   set previous {}
-  foreach point [get_property $path points] {
-    set pin [get_property $point pin]
+  if {[catch {get_property $path points} points]} {
+    return [unconfirmed $path "points unread: $points"]
+  }
+  foreach point $points {
+    if {[catch {point_values $point} values]} {
+      return [unconfirmed $path "point $point unread: $values"]
+    }
+    lassign $values pin arrival
     set name [get_full_name $pin]
     set unit [unit_of $name]
     set role [pin_role $pin]
-    set arrival [get_property $point arrival]
     set instance [string range $name 0 [expr {[string last / $name] - 1}]]
     if {$unit eq "" || $role eq "hierarchical"} {
-      return [unknown $path "$name is in no unit"]
+      return [unconfirmed $path "$name is in no unit"]
     }
     if {[llength $previous] > 0} {
       lassign $previous last_name last_unit last_role last_arrival last_instance
@@ -135,25 +140,33 @@ proc crossings {path route} {
         set from_port [expr {[is_port $last_name] && $last_role eq "driver"}]
         set expected [expr {$crossed && $::routed && !$from_port ? $route : 0.0}]
         if {$crossed && $::routed && $from_port && $last_arrival < $::input_max + $route - 0.5} {
-          return [unknown $path [format "input %s arrives at %.1f ps, before its route" $last_name $last_arrival]]
+          return [unconfirmed $path [format "input %s arrives at %.1f ps, before its route" $last_name $last_arrival]]
         }
         set delay [expr {$arrival - $last_arrival}]
         if {abs($delay - $expected) > 0.5} {
-          return [unknown $path [format "wire %s to %s takes %.1f ps, not %.1f" $last_name $name $delay $expected]]
+          return [unconfirmed $path [format "wire %s to %s takes %.1f ps, not %.1f" $last_name $name $delay $expected]]
         }
       } elseif {$instance eq "" || $instance ne $last_instance} {
-        return [unknown $path "step $last_name to $name is neither a wire nor a cell arc"]
+        return [unconfirmed $path "step $last_name to $name is neither a wire nor a cell arc"]
       }
     }
     set previous [list $name $unit $role $arrival $instance]
   }
   if {[llength $previous] == 0} {
-    return [unknown $path "no points"]
+    return [unconfirmed $path "no points"]
   }
   return $count
 }
 
-proc unknown {path reason} {
+# Path points are read through their own methods, because get_property
+# fails on every point of the 1,024th to 2,047th path end that a run finds.
+proc point_values {point} {
+  return [list [$point pin] [sta::time_sta_ui [$point arrival]]]
+}
+
+# The name unknown is kept free, because a proc of that name would take
+# over the handler of undefined commands.
+proc unconfirmed {path reason} {
   puts "timing.tcl: borders crossed unknown from [get_full_name [get_property $path startpoint]]: $reason"
   return unknown
 }
