@@ -589,7 +589,7 @@ def test_version_fields():
     case.finish(None)
     reads = [t.read_data for t in case.model.transfers if not t.write]
     assert [value >> 16 for value in reads] == [1, 1]
-    assert [value & 0xFFFF for value in reads] == [0, 0]
+    assert [value & 0xFFFF for value in reads] == [1, 1]
 
 
 def test_reset_drops_words_in_flight():
