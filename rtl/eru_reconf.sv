@@ -159,6 +159,7 @@ module eru_reconf
   logic serve_track;
   logic serve;
   logic host_write_done;
+  logic track_free;
   logic lose_staging;
   logic mode_change_now;
   logic serve_mode_change;
@@ -433,7 +434,12 @@ module eru_reconf
   assign o_host_write_ready = !locked;
   assign o_load_grant = serve_load;
   assign o_serve = serve;
-  assign o_track_applied = i_track_write.valid && !locked && !host_write_done && !staging_r && !serve;
+  // The host write valid comes late from the APB decode, so it gates the
+  // tracker's update last and not through the serve decision. Unlocked and
+  // without a host write, no serve is the same as no request.
+  assign track_free = i_track_write.valid && !locked && !staging_r && !want_l_change && !want_commit && !want_load
+      && !want_track;
+  assign o_track_applied = track_free && !i_host_write.valid;
 
   // shadow port, sequencer first
   always_comb begin
@@ -506,6 +512,10 @@ module eru_reconf
 
   a_no_serve_in_host_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) serve |-> !i_host_write.valid);
+
+  a_track_applied_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_track_applied == (i_track_write.valid && !locked
+      && !host_write_done && !staging_r && !serve));
 
   a_sequencer_writes_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_valid_r |-> locked);
