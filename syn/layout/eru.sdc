@@ -292,36 +292,38 @@ array set port_kind {
 # the time that the paths need beyond an output. The top is timed without
 # wires, so one route is added to each figure.
 array set top_need {
-  eru_bmu.i_table_ctrl         1080
-  eru_bmu.o_table_info         1732
-  eru_bmu.o_tag                1299
-  eru_egress.i_tag              499
-  eru_egress.o_tap             1153
-  eru_ingress.o_clip_count     1691
+  eru_bmu.i_table_ctrl         1144
+  eru_bmu.o_table_info         1906
+  eru_bmu.o_tag                1351
+  eru_egress.i_tag              502
+  eru_egress.o_tap             1259
+  eru_ingress.o_clip_count     1750
   eru_ingress.o_flags           434
-  eru_ingress.o_flush          1253
-  eru_ingress.o_valid          1709
+  eru_ingress.o_flush          1329
+  eru_ingress.o_valid          1775
   eru_merge.i_bwd_metrics       365
   eru_merge.i_fwd_metrics       376
-  eru_merge.o_tag               545
+  eru_merge.o_tag               547
   eru_mon.i_tap                 750
   eru_reconf.o_events           568
   eru_reconf.o_load_grant       529
+  eru_reconf.o_mode_restart     537
   eru_reconf.o_table_ctrl       958
   eru_reconf.o_track_applied    610
-  eru_regs.i_events            1102
+  eru_regs.i_events            1157
   eru_regs.o_host_req          1373
-  eru_regs.o_host_write        1179
-  eru_table.i_ctrl             1080
-  eru_table.o_info             1732
-  eru_track.i_applied          1178
-  eru_track.i_serve            1075
+  eru_regs.o_host_write        1192
+  eru_table.i_ctrl             1144
+  eru_table.o_info             1906
+  eru_track.i_applied          1308
+  eru_track.i_serve            1097
   eru_track.i_tap               750
-  eru_track.o_commit_request    956
-  eru_train.i_load_grant        990
+  eru_track.o_commit_request   1045
+  eru_train.i_load_done         463
+  eru_train.i_load_grant       1031
   eru_train.i_tap               750
-  eru_train.o_load_request      948
-  eru_window.o_tag              441
+  eru_train.o_load_request     1026
+  eru_window.o_tag              503
 }
 
 # Inputs whose estimate of their kind is replaced by the latest arrival that
@@ -330,7 +332,7 @@ array set top_need {
 # and the feed-through from it to the table control must also meet the
 # top's need after o_table_ctrl.
 array set top_arrival {
-  eru_reconf.i_host_write       800
+  eru_reconf.i_host_write       815
 }
 
 # Budget of each port, that of its kind unless the top needs more
