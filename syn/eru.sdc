@@ -41,3 +41,12 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 set_driving_cell -lib_cell $driving_cell -pin Y $data_inputs
 set_load $output_load [all_outputs]
+
+# =============================================================================
+# Design rules
+# =============================================================================
+
+# The library's own transition limit, set on the design so that synthesis
+# also buffers the nets that run between kept units, where a small driver
+# in one unit can meet a wide fan-out in the next.
+set_max_transition 320 [current_design]
