@@ -431,6 +431,21 @@ dict for {unit cell} $kept {
     }
   }
 }
+# Cells of the top itself are buffers that synthesis puts on nets between
+# units. They are a place of their own, as the ports are, so a path through
+# one takes a route on each side of it.
+set outputs {}
+foreach cell [get_cells -quiet *] {
+  if {![get_property $cell is_hierarchical]} {
+    foreach pin [get_pins -of_objects $cell] {
+      if {[get_property $pin direction] eq "output"} {
+        lappend outputs $pin
+      }
+    }
+  }
+}
+add_wires $outputs
+
 set inputs {}
 foreach port [get_ports *] {
   if {[get_property $port direction] eq "input"} {
