@@ -8,3 +8,11 @@ dv/tb/tb_top.sv
 dv/formal/egress/egress_check.sv
 dv/formal/egress/egress_bind_window.sv
 dv/formal/egress/egress_bind_top.sv
+dv/formal/epoch/epoch_word_pkg.sv
+dv/formal/epoch/epoch_window_check.sv
+dv/formal/epoch/epoch_step_check.sv
+dv/formal/epoch/epoch_trellis_check.sv
+dv/formal/epoch/epoch_merge_check.sv
+dv/formal/reconf/reconf_target_check.sv
+dv/formal/shadow/shadow_reset_pkg.sv
+dv/formal/shadow/shadow_mode_check.sv

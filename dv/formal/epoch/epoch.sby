@@ -6,7 +6,7 @@ reach
 prove: mode prove
 prove: depth 4
 reach: mode cover
-reach: depth 44
+reach: depth 60
 
 [engines]
 prove: smtbmc yices
@@ -14,7 +14,7 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --top epoch_proof -f rtl/eru.f epoch_proof.sv
+read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --top epoch_proof -f rtl/eru.f epoch_word_pkg.sv epoch_proof.sv
 hierarchy -top epoch_proof
 proc
 flatten
@@ -36,4 +36,5 @@ stat
 
 [files]
 rtl/eru.f
+dv/formal/epoch/epoch_word_pkg.sv
 dv/formal/epoch/epoch_proof.sv

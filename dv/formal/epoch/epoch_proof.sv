@@ -1,9 +1,10 @@
 // =============================================================================
-// epoch_proof.sv : one table epoch per word, proof harness
+// epoch_proof.sv : one table epoch and mode per word, proof harness
 // =============================================================================
 
 module epoch_proof
   import eru_pkg::*;
+  import epoch_word_pkg::*;
 (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -94,6 +95,15 @@ module epoch_proof
   always_ff @(posedge i_clk) bank_written_r <= bank_written;
 
   // ===========================================================================
+  // Sample placement
+  // ===========================================================================
+
+  // Placement of the window in the release cycle
+  logic place_pam4_r;
+
+  always_ff @(posedge i_clk) place_pam4_r <= u_top.u_window.pam4;
+
+  // ===========================================================================
   // Followed word
   // ===========================================================================
 
@@ -150,6 +160,7 @@ module epoch_proof
       a_stamp_mode : assert (u_top.window_tag.mode == info_r.active_mode);
       a_stamp_l : assert (u_top.window_tag.l == info_r.active_l);
       a_stamp_unwritten : assert (!bank_written_r[u_top.window_tag.bank]);
+      a_place_mode : assert (place_pam4_r == (u_top.window_tag.mode == MODE_PAM4));
     end
   end
 
@@ -181,6 +192,67 @@ module epoch_proof
     end
   end
 
+  // Every mode-dependent select of step j acts for the word: the bank load
+  // opens every pattern group of its width at age 2j, the newer symbol's
+  // metric is cleared at age 2j + 1 exactly for a PAM4 word, and the older
+  // metric is picked by its width at age 2j + 2.
+  for (genvar step = 0; step < STEPS; step++) begin : g_step_mode
+    logic [GROUPS-1:0] needed;
+
+    assign needed = pattern_groups(word_width(word.mode, word.l));
+
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n && active && age == AGE_W'(2 * step)) begin
+        a_load_mode : assert ((u_top.u_bmu.g_step[step].u_step.load_on & needed) == needed);
+      end
+      if (i_rst_n && following_r && age_r == AGE_W'(2 * step + 1)) begin
+        a_metric_mode :
+        assert (u_top.u_bmu.g_step[step].u_step.high_clear == (word_r.mode == MODE_PAM4));
+      end
+      if (i_rst_n && following_r && age_r == AGE_W'(2 * step + 2)) begin
+        a_pair_mode :
+        assert (int'(u_top.u_bmu.g_step[step].u_step.pair_width_r) == word_width(
+            word_r.mode, word_r.l
+        ));
+      end
+    end
+  end
+
+  // Every trellis stage decodes the word at its trellis L with every column
+  // of that L clocked, and the merge sums and splices at that L.
+  int                length;
+  logic [GROUPS-1:0] columns;
+
+  assign length  = word_trellis_l(word_r.mode, word_r.l);
+  assign columns = column_groups(length);
+
+  for (genvar stage = 0; stage < TRELLIS_LAT; stage++) begin : g_stage_mode
+    for (genvar direction = 0; direction < DIRECTIONS; direction++) begin : g_direction
+      l_t                stage_l;
+      logic [GROUPS-1:0] clocked;
+
+      assign stage_l = u_top.g_block[0].g_direction[direction].u_trellis.stage_l[stage];
+      assign clocked = u_top.g_block[0].g_direction[direction].u_trellis.gate_enable[stage];
+
+      always_ff @(posedge i_clk) begin
+        if (i_rst_n && following_r && age_r == AGE_W'(BMU_LAT + stage)) begin
+          a_trellis_mode : assert (int'(stage_l) == length && (clocked & columns) == columns);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && following_r) begin
+      if (age_r == AGE_W'(TRELLIS_OUT)) begin
+        a_sum_mode : assert (int'(u_top.g_block[0].u_merge.sum_l) == length);
+      end
+      if (age_r == AGE_W'(MERGE_OUT - 1)) begin
+        a_splice_mode : assert (int'(u_top.g_block[0].u_merge.splice_l) == length);
+      end
+    end
+  end
+
   // The bank, epoch, mode and L pass the trellises, merge and egress unchanged.
   function automatic logic same_table(word_tag_t tag, word_tag_t word);
     return tag.valid && tag.bank == word.bank && tag.epoch == word.epoch && tag.mode == word.mode
@@ -201,6 +273,8 @@ module epoch_proof
       end
       if (age_r == AGE_W'(RELEASE_TO_OUT)) begin
         a_output_epoch : assert (dec_valid && dec_epoch == word_r.epoch);
+        a_output_mode :
+        assert (u_top.tap.valid && u_top.tap.tag.mode == word_r.mode && u_top.tap.tag.l == word_r.l);
       end
     end
   end
@@ -218,6 +292,30 @@ module epoch_proof
     return tag.valid && tag.bank == word.bank && tag.epoch == word.epoch && tag.mode == word.mode
         && tag.l == word.l;
   endfunction
+
+  // Every source of a word's mode and L holds an allowed pair, because the
+  // register file takes no other pair into L_NEXT.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      h_allowed_next : assert (word_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
+      h_allowed_target :
+      assert (word_allowed(u_top.u_reconf.mode_target_r, u_top.u_reconf.l_target_r));
+      h_allowed_active :
+      assert (word_allowed(u_top.table_info.active_mode, u_top.table_info.active_l));
+      h_allowed_shadow :
+      assert (word_allowed(u_top.table_info.shadow_mode, u_top.table_info.shadow_l));
+      if (following_r) h_allowed_word : assert (word_allowed(word_r.mode, word_r.l));
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_allowed
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n && !first_r) begin
+        h_allowed_bank :
+        assert (word_allowed(u_top.u_bmu.u_table.mode_r[bank], u_top.u_bmu.u_table.l_r[bank]));
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
@@ -242,7 +340,9 @@ module epoch_proof
       end
       if (following_r && age_r == AGE_W'(BMU_LAT + TRELLIS_LAT + MERGE_LAT + 1)) begin
         h_egress_word :
-        assert (u_top.u_egress.word_valid_r && u_top.u_egress.word_tag_r.epoch == word_r.epoch);
+        assert (u_top.u_egress.word_valid_r && u_top.u_egress.word_tag_r.epoch == word_r.epoch
+            && u_top.u_egress.word_tag_r.mode == word_r.mode
+            && u_top.u_egress.word_tag_r.l == word_r.l);
       end
     end
   end
@@ -291,17 +391,38 @@ module epoch_proof
   // Reach
   // ===========================================================================
 
-  // The followed word leaves after a swap during its reads.
+  // The followed word leaves after a swap during its reads, and after a
+  // mode change that swapped during its reads with the next word released
+  // in the new mode, and a followed PAM4 word leaves.
   logic swapped_r;
+  logic mode_swapped_r;
+  logic successor_seen_r;
+  logic successor_other_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) swapped_r <= 1'b0;
-    else if (reading && u_top.table_ctrl.swap) swapped_r <= 1'b1;
+    if (!i_rst_n || start) begin
+      swapped_r         <= 1'b0;
+      mode_swapped_r    <= 1'b0;
+      successor_seen_r  <= 1'b0;
+      successor_other_r <= 1'b0;
+    end else begin
+      if (reading && u_top.table_ctrl.swap) swapped_r <= 1'b1;
+      if (reading && u_top.table_ctrl.swap && u_top.table_ctrl.mode != u_top.table_info.active_mode)
+        mode_swapped_r <= 1'b1;
+      if (following_r && u_top.window_tag.valid && !successor_seen_r) begin
+        successor_seen_r  <= 1'b1;
+        successor_other_r <= u_top.window_tag.mode != word_r.mode;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && following_r) begin
-      if (age_r == AGE_W'(RELEASE_TO_OUT)) c_out_after_swap : cover (swapped_r);
+      if (age_r == AGE_W'(RELEASE_TO_OUT)) begin
+        c_out_after_swap : cover (swapped_r);
+        c_out_after_mode_change : cover (mode_swapped_r && successor_other_r);
+        c_pam4_out : cover (word_r.mode == MODE_PAM4);
+      end
     end
   end
 

@@ -30,6 +30,22 @@ module merge_harness
   always_ff @(posedge i_clk) rst_n_r <= 1'b1;
 
   // ===========================================================================
+  // Mode and L of a word
+  // ===========================================================================
+
+  // Allowed pairs and trellis L as the specification gives them, so that no
+  // check leans on the decode of the shipped package: L of 2 to L_MAX in
+  // NRZ, and L = 2 L_p with L_p of 1 to PAM4_L_MAX in PAM4.
+  function automatic logic word_allowed(mode_t mode, l_t l);
+    if (mode == MODE_PAM4) return int'(l) >= 1 && int'(l) <= PAM4_L_MAX;
+    return int'(l) >= 2 && int'(l) <= L_MAX;
+  endfunction
+
+  function automatic l_t word_trellis_l(mode_t mode, l_t l);
+    return (mode == MODE_PAM4) ? l_t'(2 * int'(l)) : l;
+  endfunction
+
+  // ===========================================================================
   // True metrics
   // ===========================================================================
 
@@ -37,10 +53,10 @@ module merge_harness
   // congruent to the stored metrics modulo 2^PM_W, and all of them lie in a
   // window below the bound.
   always_comb begin
-    assume (l_allowed(i_tag.mode, i_tag.l));
+    assume (word_allowed(i_tag.mode, i_tag.l));
     assume (i_fwd_true[0] == '0 && i_bwd_true[0] == '0);
     for (int s = 0; s < STATES; s++) begin
-      if ((s >> trellis_l(i_tag.mode, i_tag.l)) == 0) begin
+      if ((s >> word_trellis_l(i_tag.mode, i_tag.l)) == 0) begin
         assume (pm_t'(i_fwd_true[s]) == pm_t'(i_fwd_metrics[s] - i_fwd_metrics[0]));
         assume (pm_t'(i_bwd_true[s]) == pm_t'(i_bwd_metrics[s] - i_bwd_metrics[0]));
         assume (i_fwd_true[s] >= i_fwd_low && i_fwd_true[s] - i_fwd_low < TRUE_W'(BOUND));
@@ -88,7 +104,7 @@ module merge_harness
 
   always_ff @(posedge i_clk) begin
     exact_sum_r <= exact_sum;
-    length_r    <= trellis_l(i_tag.mode, i_tag.l);
+    length_r    <= word_trellis_l(i_tag.mode, i_tag.l);
     valid_r     <= i_tag.valid;
   end
 
@@ -127,7 +143,7 @@ module merge_harness
   logic        [BLOCK_SYMBOLS-1:0] expected;
 
   always_comb begin
-    length = int'(trellis_l(tag.mode, tag.l));
+    length = int'(word_trellis_l(tag.mode, tag.l));
     winner = '0;
     for (int i = 0; i < STATE_W; i++) begin
       if (i < length) winner[i] = bits[HALF-length+i];

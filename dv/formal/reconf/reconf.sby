@@ -1,26 +1,37 @@
 [tasks]
-prove
-reach
+prove reach: reduced
+full full_reach: shipped
 
 [options]
 prove: mode prove
 prove: depth 4
 reach: mode cover
 reach: depth 250
+full: mode prove
+full: depth 4
+full_reach: mode cover
+full_reach: depth 110
 
 [engines]
 prove: smtbmc yices
 prove: abc pdr
 reach: smtbmc yices
+full: smtbmc yices
+full: abc pdr
+full_reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DERU_REDUCED --top reconf_proof -f rtl/eru.f reconf_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_track --blackboxed-module eru_mon
+# The full-size tasks read the shipped sizes. Their cover leaves out the
+# training load, whose 822 cycles the reduced cover reaches at 242.
+reduced: read_slang -DFORMAL -DERU_REDUCED --top reconf_proof -f rtl/eru.f reconf_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_track --blackboxed-module eru_mon
+shipped: read_slang -DFORMAL --top reconf_proof -f rtl/eru.f reconf_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_track --blackboxed-module eru_mon
 prep -flatten -top reconf_proof
 cutpoint -blackbox
 cutpoint w:u_top.u_regs.o_cfg w:u_top.u_regs.o_host_req w:u_top.u_regs.o_host_write
 cutpoint w:*u_table.g_bank*.entries_r
 cutpoint w:u_top.u_train.lock w:u_top.u_train.timeout w:u_top.u_train.count_full w:u_top.u_train.group_failed w:u_top.u_train.word_valid_r w:u_top.u_train.word_usable_r
 chformal -remove c:u_top.*
+full_reach: chformal -cover -remove c:*c_load_retrain c:*g_reach?2?.c_unlock
 opt_dff
 opt_clean -purge
 stat

@@ -266,12 +266,14 @@ module reconf_proof
   // Properties: mode change
   // ===========================================================================
 
-  // A mode change cancels the host commit pending at the end of its serve
-  // cycle, leads the target mode from s + 1 to its swap, restarts training
-  // in s + 1, swaps in the target mode and leaves ACQUIRED clear to its
-  // unlock.
+  // Every L change swaps in the mode and L that L_NEXT held in its serve
+  // cycle. A mode change cancels the host commit pending at the end of its
+  // serve cycle, leads the target mode from s + 1 to its swap, restarts
+  // training in s + 1, swaps in the target mode and leaves ACQUIRED clear to
+  // its unlock.
   logic  mode_change_r;
   mode_t mode_target_r;
+  l_t    l_target_r;
   logic  commit_cut_r;
   logic  mode_operation;
   logic  restart_due;
@@ -280,12 +282,14 @@ module reconf_proof
     if (!i_rst_n) begin
       mode_change_r <= 1'b0;
       mode_target_r <= MODE_NRZ;
+      l_target_r    <= '0;
       commit_cut_r  <= 1'b0;
     end else if (serve) begin
       commit_cut_r <= status.pend_commit || host_req.commit;
       mode_change_r <= serve_kind == KIND_L_CHANGE
           && u_top.cfg.next_mode != u_top.table_info.active_mode;
       mode_target_r <= u_top.cfg.next_mode;
+      l_target_r <= u_top.cfg.next_l;
     end
   end
 
@@ -295,6 +299,9 @@ module reconf_proof
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       a_mode_restart : assert (u_top.mode_restart == restart_due);
+      if (operating_r && kind_r == KIND_L_CHANGE && age_r == swap_age) begin
+        a_l_change_target : assert (table_ctrl.mode == mode_target_r && table_ctrl.l == l_target_r);
+      end
       if (!status.busy) a_target_idle : assert (u_top.target_mode == u_top.table_info.active_mode);
       if (mode_operation) begin
         if (age_r == AGE_W'(1)) a_mode_commit_cancelled : assert (!status.pend_commit);
@@ -433,7 +440,8 @@ module reconf_proof
         if (kind_r == KIND_L_CHANGE) begin
           h_mode_change :
           assert (u_top.u_reconf.mode_change_r == mode_change_r
-              && (!mode_change_r || u_top.u_reconf.mode_target_r == mode_target_r));
+              && u_top.u_reconf.mode_target_r == mode_target_r
+              && u_top.u_reconf.l_target_r == l_target_r);
         end
         h_sequencer_write :
         assert (u_top.u_reconf.seq_valid_r == (kind_r == KIND_L_CHANGE && age_r <= AGE_W'(PATTERNS)));

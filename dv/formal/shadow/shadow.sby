@@ -6,7 +6,7 @@ reach
 prove: mode prove
 prove: depth 4
 reach: mode cover
-reach: depth 45
+reach: depth 80
 
 [engines]
 prove: smtbmc yices
@@ -14,7 +14,7 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DERU_REDUCED --top shadow_proof -f rtl/eru.f shadow_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_train --blackboxed-module eru_track --blackboxed-module eru_mon
+read_slang -DFORMAL -DERU_REDUCED --top shadow_proof -f rtl/eru.f shadow_reset_pkg.sv shadow_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_train --blackboxed-module eru_track --blackboxed-module eru_mon
 prep -flatten -top shadow_proof
 cutpoint -blackbox
 cutpoint w:*u_table.g_bank*.entries_r
@@ -25,4 +25,5 @@ stat
 
 [files]
 rtl/eru.f
+dv/formal/shadow/shadow_reset_pkg.sv
 dv/formal/shadow/shadow_proof.sv

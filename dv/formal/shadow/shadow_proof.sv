@@ -4,6 +4,7 @@
 
 module shadow_proof
   import eru_pkg::*;
+  import shadow_reset_pkg::*;
 (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -188,6 +189,57 @@ module shadow_proof
   end
 
   // ===========================================================================
+  // Properties: mode change writes
+  // ===========================================================================
+
+  // A mode change served in cycle s writes pattern q of the reset table of
+  // the mode and L that L_NEXT held in cycle s, from the sequencer, in
+  // cycle s + 1 + q.
+  localparam int MODE_AGE_W = $clog2(PATTERNS + 1);
+
+  logic                      mode_serve;
+  logic     [MODE_AGE_W-1:0] mode_age_r;
+  mode_t                     mode_target_r;
+  l_t                        l_target_r;
+  pattern_t                  mode_pattern;
+  entry_t                    mode_entry;
+
+  assign mode_serve = u_top.u_reconf.serve_l_change
+      && u_top.cfg.next_mode != u_top.table_info.active_mode;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_age_r    <= '0;
+      mode_target_r <= MODE_NRZ;
+      l_target_r    <= '0;
+    end else if (mode_serve) begin
+      mode_age_r    <= MODE_AGE_W'(1);
+      mode_target_r <= u_top.cfg.next_mode;
+      l_target_r    <= u_top.cfg.next_l;
+    end else if (mode_age_r != '0 && mode_age_r < MODE_AGE_W'(PATTERNS)) begin
+      mode_age_r <= mode_age_r + 1'b1;
+    end else begin
+      mode_age_r <= '0;
+    end
+  end
+
+  assign mode_pattern = pattern_t'(mode_age_r - 1'b1);
+
+  always_comb begin
+    for (int phase = 0; phase < PHASES; phase++) begin
+      mode_entry[phase] = reset_entry(mode_target_r, l_target_r, int'(mode_pattern), phase);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r && mode_age_r != '0) begin
+      a_mode_write :
+      assert (sequencer_writes && table_write.valid && table_write.src == SRC_SEQUENCER
+          && table_write.pattern == mode_pattern && table_write.entry == mode_entry);
+    end
+  end
+
+  // ===========================================================================
   // Properties: one operation at a time
   // ===========================================================================
 
@@ -280,6 +332,17 @@ module shadow_proof
       h_sequencer_write :
       assert (u_top.u_reconf.seq_valid_r == (u_top.u_reconf.phase_r == PHASE_WRITE));
       h_wait : assert (wait_r <= (locked_r ? elapsed_r : '0));
+      // the register file takes only an allowed pair into L_NEXT
+      h_allowed_next : assert (pair_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
+      h_allowed_target :
+      assert (pair_allowed(u_top.u_reconf.mode_target_r, u_top.u_reconf.l_target_r));
+      if (mode_age_r != '0) begin
+        h_mode_write :
+        assert (u_top.u_reconf.phase_r == PHASE_WRITE
+            && 32'(u_top.u_reconf.count_r) == 32'(mode_age_r) && u_top.u_reconf.mode_change_r
+            && u_top.u_reconf.mode_target_r == mode_target_r
+            && u_top.u_reconf.l_target_r == l_target_r);
+      end
     end
   end
 
@@ -287,8 +350,8 @@ module shadow_proof
   // Reach
   // ===========================================================================
 
-  // Every writer takes the port, a host write waits out a lock, and staging
-  // is lost.
+  // Every writer takes the port, a host write waits out a lock, staging is
+  // lost, and a mode change into each mode writes its last pattern.
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       c_sequencer_writes : cover (sequencer_writes);
@@ -296,6 +359,8 @@ module shadow_proof
       c_track_writes : cover (track_writes);
       c_host_waited : cover (host_writes && wait_r > WAIT_W'(2));
       c_staging_lost : cover (staged_loss_r);
+      c_mode_write_pam4 : cover (mode_age_r == MODE_AGE_W'(PATTERNS) && mode_target_r == MODE_PAM4);
+      c_mode_write_nrz : cover (mode_age_r == MODE_AGE_W'(PATTERNS) && mode_target_r == MODE_NRZ);
     end
   end
 

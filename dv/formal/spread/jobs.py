@@ -11,10 +11,11 @@ import sys
 # Sizes
 # =============================================================================
 
-# Steps and legal lengths of each build, as in the package
+# Steps and legal lengths of each build, as in the package, and the trellis
+# lengths 2 L_p that PAM4 words have
 SIZES = {
-    "reduced": {"steps": 12, "lengths": (2, 3), "define": "-DERU_REDUCED "},
-    "full": {"steps": 14, "lengths": (2, 3, 4, 5), "define": ""},
+    "reduced": {"steps": 12, "lengths": (2, 3), "pam4": (2,), "define": "-DERU_REDUCED "},
+    "full": {"steps": 14, "lengths": (2, 3, 4, 5), "pam4": (2, 4), "define": ""},
 }
 DIRECTIONS = {"forward": 1, "backward": 0}
 ENGINES = {
@@ -53,17 +54,22 @@ def job_name(size, direction, length, step):
     return f"spread_{direction}_{size}_l{length}_step{step:02d}"
 
 
-def job_text(size, direction, length, step, engine, depth):
+def job_text(size, direction, length, step, engine, depth, cover):
     parameters = f"-G FORWARD={DIRECTIONS[direction]} -G STEP={step} -G LENGTH={length}"
     # Each group of assertions is a solver call of its own, which the
     # solvers close far sooner than all groups in one call. At L = 2 every
     # state is one step from every state and the reach group is empty.
     reach = (length + 1) // 2
     groups = ["candidate", "window"] + [f"reach{i}" for i in range(1, reach)]
-    lines = ["[tasks]"] + groups + [
-        "",
-        "[options]",
-        "mode prove",
+    # The cover task, where a PAM4 word has this length, shows one reaching
+    # the stored metrics of the step.
+    pam4 = cover and length in SIZES[size]["pam4"]
+    lines = ["[tasks]"] + groups + (["pam4"] if pam4 else []) + ["", "[options]"]
+    if pam4:
+        lines += [f"{group}: mode prove" for group in groups] + ["pam4: mode cover"]
+    else:
+        lines.append("mode prove")
+    lines += [
         f"depth {depth}",
         "",
         "[engines]",
@@ -81,6 +87,8 @@ def job_text(size, direction, length, step, engine, depth):
         if kind == "reach":
             others += [f"c:*g_reach?{i}?.a_reach" for i in range(1, reach) if f"reach{i}" != group]
         lines.append(f"{group}: chformal -remove {' '.join(others)}")
+    if pam4:
+        lines.append("pam4: chformal -assert -remove")
     # The metric registers of the step before are free, and the harness
     # assumes that step's window on them. Registers that no live state reads
     # are gone already, and a cut that misses a live one is an error.
@@ -118,6 +126,8 @@ def main():
     parser.add_argument("--engine", choices=ENGINES, default="boolector")
     parser.add_argument("--depth", type=int, default=3)
     parser.add_argument("--name", help="write the one selected job as <out>/<name>.sby")
+    parser.add_argument("--cover", action="store_true",
+                        help="add a cover task of a PAM4 word to jobs of a PAM4 length")
     args = parser.parse_args()
 
     out = pathlib.Path(args.out)
@@ -130,7 +140,7 @@ def main():
     names = []
     for size, direction, length, step in jobs:
         name = args.name or job_name(size, direction, length, step)
-        text = job_text(size, direction, length, step, args.engine, args.depth)
+        text = job_text(size, direction, length, step, args.engine, args.depth, args.cover)
         if args.name:
             command = " ".join(sys.argv[1:])
             text = f"# Written by jobs.py {command}\n\n" + text

@@ -74,13 +74,19 @@ module spread_harness
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  // Every word has the trellis length under test, so a PAM4 word of
-  // L_p = LENGTH / 2 is a word of this job too. A stored metric depends only
-  // on the values its own word met two and one cycles before, so traces that
-  // mix lengths add no case.
+  // Every word has the trellis length under test: an NRZ word of L = LENGTH
+  // or a PAM4 word of L_p = LENGTH / 2, whose trellis the specification
+  // makes that of L = 2 L_p. A stored metric depends only on the values its
+  // own word met two and one cycles before, so traces that mix lengths add
+  // no case.
+  function automatic logic of_length(word_tag_t tag);
+    if (tag.mode == MODE_PAM4) return 2 * int'(tag.l) == LENGTH && int'(tag.l) <= PAM4_L_MAX;
+    return int'(tag.l) == LENGTH;
+  endfunction
+
   always_comb begin
     if (!started_r) assume (!i_rst_n);
-    assume (trellis_l(i_tag.mode, i_tag.l) == l_t'(LENGTH));
+    assume (of_length(i_tag));
     for (int w = 0; w < WINDOWS; w++) assume (i_bm[STEP][w] <= bm4_t'(BRANCH_LIMIT));
   end
 
@@ -164,7 +170,7 @@ module spread_harness
     end
 
     always_comb begin
-      if (add_tag.valid && trellis_l(add_tag.mode, add_tag.l) == l_t'(LENGTH)) begin
+      if (add_tag.valid && of_length(add_tag)) begin
         assume (window_ok);
         assume (reach_ok);
       end
@@ -232,25 +238,30 @@ module spread_harness
     );
 
     always_comb begin
-      if (started_r && stored_tag.valid && trellis_l(
-              stored_tag.mode, stored_tag.l
-          ) == l_t'(LENGTH)) begin
+      if (started_r && stored_tag.valid && of_length(stored_tag)) begin
         a_reach : assert (reach_ok);
       end
     end
   end
 
   always_comb begin
-    if (started_r && add_tag.valid && trellis_l(add_tag.mode, add_tag.l) == l_t'(LENGTH)) begin
+    if (started_r && add_tag.valid && of_length(add_tag)) begin
       a_candidate : assert (candidate_ok);
     end
-    if (started_r && pair_tag.valid && trellis_l(pair_tag.mode, pair_tag.l) == l_t'(LENGTH)) begin
+    if (started_r && pair_tag.valid && of_length(pair_tag)) begin
       a_pair : assert (pair_ok);
     end
-    if (started_r && stored_tag.valid && trellis_l(
-            stored_tag.mode, stored_tag.l
-        ) == l_t'(LENGTH)) begin
+    if (started_r && stored_tag.valid && of_length(stored_tag)) begin
       a_window : assert (window_ok);
+    end
+  end
+
+  // A PAM4 word reaches the stored metrics of the step, so the assertions
+  // above are checked on PAM4 words too. Only the cover task of a job reads
+  // this.
+  if (LENGTH % 2 == 0 && LENGTH / 2 <= PAM4_L_MAX) begin : g_pam4
+    always_comb begin
+      if (started_r) c_pam4_stored : cover (stored_tag.valid && stored_tag.mode == MODE_PAM4);
     end
   end
 

@@ -4,3 +4,5 @@ rtl/eru_table.sv
 rtl/eru_bmu_step.sv
 rtl/eru_bmu.sv
 dv/unit/bmu/tb_bmu.sv
+dv/formal/epoch/epoch_word_pkg.sv
+dv/formal/epoch/epoch_step_check.sv

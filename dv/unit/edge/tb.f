@@ -5,3 +5,4 @@ rtl/eru_egress.sv
 dv/unit/edge/tb_edge.sv
 dv/formal/egress/egress_check.sv
 dv/formal/egress/egress_bind_window.sv
+dv/formal/epoch/epoch_window_check.sv

@@ -4,3 +4,6 @@ rtl/eru_table.sv
 rtl/eru_regs.sv
 rtl/eru_reconf.sv
 dv/unit/reconf/tb_reconf.sv
+dv/formal/reconf/reconf_target_check.sv
+dv/formal/shadow/shadow_reset_pkg.sv
+dv/formal/shadow/shadow_mode_check.sv

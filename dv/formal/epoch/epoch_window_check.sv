@@ -1,0 +1,32 @@
+// =============================================================================
+// epoch_window_check.sv : sample placement by the released word's mode
+// =============================================================================
+
+// Simulation form of a_place_mode of the epoch proof, bound into the window
+module epoch_window_check
+  import eru_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input logic  i_release,
+    input logic  i_pam4,
+    input mode_t i_mode
+);
+
+  logic placed_pam4_r;
+
+  always_ff @(posedge i_clk) placed_pam4_r <= i_pam4;
+
+  a_place_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release |=> (i_mode == MODE_PAM4) == placed_pam4_r);
+
+endmodule
+
+bind eru_window epoch_window_check u_epoch_window_check (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_release(release_word),
+    .i_pam4   (pam4),
+    .i_mode   (o_tag.mode)
+);
