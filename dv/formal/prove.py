@@ -184,7 +184,8 @@ def run(args):
             verdict = (judge(rc, workdir / name, log) if rc is not None
                        else f"FAIL time-out after {args.timeout} s")
             verdicts.append((task, verdict))
-            if verdict != "PASS" and not verdict.startswith("FAIL counterexample"):
+            # A counterexample decides the proof, so later tasks are not run.
+            if verdict != "PASS":
                 break
 
     seconds = time.monotonic() - start
