@@ -377,10 +377,16 @@ proc add_wires {from} {
     if {[untimed_pin [get_full_name $pin]]} {
       continue
     }
+    # An output of a cell of the top drives its wire itself
     set drivers {}
-    foreach candidate [get_fanin -to $pin -pin_levels 1] {
-      if {[pin_role $candidate] eq "driver"} {
-        lappend drivers $candidate
+    set leaf [expr {![is_port [get_full_name $pin]] && [pin_role $pin] eq "driver"}]
+    if {$leaf} {
+      set drivers [list $pin]
+    } else {
+      foreach candidate [get_fanin -to $pin -pin_levels 1] {
+        if {[pin_role $candidate] eq "driver"} {
+          lappend drivers $candidate
+        }
       }
     }
     if {[llength $drivers] == 0} {
@@ -395,8 +401,9 @@ proc add_wires {from} {
     if {$driver_unit eq ""} {
       error "timing.tcl: driver $driver is in no unit"
     }
-    # The walk from a port itself stops there, so it starts from its net
-    set reach [expr {[is_port [get_full_name $pin]] ? [get_nets -of_objects $pin] : $pin}]
+    # The walk from a port or a leaf pin itself stops there, so it starts
+    # from the pin's net
+    set reach [expr {$leaf || [is_port [get_full_name $pin]] ? [get_nets -of_objects $pin] : $pin}]
     foreach load [get_fanout -from $reach -pin_levels 1] {
       if {[pin_role $load] ne "load"} {
         continue
