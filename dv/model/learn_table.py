@@ -41,22 +41,28 @@ def default_table(memory, level, key_bit=0):
     return np.repeat(entry[:, None], PHASES, axis=1).astype(np.int64)
 
 
-def pattern_bins(bits, pairs, memory, delay, symbols=None):
-    """Per pattern and phase, the sum of the symbols' sample pairs (n x 2) and
-    the count, over the symbols selected by a slice or index array, with the
-    pairs that fell in a pattern."""
-    pattern = pattern_indices(bits, memory, delay, len(pairs))
+def bin_pairs(pattern, pairs, size, symbols=None):
+    """Per pattern and phase, the sum of the sample pairs and the count, over
+    the symbols selected by a slice or index array, with the pairs that fell
+    in a pattern."""
     if symbols is not None:
         pattern = pattern[symbols]
         pairs = pairs[symbols]
     keep = pattern >= 0
     pattern = pattern[keep]
     pairs = pairs[keep]
-    size = 2 ** (memory + 1)
     counts = np.bincount(pattern, minlength=size)
     sums = np.stack([np.bincount(pattern, weights=pairs[:, phase], minlength=size)
                      for phase in range(PHASES)], axis=1)
     return sums, counts, pairs
+
+
+def pattern_bins(bits, pairs, memory, delay, symbols=None):
+    """Per pattern and phase, the sum of the symbols' sample pairs (n x 2) and
+    the count, over the symbols selected by a slice or index array, with the
+    pairs that fell in a pattern."""
+    pattern = pattern_indices(bits, memory, delay, len(pairs))
+    return bin_pairs(pattern, pairs, 2 ** (memory + 1), symbols)
 
 
 def pattern_sums(bits, codes, memory, delay, symbols=None):
@@ -119,16 +125,7 @@ def pam4_pattern_sums(bits, codes, memory, delay, symbols=None):
     quads = codes[:n_symbols * PAM4_SAMPLES].astype(np.int64).reshape(n_symbols, PAM4_SAMPLES)
     pairs = quads[:, 0::2] - ADC_MID
     pattern = pam4_pattern_indices(bits, memory, delay, n_symbols)
-    if symbols is not None:
-        pattern = pattern[symbols]
-        pairs = pairs[symbols]
-    keep = pattern >= 0
-    pattern = pattern[keep]
-    pairs = pairs[keep]
-    size = 4 ** (memory + 1)
-    counts = np.bincount(pattern, minlength=size)
-    sums = np.stack([np.bincount(pattern, weights=pairs[:, phase], minlength=size)
-                     for phase in range(PHASES)], axis=1)
+    sums, counts, _ = bin_pairs(pattern, pairs, 4 ** (memory + 1), symbols)
     return sums.round().astype(np.int64), counts.astype(np.int64)
 
 
