@@ -112,9 +112,10 @@ ones among those bits, which gives the levels -0.75, -0.25, +0.25 and +0.75.
 Centring the key on b(k-2) aligns the trellis so that the pattern of symbol k
 covers two later bits and three earlier ones at L = 5, and precursor ISI from
 dispersion is then inside the model. Decision bit k is the line bit whose main
-sample is that of symbol k+2. A key of one bit leaves about 25 % of the raw
-decisions wrong at the shipped fiber lengths, where the three-bit key leaves
-3 % to 12 %, which the PRBS lock of Section 8.1 tolerates.
+sample is that of symbol k+2. The raw decisions from this table have 3 % to
+12 % bit errors at the shipped fiber lengths (``make acquire``), which the
+PRBS lock of Section 8.2 tolerates. A key of one bit leaves too many raw
+errors for that lock (Design Review Findings, finding C4).
 
 4. Decoding
 ===========
@@ -368,14 +369,16 @@ An L change whose L_NEXT.MODE differs from the active mode is a *mode change*
 7.4 Pending requests and priority
 ---------------------------------
 
-Each operation kind has a pending bit (STATUS.PEND_*). A request of a kind that
-is already pending merges with it. A request that arrives in the serve cycle
-of the same kind stays pending for a second operation. An idle sequencer
-serves, in this order, an L change, a host commit, a training load and a
-tracker commit. It serves nothing in a cycle in which an accepted host shadow write is in
-its access phase. A refused shadow write completes at once with PSLVERR and
-does not hold off a serve. The L change writes its 64 patterns in ascending
-order.
+Each operation kind has a pending bit (STATUS.PEND_*). It reads 1 in every
+cycle from the one in which the request reaches the sequencer to the serve
+cycle, both included, so a request served in the cycle it arrives reads 1 in
+that cycle. A request of a kind that is already pending merges with it. A
+request that arrives in the serve cycle of the same kind stays pending for a
+second operation. An idle sequencer serves, in this order, an L change, a
+host commit, a training load and a tracker commit. It serves nothing in a
+cycle in which an accepted host shadow write is in its access phase. A
+refused shadow write completes at once with PSLVERR and does not hold off a
+serve. The L change writes its 64 patterns in ascending order.
 
 7.5 Shadow writes and host staging
 ----------------------------------
@@ -646,19 +649,37 @@ same cycle
 tracker update and a serve, same cycle              update discarded whole
 L_NEXT written while an L change is pending         value in the serve cycle
                                                     is used
+L_NEXT written in the serve cycle of an L change    old value used, new value
+                                                    kept for the next L change
 tracker update for a word of an older epoch         discarded
+host commit and tracker commit request, same        host commit served, tracker
+cycle, idle                                         commit pending until the
+                                                    unlock
+tracker commit pending when an L change, mode       stays pending, served after
+change or training load is served                   the unlock
+STAGING_CLEAR and a discard of host staging, same   STAGING_LOST set
+cycle
+CTRL write with COMMIT and other bits while         whole write refused, no
+STAGING_LOST                                        field or request taken
+RETRAIN or a mode change's restart in the cycle     trainer restarts, FAILED
+a lock timeout is applied                           stays 0, no TRAIN_FAIL
+RETRAIN in the cycle the word that completes        trainer restarts, no load
+TRAIN_COUNT is applied                              request
 IRQ_STATUS write-one-to-clear and event, same       bit stays set
 cycle
 SNAPSHOT and counter event, same cycle              event counts in the new
                                                     interval
 ENABLE cleared in the cycle a word is presented     word accepted, then
                                                     flushed
+ENABLE set in the cycle a word is presented         word ignored
 ingress setting written in the cycle a word is      word uses the old setting
 presented
 successor arrives in the hold-limit cycle           normal release
 ENABLE cleared and set again while a word is held   word flushed, next word
                                                     starts a new stream
 host read of the shadow while locked                no wait, current contents
+host read and a unit's update of that register or   value before the update
+table entry, same cycle
 COMMIT and a mode change in one CTRL write          mode change served, commit
                                                     cancelled
 host commit pending when a mode change is served    cancelled
@@ -893,10 +914,11 @@ package. It has one block and L_MAX = 3, so HEAD = 8, 12 steps, 8 states, 16
 patterns, 32 symbols a word, LATENCY = 37, HOLD_MAX = 27, D_DRAIN = 36 and
 bounds of 38 (commit), 54 (L change) and 242 (training load). Reset leaves
 L = 3, the reset table is keyed by pattern bits 2 to 0, and L_NEXT accepts 2
-and 3 in NRZ. PAM4_L_MAX is 1, so the PAM4 mode runs at L_p = 1 only, its
-reset table is keyed by pattern bits 3 to 0, its tap position runs modulo
-16, and a PAM4 tap after a hold-limit release is unused at T = 0 only. The following table gives the
-shipped sizes.
+and 3 in NRZ. ACTIVE_TABLE and SHADOW_TABLE map patterns 0 to 15, and the
+other words of their pages are not in the map. PAM4_L_MAX is 1, so the PAM4
+mode runs at L_p = 1 only, its reset table is keyed by pattern bits 3 to 0,
+its tap position runs modulo 16, and a PAM4 tap after a hold-limit release
+is unused at T = 0 only. The following table gives the shipped sizes.
 
 ============  =====  =======================================================
 Name          Value  Meaning
@@ -997,10 +1019,11 @@ level of the symbol whose centre x1 samples, and the phase-0 entry is
 -192 + 64 (g(m) + g(m-1)), the mean of the two levels whose boundary x0
 samples. The symbol bit values 0, 1, 2 and 3 give the levels -192, -64, +192
 and +64. The raw decisions from R(PAM4, 2) and R(PAM4, 1) then have 0.6 % to
-4 % bit errors at the shipped fiber lengths and pass the PRBS lock of
-Section 8.2 with the reset TRAIN_LOCK. A key of one symbol with equal
-entries, as the NRZ table has, leaves 16 % to 19 % of the bits wrong, because
-the boundary sample sees two symbols, and often fails to lock.
+5.3 % bit errors at the shipped fiber lengths and noise levels
+(``make acquire``) and pass the PRBS lock of Section 8.2 with the reset
+TRAIN_LOCK. A key of one symbol with equal entries, as the NRZ table has,
+takes the boundary sample for one level although it sees two symbols, and
+often fails to lock (Design Review Findings, finding P7).
 
 A shorter table is the longest table of its mode collapsed by the rule of
 Section 7.3, phase by phase. With P the width of the shorter table and d the
