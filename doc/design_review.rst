@@ -18,7 +18,10 @@ reviewed in the same way before its design work, against the requirements
 and the released interface specification, and gave P1 to P6. The PAM4
 channel model's check of the reset key added P7. The following
 table gives each finding with its severity, its fix and the test or run that
-covers it.
+covers it. Section numbers in the table are those of the Erubescite-MLSE
+Interface Specification. A figure in a failing case was worked out on the
+plan before its fix, and no make target repeats it. A figure of a fix names
+the target that measured it.
 
 .. list-table::
    :header-rows: 1
@@ -35,8 +38,7 @@ covers it.
        wrong state, and a modulo-2^14 compare of the sums also fails.
      - high
      - The merge takes each direction's metrics relative to state 0, modulo
-       2^14 read as signed, and adds those in 15 bits (interface
-       Section 4.5).
+       2^14 read as signed, and adds those in 15 bits (Section 4.5).
      - trellis unit test, wrap case (``make test``), and the merge proof
        at full size, every L (``merge``, ``make formal``)
    * - R2
@@ -45,7 +47,7 @@ covers it.
        sized from 3B alone is too small.
      - medium
      - PM_W is sized from the candidate spread 4B, which gives 14 bits
-       (interface Section 4.4).
+       (Section 4.4).
      - trellis unit test, cone case (``make test``), the proof of the
        compare leaf at PM_W = 14 (``compare``, ``make formal``), and the
        spread proof of every step (``make formal-spread``)
@@ -56,8 +58,9 @@ covers it.
      - The bank pointer swaps in the serve cycle. The next word released
        carries the new bank, and the drain counts from the swap.
      - top-level cases for commit with ENABLE low and with valid low
-       (``make test``), and the bound and shadow proofs at the reduced
-       build (``reconf``, ``shadow``, ``make formal``)
+       (``commit_enable_low``, ``commit_valid_low``, ``make test``), and
+       the bound and shadow proofs at the reduced build (``reconf``,
+       ``shadow``, ``make formal``)
    * - R4
      - A training load merges and divides for L = 5, an L change to 3 is
        served first, and L = 5 entries are loaded into an L = 3 table.
@@ -111,18 +114,19 @@ covers it.
        cycles, and never leaves if input stops.
      - medium
      - A word whose successor has not arrived within HOLD_MAX = 23 cycles is
-       released squelched (interface Section 5.1).
+       released squelched (Section 5.1).
      - top-level gap cases of 1, 23 and 24 cycles and a stopped input
-       (``make test``), and the egress proof that every accepted word
-       leaves once and in order (``egress``, ``make formal``)
+       (``gaps_and_hold``, ``make test``), and the egress proof that every
+       accepted word leaves once and in order (``egress``, ``make formal``)
    * - R10
      - About a million flip-flops and several million cells. Full-size
        training does not fit a ten-minute test run.
      - medium
      - One registered bank mux per step position shared by eight trellises,
        short training counts at the top level.
-     - unit synthesis report (``make synth``), build time and cycle rate in
-       the README
+     - unit synthesis report (``make synth``), and the build time and
+       cycles per second that each top-level run of ``make test`` prints,
+       which no document records
    * - R11
      - The trainer's sums and counts in one array, and a skew line as one
        array, exceed 4,096 bits.
@@ -133,17 +137,17 @@ covers it.
      - The reset table keyed by b(k) aligns training so that patterns cover
        only earlier bits, and precursor ISI from dispersion is left as noise.
      - medium
-     - The reset table is centred on b(k-2) (interface Section 3.4), and the
+     - The reset table is centred on b(k-2) (Section 3.4), and the
        float reference uses its best alignment.
-     - alignment study of the float model (``dv/model/alignment.py``),
-       figures in the README
+     - alignment study of the float model (``make ber``), with the delay of
+       each mode in Erubescite-MLSE Verification, Section 9.1
    * - C2
      - After lock, LOS or a disable slips the line against the trainer's
        generator, and the rest of the sums fall into the wrong bins.
      - high
      - The trainer keeps checking after lock, and any absent, LOS or stuck
        word or a failed check group discards the sums and starts a new lock
-       (interface Section 8.2).
+       (Section 8.2).
      - top-level cases with LOS and with a disable of 1,000 words halfway
        through accumulation, each returning with a three-symbol slip
        (``train_los_slip``, ``train_disable_slip``, ``make test``)
@@ -153,7 +157,7 @@ covers it.
      - high
      - An L change or training load writes every pattern from the active
        bank, sets STAGING_LOST and refuses host table writes and commits
-       until it is cleared (interface Section 7.5).
+       until it is cleared (Section 7.5).
      - top-level staging-lost cases for an L change and a training load
        (``staging_lost``, ``train_staging_lost``, ``make test``), and the
        shadow proof (``shadow``, ``make formal``)
@@ -166,7 +170,7 @@ covers it.
        meant for.
      - high
      - The reset table is keyed by b(k-1), b(k-2) and b(k-3) with four
-       levels (interface Section 3.4), which leaves 3 % to 12 % raw errors,
+       levels (Section 3.4), which leaves 3 % to 12 % raw errors,
        and ERR_MAX resets to 128 of 512 checked bits, well above that rate
        and far below the 50 % of a wrong seed.
      - acquisition study (``make acquire``), cold acquisition cases at 12
@@ -181,7 +185,7 @@ covers it.
      - The tap of such a word is unused. The tracker makes no update from it
        and the monitor adds nothing to its quality sum, window count or
        saturated count, while the tracker still counts the word towards
-       INTERVAL (interface Section 8.1). The window marks the word, and the
+       INTERVAL (Section 8.1). The window marks the word, and the
        tracker and monitor skip its tap.
      - top-level cases with the tap at symbols 0 to 4 after a hold-limit
        release and at symbol 5 as the control, reading the shadow entry,
@@ -199,7 +203,7 @@ covers it.
        rule, a word accepted after the clearing write starts a new stream
        even when ENABLE is set again before the flush, and a clearing write
        in cycle c(N) + HOLD_MAX or later leaves the word to the hold limit
-       (interface Sections 5.1, 5.2 and 9). The RTL already followed this
+       (Sections 5.1, 5.2 and 9). The RTL already followed this
        reading.
      - top-level cases with the clearing write in c(N) + 1, HOLD_MAX - 1,
        HOLD_MAX, HOLD_MAX + 1 and the hold-limit release cycle, with a word
@@ -227,7 +231,7 @@ covers it.
        collapses only patterns 0 to 7.
      - high
      - Every rule that counts patterns uses the pattern width P, L+1 in NRZ
-       and 2 L_p + 2 in PAM4 (interface Sections 7.3, 8.3 and 14.1), and
+       and 2 L_p + 2 in PAM4 (Sections 7.3, 8.3 and 14.1), and
        tags and banks carry the mode beside L.
      - top-level cases ``pam4_l_steps`` and ``mode_live_nrz_pam4`` (L_p 2, 1,
        2 with tracking, tables read back), training loads at L_p = 2 and 1
@@ -243,8 +247,7 @@ covers it.
      - The sequencer holds a target mode from the serve of a mode change, a
        run takes it at its start, words of another mode are unusable, and
        a mode change served while the trainer is not idle restarts it in
-       the new mode and withdraws a waiting load request (interface
-       Section 14.6).
+       the new mode and withdraws a waiting load request (Section 14.6).
      - top-level cases ``mode_retrain_with_change``,
        ``mode_retrain_during``, ``mode_at_retrain_start``,
        ``mode_in_lock``, ``mode_in_accumulate`` and ``mode_load_pending``,
@@ -258,7 +261,7 @@ covers it.
      - high
      - A reset table exists for every mode and L, the longest table of the
        mode collapsed by the L change rule, and a mode change writes the one
-       of its target (interface Sections 14.3 and 14.5).
+       of its target (Sections 14.3 and 14.5).
      - top-level cases ``mode_retrain_nrz_l2`` and ``mode_retrain_pam4_l1``,
        each a mode change followed by a retrain that locks and loads, and
        the reconf unit test's writes of all six reset tables
@@ -271,20 +274,19 @@ covers it.
      - high
      - The window places the PAM4 samples on the even bit position, the low
        unit's pattern select takes w mod 2^P, and the high unit's square
-       registers are cleared for PAM4 words rather than gated (interface
-       Section 14.2).
-     - synthesis of the BMU step alone, +9 ps at 2,572 ps
-       (``make synth-unit-eru_bmu_step``), the bmu unit test with PAM4
-       words after NRZ words and the reverse, and the latency of 41 cycles
-       on every word of the PAM4 replay cases (``make test``). The
-       whole-path timing of the design with the PAM4 mode is not yet run.
+       registers are cleared for PAM4 words rather than gated (Section 14.2).
+     - synthesis of the BMU step alone, 13 ps of slack at 2,572 ps, and the
+       whole-path timing of the shipped top with the PAM4 mode
+       (``make synth``, Erubescite-MLSE, Section 4.1), the bmu unit test
+       with PAM4 words after NRZ words and the reverse, and the latency of
+       41 cycles on every word of the PAM4 replay cases (``make test``)
    * - P5
      - COMMIT and L_CHANGE in one write, or a COMMIT waiting behind a
        drain, is served after the mode change and sets ACQUIRED on the
        untrained reset table, so PAM4 words leave unsquelched.
      - medium
      - A mode change cancels a pending host commit and clears ACQUIRED at
-       its swap (interface Section 14.5).
+       its swap (Section 14.5).
      - top-level cases ``mode_commit_with_change`` and
        ``mode_commit_behind_drain``, the reconf unit test (COMMIT in the
        serve cycle and after it) (``make test``), and the mode properties of
@@ -294,7 +296,7 @@ covers it.
        T < 5, which for a PAM4 tap could be read as T < 5, 2T < 5 or T < 2.
      - low
      - The tap is unused when its pattern reaches into the previous word,
-       which in PAM4 is T < 2 (interface Section 14.4).
+       which in PAM4 is T < 2 (Section 14.4).
      - top-level cases ``pam4_hold_tap_0``, ``pam4_hold_tap_1`` and
        ``pam4_hold_tap_2`` with tracking on, and the edge unit test
        (``make test``)
@@ -307,8 +309,9 @@ covers it.
      - high
      - The PAM4 reset table gives the phase-1 entry the level of the newest
        symbol and the phase-0 entry the mean of the levels of the newest and
-       the previous symbol (interface Section 14.3). The raw decisions then
-       have 0.6 % to 4 % bit errors and lock in every start.
+       the previous symbol (Section 14.3). The raw decisions then
+       have 0.6 % to 5.3 % bit errors and lock in every start
+       (``make acquire``).
      - the lock of raw decisions from R(PAM4, 2) and R(PAM4, 1) at both
        fiber lengths and three noise levels in the model tests, and the
        top-level cases ``pam4_train_cold_12km``, ``pam4_train_cold_15km``
