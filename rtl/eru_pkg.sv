@@ -12,9 +12,11 @@ package eru_pkg;
 `ifdef ERU_REDUCED
   localparam int SYMBOLS = 32;
   localparam int L_MAX = 3;
+  localparam int PROFILES = 4;
 `else
   localparam int SYMBOLS = 128;
   localparam int L_MAX = 5;
+  localparam int PROFILES = 64;
 `endif
 
   localparam int L_MIN = 2;
@@ -107,6 +109,55 @@ package eru_pkg;
   localparam int LOAD_FIRST_WRITE = 2 * LOAD_SLOT;
   localparam int LOAD_SWAP = LOAD_FIRST_WRITE + LOAD_SLOT * (PATTERNS - 1);
   localparam int LOAD_BOUND = LOAD_SWAP + D_DRAIN + 2;
+
+  // ===========================================================================
+  // Burst mode
+  // ===========================================================================
+
+  // Profile store: two patterns a RAM row, so a profile is PROFILE_ROWS rows
+  localparam int PROFILE_W = $clog2(PROFILES);
+  localparam int PROFILE_ROWS = PATTERNS / 2;
+  localparam int ROW_W = $clog2(PROFILE_ROWS);
+  localparam int RAM_ROWS = PROFILES * PROFILE_ROWS;
+  localparam int RAM_ADDR_W = $clog2(RAM_ROWS);
+  localparam int RAM_DATA_W = 2 * PHASES * REP_W;
+
+  // Level references and the level fit, in table units (1/256)
+  localparam int DEV_W = 9;  // mean absolute deviation, 0..511
+  localparam int GAIN_W = 10;  // unsigned Q2.8
+  localparam int GAIN_ONE = 256;
+  localparam int GAIN_MIN = 128;
+  localparam int GAIN_MAX = 512;
+  localparam int LEVEL_WORDS_MIN = 4;
+  localparam int LEVEL_WORDS_MAX = 64;
+  localparam int LEVEL_WORDS_RESET = 16;
+  localparam int LEVEL_WORDS_W = $clog2(LEVEL_WORDS_MAX + 1);
+
+  // Announcements wait as long as words take through the ingress.
+  localparam int ANNOUNCE_LAT = INGRESS_LAT;
+
+  // Cycles from the last clean word's acceptance to the level result
+  localparam int LEVEL_LAT = 6;
+
+  // Prefetch: PROFILE_ROWS reads from its start cycle p, the bank complete
+  // and usable by a switch from p + PREFETCH_LAT.
+  localparam int PREFETCH_LAT = PROFILE_ROWS + 2;
+
+  // A switch's save writes one row a cycle from s + 1 and ends before the
+  // copy of the drain.
+  localparam int SAVE_LAT = PROFILE_ROWS;
+
+  // Host profile operations, from the serve cycle h to the unlock. A LOAD
+  // reads a row every second cycle and writes one pattern a cycle.
+  localparam int PROFILE_LOAD_BOUND = PATTERNS + 2;
+  localparam int PROFILE_SAVE_BOUND = PROFILE_ROWS + 1;
+  localparam int PROFILE_SET_BOUND = 1;
+
+  // Level fit: the gain divide, then one pattern a cycle and the swap with
+  // the last write.
+  localparam int FIT_FIRST_WRITE = 16;
+  localparam int FIT_SWAP = FIT_FIRST_WRITE + PATTERNS - 1;
+  localparam int FIT_BOUND = FIT_SWAP + D_DRAIN + 2;
 
   // Cycles from a word's output cycle to the effect of its tap
   localparam int TRAIN_LAT = 2;  // trainer outcome applied
@@ -217,6 +268,64 @@ package eru_pkg;
   endfunction
 
   // ===========================================================================
+  // Profiles and levels
+  // ===========================================================================
+
+  typedef logic [PROFILE_W-1:0] profile_t;
+  typedef logic [DEV_W-1:0] dev_t;
+  typedef logic [GAIN_W-1:0] gain_t;
+
+  // A bank, a word or a burst either holds one profile or none.
+  typedef struct packed {
+    logic     valid;
+    profile_t index;
+  } profile_tag_t;
+
+  // Level references: mean and mean absolute deviation, in table units
+  typedef struct packed {
+    rep_t mean;
+    dev_t dev;
+  } level_t;
+
+  // Flip-flop part of a stored profile
+  typedef struct packed {
+    logic   valid;
+    mode_t  mode;
+    l_t     l;
+    level_t level;
+  } profile_meta_t;
+
+  // Level references of a reset table: the mean of its 2^P patterns of both
+  // phases, and their mean absolute deviation about that mean, each rounded
+  // down.
+  function automatic level_t reset_level(input mode_t mode, input l_t l);
+    int     count;
+    int     sum;
+    int     mean;
+    int     deviation;
+    level_t result;
+    count = 2 ** int'(pattern_width(mode, l));
+    sum   = 0;
+    for (int pattern = 0; pattern < count; pattern++) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        sum += int'(reset_table_entry(mode, l, pattern, phase));
+      end
+    end
+    mean = (sum >= 0) ? sum / (PHASES * count) : -((-sum + PHASES * count - 1) / (PHASES * count));
+    deviation = 0;
+    for (int pattern = 0; pattern < count; pattern++) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        int difference;
+        difference = int'(reset_table_entry(mode, l, pattern, phase)) - mean;
+        deviation += (difference < 0) ? -difference : difference;
+      end
+    end
+    result.mean = rep_t'(mean);
+    result.dev  = dev_t'(deviation / (PHASES * count));
+    return result;
+  endfunction
+
+  // ===========================================================================
   // Word tag
   // ===========================================================================
 
@@ -226,6 +335,7 @@ package eru_pkg;
     logic stuck;
     logic holdoff;
     logic acquire;  // no acquired table yet
+    logic profile;  // burst mode: the bank does not hold the burst's profile
   } squelch_t;
 
   typedef struct packed {
@@ -234,6 +344,9 @@ package eru_pkg;
     epoch_t              epoch;
     mode_t               mode;
     l_t                  l;
+    profile_tag_t        profile;      // profile tag of the bank
+    logic                flagged;      // i_adc_burst of the word
+    logic                burst_mode;   // BURST_CTRL.ENABLE at acceptance
     squelch_t            squelch;
     logic [SYMBOL_W-1:0] tap_pos;
     logic                tap_unused;   // pattern reaches into a hold-limit tail
@@ -258,7 +371,20 @@ package eru_pkg;
     logic stuck;
     logic start;    // first word after reset or enable
     logic holdoff;
+    logic flagged;     // i_adc_burst of the word
+    logic burst_mode;  // BURST_CTRL.ENABLE at acceptance
   } word_flags_t;
+
+  // A flag acts when it comes with a word accepted in burst mode.
+  function automatic logic burst_flag(input word_flags_t flags);
+    return flags.flagged && flags.burst_mode;
+  endfunction
+
+  // Level measurement of a burst, presented for one cycle
+  typedef struct packed {
+    logic   valid;
+    level_t level;
+  } level_result_t;
 
   // ===========================================================================
   // Egress tap
@@ -277,32 +403,49 @@ package eru_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic        enable;
-    logic        track_enable;
-    logic        polarity;
-    logic        phase;
-    sample_t     offset;
-    logic [5:0]  clip;
-    logic [7:0]  stuck_words;
-    logic [6:0]  los_holdoff;
-    mode_t       next_mode;
-    l_t          next_l;
-    logic [18:0] train_count;
-    logic [7:0]  train_check_words;
-    logic [7:0]  train_err_max;
-    logic [15:0] train_min_ones;
-    logic [15:0] train_timeout;
-    logic [3:0]  track_shift;
-    logic [15:0] track_interval;
-    logic [15:0] mon_window;
+    logic                     enable;
+    logic                     track_enable;
+    logic                     polarity;
+    logic                     phase;
+    sample_t                  offset;
+    logic [5:0]               clip;
+    logic [7:0]               stuck_words;
+    logic [6:0]               los_holdoff;
+    mode_t                    next_mode;
+    l_t                       next_l;
+    logic [18:0]              train_count;
+    logic [7:0]               train_check_words;
+    logic [7:0]               train_err_max;
+    logic [15:0]              train_min_ones;
+    logic [15:0]              train_timeout;
+    logic [3:0]               track_shift;
+    logic [15:0]              track_interval;
+    logic [15:0]              mon_window;
+    logic                     burst_enable;
+    logic                     burst_level;
+    logic                     burst_save;
+    logic [LEVEL_WORDS_W-1:0] level_words;
+    profile_t                 profile_select;
+    level_t                   profile_level;
   } cfg_t;
 
+  typedef enum logic [1:0] {
+    PROFILE_NONE = 2'd0,
+    PROFILE_LOAD = 2'd1,
+    PROFILE_SAVE = 2'd2,
+    PROFILE_SET  = 2'd3
+  } profile_op_t;
+
   typedef struct packed {
-    logic commit;
-    logic l_change;
-    logic retrain;
-    logic snapshot;
-    logic staging_clear;
+    logic        commit;
+    logic        l_change;
+    logic        retrain;
+    logic        snapshot;
+    logic        staging_clear;
+    profile_op_t profile_op;
+    profile_t    profile_index;
+    mode_t       profile_mode;
+    l_t          profile_l;
   } host_req_t;
 
   typedef enum logic [1:0] {
@@ -320,22 +463,46 @@ package eru_pkg;
   } table_write_t;
 
   typedef struct packed {
-    logic   swap;   // shadow becomes active
-    epoch_t epoch;  // epoch of the new active bank
-    mode_t  mode;   // mode of the new active bank
-    l_t     l;      // memory length of the new active bank
-    logic   copy;   // active bank copied into the shadow
+    logic         swap;      // shadow becomes active
+    logic         prefetch;  // with swap: the prefetch bank is written first
+    epoch_t       epoch;     // epoch of the new active bank
+    mode_t        mode;      // mode of the new active bank
+    l_t           l;         // memory length of the new active bank
+    profile_tag_t profile;   // profile tag of the new active bank
+    level_t       level;     // level references of the new active bank
+    logic         copy;      // active bank copied into the shadow
   } table_ctrl_t;
 
   typedef struct packed {
-    logic   bank;          // active bank index
-    epoch_t active_epoch;
-    mode_t  active_mode;
-    l_t     active_l;
-    epoch_t shadow_epoch;
-    mode_t  shadow_mode;
-    l_t     shadow_l;
+    logic         bank;            // active bank index
+    epoch_t       active_epoch;
+    mode_t        active_mode;
+    l_t           active_l;
+    profile_tag_t active_profile;
+    level_t       active_level;
+    epoch_t       shadow_epoch;
+    mode_t        shadow_mode;
+    l_t           shadow_l;
+    profile_tag_t shadow_profile;
+    level_t       shadow_level;
   } table_info_t;
+
+  // Prefetch bank as the sequencer sees it
+  typedef struct packed {
+    logic          complete;  // holds the whole of its target profile
+    profile_tag_t  target;    // profile being or last fetched
+    profile_meta_t meta;      // the profile's metadata, reset table's if invalid
+  } prefetch_info_t;
+
+  // Profile store state for the registers
+  typedef struct packed {
+    prefetch_info_t prefetch;
+    logic           queued;          // an announcement waits behind a switch
+    profile_tag_t   queued_profile;
+    profile_tag_t   announced;       // profile of the next flag
+    logic           ram_busy;        // a save, a prefetch or a host operation holds the RAM
+    profile_meta_t  selected;        // PROFILE_INFO
+  } profile_status_t;
 
   typedef struct packed {
     logic busy;
@@ -347,7 +514,18 @@ package eru_pkg;
     logic staging;
     logic staging_lost;
     logic acquired;
+    logic pend_switch;
+    logic pend_fit;
+    logic pend_profile;
+    gain_t fit_gain;  // last level fit
+    rep_t fit_mean;
   } reconf_status_t;
+
+  // Burst events that the monitor counts
+  typedef struct packed {
+    logic burst;  // an acting flag reached the sequencer
+    logic late;   // the burst is late or has no profile
+  } burst_events_t;
 
   // ===========================================================================
   // Trainer and monitor status
@@ -376,13 +554,15 @@ package eru_pkg;
     logic [COUNTER_W-1:0]  clipped;
     logic [COUNTER_W-1:0]  saturated;
     logic [COUNTER_W-1:0]  squelched;
+    logic [COUNTER_W-1:0]  bursts;
+    logic [COUNTER_W-1:0]  late_bursts;
   } mon_counters_t;
 
   // ===========================================================================
   // Interrupts
   // ===========================================================================
 
-  localparam int IRQ_W = 9;
+  localparam int IRQ_W = 13;
   localparam int IRQ_COMMIT_DONE = 0;
   localparam int IRQ_L_CHANGE_DONE = 1;
   localparam int IRQ_TRAIN_DONE = 2;
@@ -392,6 +572,10 @@ package eru_pkg;
   localparam int IRQ_MON_LOCK_LOSS = 6;
   localparam int IRQ_STAGING_LOST = 7;
   localparam int IRQ_TRACK_COMMIT = 8;
+  localparam int IRQ_BURST_LATE = 9;
+  localparam int IRQ_CANCELLED = 10;
+  localparam int IRQ_PROFILE_DONE = 11;
+  localparam int IRQ_FIT_DONE = 12;
 
   typedef logic [IRQ_W-1:0] irq_t;
 
@@ -427,10 +611,18 @@ package eru_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_MON_CLIPPED = 12'h078;
   localparam logic [APB_ADDR_W-1:0] ADDR_MON_SATURATED = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] ADDR_MON_SQUELCHED = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_BURSTS = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_LATE_BURSTS = 12'h088;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h090;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h094;
   localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE_INFO = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_INFO = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BURST_CTRL = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BURST_STATUS = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BURST_FIT = 12'h0B8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PROFILE_CMD = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PROFILE_INFO = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PROFILE_LEVEL = 12'h0C8;
   localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE_TABLE = 12'h400;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_TABLE = 12'h500;
 
@@ -462,12 +654,56 @@ package eru_pkg;
   localparam int STATUS_STUCK = 17;
   localparam int STATUS_TRAIN_LOCKED = 18;
   localparam int STATUS_MON_LOCKED = 19;
+  localparam int STATUS_PEND_SWITCH = 20;
+  localparam int STATUS_PEND_FIT = 21;
+  localparam int STATUS_PEND_PROFILE = 22;
 
   // L_NEXT fields, and the mode codes of L_NEXT.MODE and the MODE bits
   localparam int L_NEXT_L_LSB = 0;
   localparam int L_NEXT_MODE_LSB = 8;
   localparam int L_NEXT_MODE_W = 2;
+  // ACTIVE_INFO and SHADOW_INFO fields
+  localparam int INFO_EPOCH_LSB = 0;  // 4 bits
+  localparam int INFO_L_LSB = 4;  // 3 bits
   localparam int INFO_MODE = 7;
+  localparam int INFO_BANK = 8;
+  localparam int INFO_LOCKED = 9;  // SHADOW_INFO only
   localparam int CONFIG_PAM4 = 24;
+  localparam int CONFIG_PROFILES_LSB = 25;  // 7 bits
+
+  // BURST_CTRL fields
+  localparam int BURST_CTRL_ENABLE = 0;
+  localparam int BURST_CTRL_LEVEL = 1;
+  localparam int BURST_CTRL_SAVE = 2;
+  localparam int BURST_CTRL_LEVEL_WORDS_LSB = 8;  // 7 bits
+
+  // BURST_STATUS fields
+  localparam int BURST_STATUS_ACTIVE_LSB = 0;  // 6 bits
+  localparam int BURST_STATUS_ACTIVE_HELD = 6;
+  localparam int BURST_STATUS_PREFETCH_LSB = 8;  // 6 bits
+  localparam int BURST_STATUS_PREFETCH_HELD = 14;
+  localparam int BURST_STATUS_PREFETCH_DONE = 15;
+  localparam int BURST_STATUS_QUEUED = 16;
+  localparam int BURST_STATUS_ANNOUNCED = 17;
+  localparam int BURST_STATUS_NEXT_LSB = 24;  // 6 bits
+
+  // BURST_FIT fields
+  localparam int BURST_FIT_GAIN_LSB = 0;  // 10 bits
+  localparam int BURST_FIT_MEAN_LSB = 16;  // 9 bits
+
+  // PROFILE_CMD fields
+  localparam int PROFILE_CMD_PROFILE_LSB = 0;  // 6 bits
+  localparam int PROFILE_CMD_L_LSB = 8;  // 3 bits
+  localparam int PROFILE_CMD_MODE_LSB = 12;  // 2 bits
+  localparam int PROFILE_CMD_OP_LSB = 16;  // 2 bits, write for a pulse
+
+  // PROFILE_INFO and PROFILE_LEVEL fields
+  localparam int PROFILE_INFO_VALID = 0;
+  localparam int PROFILE_INFO_MODE = 1;
+  localparam int PROFILE_INFO_L_LSB = 4;  // 3 bits
+  localparam int PROFILE_LEVEL_MEAN_LSB = 0;  // 9 bits
+  localparam int PROFILE_LEVEL_DEV_LSB = 16;  // 9 bits
+  localparam int PROFILE_INFO_MEAN_LSB = 8;  // 9 bits
+  localparam int PROFILE_INFO_DEV_LSB = 20;  // 9 bits
 
 endpackage
