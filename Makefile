@@ -367,7 +367,6 @@ TIMING_NETLIST   = $(TIMING_SOURCE)/eru_top.v
 TIMING_HOODS    := syn/eru_top.neighbourhoods
 TIMING_THREADS  ?= 3
 TIMING_MEMORY_KB ?= 12000000
-TIMING_PORT_PATHS ?= 20
 NEIGHBOURHOODS   = $(shell sed -e 's/\#.*//' $(TIMING_HOODS) | awk 'NF {print $$1}')
 
 # Units run in parallel, then the hierarchical runs and the neighbourhoods
