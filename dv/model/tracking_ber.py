@@ -425,6 +425,15 @@ def report(results, setup, checks):
                          for interval in intervals]
                 print(f"{shift:7d}" + "".join(cells))
 
+    if len(settings) > 1:
+        print()
+        print("worst quarter of each judged period, tracked BER over frozen BER, at most 1 passes")
+        judged = [result for result in results if not result["held"] and result["period"] in JUDGED_PERIODS]
+        print(f"{'SHIFT':>7}{'INTERVAL':>10}" + "".join(f"{period_label(result):>10}" for result in judged))
+        for setting in settings:
+            cells = [f"{worst_quarter(result, setting):10.3f}" for result in judged]
+            print(f"{setting[0]:7d}{setting[1]:10d}" + "".join(cells))
+
     if checks:
         print()
         print(f"cross-check over 2^{int(math.log2(CHECK_PERIOD))} symbols, tracked BER of the block model "
@@ -432,6 +441,17 @@ def report(results, setup, checks):
     for (model, fast), label in zip(checks, (f"2^{int(math.log2(CHECK_PERIOD))}", "held")):
         print(f"{label:>8}: block model {rate(model):.3e} ({model[1]} bits), "
               f"faster path {rate(fast):.3e} ({fast[1]} bits)")
+
+
+def worst_quarter(result, setting):
+    """Highest ratio of tracked to frozen BER over the quarters of a
+    period."""
+    span = CHECKPOINTS // 4
+    ratios = []
+    for quarter in range(4):
+        rows = slice(quarter * span, (quarter + 1) * span)
+        ratios.append(rate(result["tracked"][setting][rows]) / max(rate(result["frozen"][rows]), 1e-12))
+    return max(ratios)
 
 
 def failures(results, checks, tap):
@@ -476,8 +496,10 @@ def main(argv=None):
                         help="drift periods in bit periods")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=41)
-    parser.add_argument("--no-sweep", action="store_true",
-                        help="only the reset SHIFT and INTERVAL, which PAM4 always runs alone")
+    parser.add_argument("--no-sweep", action="store_true", help="only the reset SHIFT and INTERVAL")
+    parser.add_argument("--sweep", action="store_true",
+                        help="run the SHIFT and INTERVAL sweep in PAM4 as well, which runs the reset values alone "
+                             "by default")
     parser.add_argument("--no-held", action="store_true", help="skip the held channel")
     parser.add_argument("--no-check", action="store_true", help="skip the block-model cross-check")
     args = parser.parse_args(argv)
@@ -487,7 +509,7 @@ def main(argv=None):
     tap = tap_error(code, args.seed)
     periods = [int(text) for text in args.periods.split(",")]
     settings = [(SHIFT, INTERVAL)]
-    if not args.no_sweep and not code.pam4:
+    if not args.no_sweep and (args.sweep or not code.pam4):
         settings += [(shift, interval) for shift in SWEEP_SHIFTS for interval in SWEEP_INTERVALS
                      if (shift, interval) != (SHIFT, INTERVAL)]
     with multiprocessing.Pool(max(1, args.jobs)) as pool:
