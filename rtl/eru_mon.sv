@@ -406,7 +406,10 @@ module eru_mon
       .o_copy    (o_counters.squelched)
   );
 
-  assign o_counters.quality = quality_r;
+  assign o_counters.quality     = quality_r;
+
+  assign o_counters.bursts      = '0;
+  assign o_counters.late_bursts = '0;
 
   // ===========================================================================
   // Assertions

@@ -463,6 +463,9 @@ module eru_reconf
   assign o_table_ctrl.mode      = writing ? mode_target_r : i_table_info.active_mode;
   assign o_table_ctrl.l         = writing ? l_target_r : i_table_info.active_l;
   assign o_table_ctrl.copy      = copy;
+  assign o_table_ctrl.prefetch  = 1'b0;
+  assign o_table_ctrl.profile   = i_table_info.active_profile;
+  assign o_table_ctrl.level     = i_table_info.active_level;
 
   // The target mode leads the active mode from s+1 of a mode change to its
   // swap, so that training restarts in the new mode.
@@ -478,6 +481,11 @@ module eru_reconf
   assign o_status.staging       = staging_r;
   assign o_status.staging_lost  = staging_lost_r;
   assign o_status.acquired      = acquired_r;
+  assign o_status.pend_switch   = 1'b0;
+  assign o_status.pend_fit      = 1'b0;
+  assign o_status.pend_profile  = 1'b0;
+  assign o_status.fit_gain      = gain_t'(GAIN_ONE);
+  assign o_status.fit_mean      = '0;
 
   always_comb begin
     o_events                    = '0;

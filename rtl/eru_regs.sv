@@ -75,7 +75,13 @@ module eru_regs
       train_timeout: 16'd4096,
       track_shift: 4'd5,
       track_interval: 16'd256,
-      mon_window: 16'd1024
+      mon_window: 16'd1024,
+      burst_enable: 1'b0,
+      burst_level: 1'b0,
+      burst_save: 1'b0,
+      level_words: LEVEL_WORDS_W'(LEVEL_WORDS_RESET),
+      profile_select: '0,
+      profile_level: reset_level(MODE_NRZ, l_t'(L_MAX))
   };
 
   localparam logic [APB_DATA_W-1:0] CONFIG_VALUE = {

@@ -60,13 +60,17 @@ module eru_table
   // own, loaded from the next state, so that it reads as before and its
   // wide fanout starts at a flop.
   always_comb begin
-    info_nxt.bank         = active_nxt;
-    info_nxt.active_epoch = epoch_nxt[active_nxt];
-    info_nxt.active_mode  = mode_nxt[active_nxt];
-    info_nxt.active_l     = l_nxt[active_nxt];
-    info_nxt.shadow_epoch = epoch_nxt[!active_nxt];
-    info_nxt.shadow_mode  = mode_nxt[!active_nxt];
-    info_nxt.shadow_l     = l_nxt[!active_nxt];
+    info_nxt.bank           = active_nxt;
+    info_nxt.active_epoch   = epoch_nxt[active_nxt];
+    info_nxt.active_mode    = mode_nxt[active_nxt];
+    info_nxt.active_l       = l_nxt[active_nxt];
+    info_nxt.shadow_epoch   = epoch_nxt[!active_nxt];
+    info_nxt.shadow_mode    = mode_nxt[!active_nxt];
+    info_nxt.shadow_l       = l_nxt[!active_nxt];
+    info_nxt.active_profile = '0;
+    info_nxt.active_level   = reset_level(MODE_NRZ, l_t'(L_MAX));
+    info_nxt.shadow_profile = '0;
+    info_nxt.shadow_level   = reset_level(MODE_NRZ, l_t'(L_MAX));
   end
 
   always_ff @(posedge i_clk) begin
@@ -82,7 +86,11 @@ module eru_table
           active_l: l_t'(L_MAX),
           shadow_epoch: '0,
           shadow_mode: MODE_NRZ,
-          shadow_l: l_t'(L_MAX)
+          shadow_l: l_t'(L_MAX),
+          active_profile: '0,
+          active_level: reset_level(MODE_NRZ, l_t'(L_MAX)),
+          shadow_profile: '0,
+          shadow_level: reset_level(MODE_NRZ, l_t'(L_MAX))
       };
     end else begin
       active_r <= active_nxt;
@@ -152,10 +160,12 @@ module eru_table
         epoch_r[active_r],
         mode_r[active_r],
         l_r[active_r],
-        epoch_r[shadow],
-        mode_r[shadow],
-        l_r[shadow]
-      });
+        profile_tag_t'('0),
+        reset_level(
+      MODE_NRZ, l_t'(L_MAX)
+  ), epoch_r[shadow], mode_r[shadow], l_r[shadow], profile_tag_t'('0), reset_level(
+      MODE_NRZ, l_t'(L_MAX)
+  )});
 
   a_swap_copy_exclusive :
   assert property (disable iff (!i_rst_n) !(i_ctrl.swap && i_ctrl.copy));

@@ -128,6 +128,7 @@ module eru_window
     squelch.stuck   = word_flags_r.stuck | head_stuck_r | (tail_present & i_flags.stuck);
     squelch.holdoff = word_flags_r.holdoff;
     squelch.acquire = ~i_acquired;
+    squelch.profile = 1'b0;
   end
 
   always_comb begin
