@@ -386,41 +386,7 @@ def pam4_track_races_case(folder):
     case.feed_while_apb()
     case.feed(120)
 
-    # host staging against tracker commits
-    for offset in (0, -1, 1, None, 0, 1):
-        patterns = rng.choice(m.PATTERNS, size=4, replace=False)
-        entries = [np.clip(start[p] + rng.integers(-3, 4, size=2), m.REP_MIN, m.REP_MAX)
-                   for p in patterns]
-        if offset is None:
-            case.feed(int(rng.integers(10, 60)))
-            first = case.now + 2
-            case.note("host staging at a random time")
-        else:
-            request = g.next_tracker_request(case, case.now + 3)
-            first = request + offset
-            label = {0: "in the cycle of", -1: "one cycle before", 1: "one cycle after"}[offset]
-            case.note(f"host's first shadow write {label} the tracker commit request "
-                      f"of cycle {request}", first - 1)
-        case.write_in(first, m.ADDR_SHADOW_TABLE + 4 * int(patterns[0]),
-                      m.table_write_data(entries[0]))
-        transfer = case.intended[-1][0]
-        case.feed_while_apb()
-        if offset is not None:
-            case.feed_until(lambda c: c.now > request + 1, 4, "request cycle")
-            if offset < 1:
-                case.check(case.status_bit(m.STATUS_STAGING) == 1
-                           and case.status_bit(m.STATUS_BUSY) == 0
-                           and case.status_bit(m.STATUS_PEND_TRACK) == 0,
-                           f"tracker commit not cancelled, host write {offset} from its request")
-            else:
-                case.check(transfer.complete_cycle >= request + m.COMMIT_BOUND,
-                           "host write did not wait for the tracker commit")
-        for pattern, entry in zip(patterns[1:], entries[1:]):
-            case.write(m.ADDR_SHADOW_TABLE + 4 * int(pattern), m.table_write_data(entry))
-        case.read(m.ADDR_STATUS)
-        case.pulse(commit=1)
-        case.feed_while_apb()
-        case.feed(int(rng.integers(90, 150)))
+    g.staging_races(case, rng, start, (0, -1, 1, None, 0, 1), (90, 150))
 
     case.note("monitor snapshot, tables read with tracking on, then off")
     case.pulse(snapshot=1)

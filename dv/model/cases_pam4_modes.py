@@ -16,7 +16,6 @@ INFO_MODE      = 7
 L_NEXT_MODE    = 8
 PAM4_SYMBOLS   = m.SYMBOLS // 2
 PAM4_TAP_FIRST = 2      # first PAM4 tap whose pattern stays inside its word
-MODE_WRITES    = 64
 TRAIN_WORDS    = 64     # tap symbols per training
 LOCK_WORDS     = 400
 GRAY           = (0, 1, 3, 2)
@@ -222,7 +221,7 @@ def mode_swap(case, traffic, serve, mode, memory, line=None, first=True, reads=T
     table of the new mode. The values are checked in the model and read
     over APB where the bus is free. Returns the values, and the output
     cycle and epoch of the first word decoded in the new mode."""
-    swap = serve + MODE_WRITES
+    swap = serve + m.L_CHANGE_WRITES
     looks = [("before", swap, m.ADDR_STATUS, True), ("after", swap + 2, m.ADDR_STATUS, True),
              ("last", serve + m.L_CHANGE_BOUND - 1, m.ADDR_STATUS, True),
              ("done", serve + m.L_CHANGE_BOUND, m.ADDR_STATUS, False),
@@ -999,16 +998,19 @@ def mode_staging_case(folder):
 # =============================================================================
 
 
-def pam4_hold_tap_case(folder, position):
+def pam4_hold_tap_case(folder, position, memory=2):
     """A word released at the hold limit, then a PAM4 word whose tap symbol
     T has all four samples at code 0. Against a flat +255 table the tap
     metric saturates and the tracker moves its entry far, so a tap that is
-    used shows in the shadow, MON_QUALITY and MON_SATURATED."""
-    case = g.Case(f"pam4_hold_tap_{position}")
+    used shows in the shadow, MON_QUALITY and MON_SATURATED. Whether the tap
+    is used depends on T alone, also at L_p = 1, where the pattern of T = 1
+    lies inside its word."""
+    prefix = "pam4" if memory == 2 else f"pam4_l{memory}"
+    case = g.Case(f"{prefix}_hold_tap_{position}")
     rng = np.random.default_rng(4400 + position)
     before = position if position else PAM4_SYMBOLS
     flat = np.full((m.PATTERNS, m.PHASES), m.REP_MAX)
-    bring_up_pam4(case, 2, flat)
+    bring_up_pam4(case, memory, flat)
     case.write(m.ADDR_TRACK_CTRL, g.track_ctrl(g.HOLD_TAP_SHIFT, before + 1))
     case.write(m.ADDR_MON_CTRL, 1)
     case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
@@ -1031,7 +1033,7 @@ def pam4_hold_tap_case(folder, position):
     twin = case.fork()
     twin.idle_until(output + 1)
     word = next(w for w in twin.model.words if w.accept_cycle == accept)
-    pattern = word.pattern >> (m.L_MAX + 1 - pattern_width(word.bank.mode, word.bank.memory))
+    pattern = word.used_pattern
     used = position >= PAM4_TAP_FIRST
     case.read_in(output + m.TRACK_DELAY + 1, m.ADDR_SHADOW_TABLE + 4 * pattern)
     case.read_in(output + m.APPLY_DELAY + 2, m.ADDR_MON_QUALITY)

@@ -1609,23 +1609,12 @@ def next_tracker_request(case, earliest):
             return twin.now
 
 
-def track_races_case(folder):
-    case = Case("track_drift_races")
-    case.line = Line(3000, SHORT, "mid", 2210, pmd_period=TRACK_PERIOD)
-    start = case.line.table(256)
-    rng = np.random.default_rng(2211)
-    bring_up(case, start)
-    case.write(m.ADDR_TRACK_CTRL, track_ctrl(5, 48))
-    case.write(m.ADDR_MON_CTRL, MON_WINDOW)
-    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
-    case.note("tracking on, PMD period 2^18 symbols, INTERVAL 48, SHIFT 5")
-    case.tracking = 1
-    case.pulse()
-    case.feed_while_apb()
-    case.feed(150)
-
-    # host staging against tracker commits
-    for offset in (0, -1, 1, 0, None, -1, 1, None):
+def staging_races(case, rng, start, offsets, gap):
+    """Host staging of four patterns near the start table, each with its
+    first shadow write in (0), one cycle before (-1) or one cycle after (1)
+    a tracker commit request, or at a random time (None), then the host
+    commit and a random number of words within gap."""
+    for offset in offsets:
         patterns = rng.choice(m.PATTERNS, size=4, replace=False)
         entries = [np.clip(start[p] + rng.integers(-3, 4, size=2), m.REP_MIN, m.REP_MAX)
                    for p in patterns]
@@ -1652,13 +1641,32 @@ def track_races_case(folder):
             else:
                 case.check(transfer.complete_cycle >= request + m.COMMIT_BOUND,
                            "host write did not wait for the tracker commit")
+
         # rest of the staging and the host commit
         for pattern, entry in zip(patterns[1:], entries[1:]):
             case.write(m.ADDR_SHADOW_TABLE + 4 * int(pattern), m.table_write_data(entry))
         case.read(m.ADDR_STATUS)
         case.pulse(commit=1)
         case.feed_while_apb()
-        case.feed(int(rng.integers(100, 180)))
+        case.feed(int(rng.integers(*gap)))
+
+
+def track_races_case(folder):
+    case = Case("track_drift_races")
+    case.line = Line(3000, SHORT, "mid", 2210, pmd_period=TRACK_PERIOD)
+    start = case.line.table(256)
+    rng = np.random.default_rng(2211)
+    bring_up(case, start)
+    case.write(m.ADDR_TRACK_CTRL, track_ctrl(5, 48))
+    case.write(m.ADDR_MON_CTRL, MON_WINDOW)
+    case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
+    case.note("tracking on, PMD period 2^18 symbols, INTERVAL 48, SHIFT 5")
+    case.tracking = 1
+    case.pulse()
+    case.feed_while_apb()
+    case.feed(150)
+
+    staging_races(case, rng, start, (0, -1, 1, 0, None, -1, 1, None), (100, 180))
 
     case.note("tables read with tracking on, then off")
     case.read_active_table()
@@ -1934,7 +1942,7 @@ def hold_tap_case(folder, position):
     twin = case.fork()
     twin.idle_until(output + 1)
     word = next(w for w in twin.model.words if w.accept_cycle == accept)
-    pattern = word.pattern >> (m.L_MAX - word.bank.memory)
+    pattern = word.used_pattern
     case.read_in(output + m.TRACK_DELAY + 1, m.ADDR_SHADOW_TABLE + 4 * pattern)
     case.read_in(output + m.APPLY_DELAY + 2, m.ADDR_MON_QUALITY)
     case.read_in(output + m.APPLY_DELAY + 4, m.ADDR_STATUS)
