@@ -484,6 +484,10 @@ module tb_mon;
           "MON_LOCKED is %0b, expected %0b", locked, model_state == STATE_LOCKED));
   endtask
 
+  task automatic require(longint count, string what);
+    if (count == 0) $fatal(1, "tb_mon: no %s", what);
+  endtask
+
   // Events are combinational in the cycle they are applied.
   task automatic check_events();
     irq_t expected;
@@ -501,37 +505,26 @@ module tb_mon;
   // then counts on from the forced value, which the model takes as well.
   longint preset_value;  // static, as the right side of a force must be
 
+  `define TB_MON_PRESET(COUNT, WIDTH) \
+  begin \
+    force COUNT = WIDTH'(preset_value); \
+    release COUNT; \
+  end
+
   task automatic preset_counter(int counter, longint below_top);
     preset_value = counter_max[counter] - below_top;
     case (counter)
-      COUNTER_BITS: begin
-        force u_dut.u_bits.count_r = MON_BITS_W'(preset_value);
-        release u_dut.u_bits.count_r;
-      end
-      COUNTER_ERRORS: begin
-        force u_dut.u_errors.count_r = COUNTER_W'(preset_value);
-        release u_dut.u_errors.count_r;
-      end
-      COUNTER_LOSSES: begin
-        force u_dut.u_losses.count_r = MON_LOSS_W'(preset_value);
-        release u_dut.u_losses.count_r;
-      end
-      COUNTER_CLIPPED: begin
-        force u_dut.u_clipped.count_r = COUNTER_W'(preset_value);
-        release u_dut.u_clipped.count_r;
-      end
-      COUNTER_SATURATED: begin
-        force u_dut.u_saturated.count_r = COUNTER_W'(preset_value);
-        release u_dut.u_saturated.count_r;
-      end
-      default: begin
-        force u_dut.u_squelched.count_r = COUNTER_W'(preset_value);
-        release u_dut.u_squelched.count_r;
-      end
+      COUNTER_BITS:      `TB_MON_PRESET(u_dut.u_bits.count_r, MON_BITS_W)
+      COUNTER_ERRORS:    `TB_MON_PRESET(u_dut.u_errors.count_r, COUNTER_W)
+      COUNTER_LOSSES:    `TB_MON_PRESET(u_dut.u_losses.count_r, MON_LOSS_W)
+      COUNTER_CLIPPED:   `TB_MON_PRESET(u_dut.u_clipped.count_r, COUNTER_W)
+      COUNTER_SATURATED: `TB_MON_PRESET(u_dut.u_saturated.count_r, COUNTER_W)
+      default:           `TB_MON_PRESET(u_dut.u_squelched.count_r, COUNTER_W)
     endcase
     model_live[counter] = preset_value;
     presets++;
   endtask
+  `undef TB_MON_PRESET
 
   // distance below the top, a few events of the counter
   function automatic longint preset_offset(int counter);
@@ -600,6 +593,22 @@ module tb_mon;
     segment.reset_inside     = 1'b0;
     segment.reset_cycles     = 0;
     segment.preset_mask      = 0;
+    return segment;
+  endfunction
+
+  function automatic segment_t quiet_segment(string name, int source);
+    segment_t segment;
+    segment = make_segment(name, 400, source);
+    segment.never_lock = 1'b1;
+    return segment;
+  endfunction
+
+  function automatic segment_t long_group_segment(string name, int cycles);
+    segment_t segment;
+    segment             = make_segment(name, cycles, SOURCE_PRBS);
+    segment.check_words = 200;
+    segment.err_max     = 255;
+    segment.min_ones    = SYMBOLS;
     return segment;
   endfunction
 
@@ -860,16 +869,8 @@ module tb_mon;
     plan.push_back(segment);
 
     // groups past 128 words, locked and then lost
-    segment = make_segment("long check groups", 600, SOURCE_PRBS);
-    segment.check_words = 200;
-    segment.err_max = 255;
-    segment.min_ones = SYMBOLS;
-    plan.push_back(segment);
-
-    segment = make_segment("long group loss", 300, SOURCE_PRBS);
-    segment.check_words = 200;
-    segment.err_max = 255;
-    segment.min_ones = SYMBOLS;
+    plan.push_back(long_group_segment("long check groups", 600));
+    segment = long_group_segment("long group loss", 300);
     segment.burst_percent = 60;
     plan.push_back(segment);
 
@@ -882,27 +883,19 @@ module tb_mon;
     plan.push_back(segment);
 
     // all-zero, all-one and random words must not lock with the reset lock rule
-    segment = make_segment("zero words", 400, SOURCE_ZERO);
-    segment.never_lock = 1'b1;
-    plan.push_back(segment);
-    segment = make_segment("one words", 400, SOURCE_ONES);
-    segment.never_lock = 1'b1;
-    plan.push_back(segment);
-    segment = make_segment("random words", 400, SOURCE_RANDOM);
-    segment.never_lock = 1'b1;
-    plan.push_back(segment);
+    plan.push_back(quiet_segment("zero words", SOURCE_ZERO));
+    plan.push_back(quiet_segment("one words", SOURCE_ONES));
+    plan.push_back(quiet_segment("random words", SOURCE_RANDOM));
 
-    segment = make_segment("too few ones", 400, SOURCE_PRBS);
+    segment = quiet_segment("too few ones", SOURCE_PRBS);
     segment.min_ones = DEFAULT_CHECK_WORDS * SYMBOLS - 8;
     segment.err_max = 255;
-    segment.never_lock = 1'b1;
     plan.push_back(segment);
 
     // a limit above any group's ones, with its low bits within reach
-    segment = make_segment("ones limit high bit", 400, SOURCE_PRBS);
+    segment = quiet_segment("ones limit high bit", SOURCE_PRBS);
     segment.min_ones = 32768 + SEGMENT_MIN_ONES;
     segment.err_max = 255;
-    segment.never_lock = 1'b1;
     plan.push_back(segment);
 
     segment = make_segment("mixed words", 2000, SOURCE_MIXED);
@@ -1078,37 +1071,35 @@ module tb_mon;
     check_state();
 
     // coverage of the stated cases
-    if (locks == 0) $fatal(1, "no lock");
-    if (losses == 0) $fatal(1, "no lock loss");
-    if (squelch_unlocks == 0) $fatal(1, "no lock ended by a squelched word");
-    if (failed_on_errors == 0) $fatal(1, "no check group failed on errors");
-    if (failed_on_ones == 0) $fatal(1, "no check group failed on ones");
-    if (zero_seeds_skipped == 0) $fatal(1, "no seed word skipped for zero bits");
-    if (windows_of_one == 0) $fatal(1, "no window of one word");
-    if (windows_longer == 0) $fatal(1, "no window of several words");
-    if (saturated_words == 0) $fatal(1, "no saturated tap metric");
-    if (unused_saturated == 0) $fatal(1, "no saturated tap metric on an unused tap");
-    if (unused_window_ends == 0) $fatal(1, "no unused tap where a used one ends a window");
-    if (long_group_losses == 0) $fatal(1, "no lock loss in a check group over 128 words");
+    require(locks, "lock");
+    require(losses, "lock loss");
+    require(squelch_unlocks, "lock ended by a squelched word");
+    require(failed_on_errors, "check group failed on errors");
+    require(failed_on_ones, "check group failed on ones");
+    require(zero_seeds_skipped, "seed word skipped for zero bits");
+    require(windows_of_one, "window of one word");
+    require(windows_longer, "window of several words");
+    require(saturated_words, "saturated tap metric");
+    require(unused_saturated, "saturated tap metric on an unused tap");
+    require(unused_window_ends, "unused tap where a used one ends a window");
+    require(long_group_losses, "lock loss in a check group over 128 words");
     for (int l = PAM4_L_MIN; l <= PAM4_L_MAX; l++) begin
-      if (pam4_metrics[l] == 0) $fatal(1, "no PAM4 tap metric at L_p = %0d", l);
+      require(pam4_metrics[l], $sformatf("PAM4 tap metric at L_p = %0d", l));
     end
-    if (back_to_back == 0 || after_gap == 0)
-      $fatal(1, "words not both back to back and after gaps");
-    if (resets == 0) $fatal(1, "no reset in traffic");
-    if (first_cycle_words == 0) $fatal(1, "no word in the first cycle after a reset");
-    if (cfg_changes == 0) $fatal(1, "no rule change with words in flight");
+    require(back_to_back, "word back to back");
+    require(after_gap, "word after a gap");
+    require(resets, "reset in traffic");
+    require(first_cycle_words, "word in the first cycle after a reset");
+    require(cfg_changes, "rule change with words in flight");
     if (bank_changes < 10) $fatal(1, "too few bank rewrites");
-    if (quiet_checks == 0) $fatal(1, "no segment checked for the absence of a lock");
+    require(quiet_checks, "segment checked for the absence of a lock");
     for (int meet = 0; meet < MEETS; meet++) begin
-      if (meets[meet] == 0) $fatal(1, "no snapshot in the cycle of event kind %0d", meet);
+      require(meets[meet], $sformatf("snapshot in the cycle of event kind %0d", meet));
     end
     for (int counter = 0; counter < COUNTERS; counter++) begin
-      if (saturation_reached[counter] == 0) $fatal(1, "counter %0d never saturated", counter);
-      if (saturation_held[counter] == 0)
-        $fatal(1, "counter %0d saw no event while saturated", counter);
-      if (saturation_copied[counter] == 0)
-        $fatal(1, "counter %0d was never copied saturated", counter);
+      require(saturation_reached[counter], $sformatf("saturation of counter %0d", counter));
+      require(saturation_held[counter], $sformatf("event on counter %0d while saturated", counter));
+      require(saturation_copied[counter], $sformatf("saturated copy of counter %0d", counter));
     end
     if (errors != 0) $fatal(1, "tb_mon: %0d errors", errors);
 
