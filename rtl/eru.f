@@ -16,5 +16,8 @@ rtl/eru_train.sv
 rtl/eru_track.sv
 rtl/eru_mon_counter.sv
 rtl/eru_mon.sv
+rtl/eru_ram_model.sv
+rtl/eru_ram.sv
+rtl/eru_profile.sv
 rtl/eru_reconf.sv
 rtl/eru_top.sv

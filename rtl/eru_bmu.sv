@@ -12,6 +12,7 @@ module eru_bmu
     input  word_tag_t                                                            i_tag,
     input  table_write_t                                                         i_table_write,
     input  table_ctrl_t                                                          i_table_ctrl,
+    input  table_t                                                               i_prefetch,
     output table_t          [       1:0]                                         o_banks,
     output table_info_t                                                          o_table_info,
     output bm4_t            [BLOCKS-1:0][DIRECTIONS-1:0][STEPS-1:0][WINDOWS-1:0] o_bm,
@@ -30,14 +31,15 @@ module eru_bmu
   epoch_t [1:0] bank_epochs;
 
   eru_table u_table (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_test_en(i_test_en),
-      .i_write  (i_table_write),
-      .i_ctrl   (i_table_ctrl),
-      .o_banks  (o_banks),
-      .o_epochs (bank_epochs),
-      .o_info   (o_table_info)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_test_en (i_test_en),
+      .i_write   (i_table_write),
+      .i_ctrl    (i_table_ctrl),
+      .i_prefetch(i_prefetch),
+      .o_banks   (o_banks),
+      .o_epochs  (bank_epochs),
+      .o_info    (o_table_info)
   );
 
   // ===========================================================================

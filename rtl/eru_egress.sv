@@ -11,6 +11,7 @@ module eru_egress
     input  word_tag_t                                  i_tag,
     output logic                                       o_dec_valid,
     output logic                                       o_dec_squelch,
+    output logic                                       o_dec_burst,
     output epoch_t                                     o_dec_epoch,
     output logic      [SYMBOLS-1:0]                    o_dec_data,
     output tap_t                                       o_tap
@@ -64,6 +65,7 @@ module eru_egress
   logic                 squelch;
   logic                 dec_valid_r;
   logic                 dec_squelch_r;
+  logic                 dec_burst_r;
   epoch_t               dec_epoch_r;
   logic   [SYMBOLS-1:0] dec_data_r;
   logic                 tap_valid_r;
@@ -76,6 +78,7 @@ module eru_egress
     if (!i_rst_n) begin
       dec_valid_r   <= 1'b0;
       dec_squelch_r <= 1'b0;
+      dec_burst_r   <= 1'b0;
       dec_epoch_r   <= '0;
       dec_data_r    <= '0;
       tap_valid_r   <= 1'b0;
@@ -83,6 +86,7 @@ module eru_egress
     end else begin
       dec_valid_r   <= word_valid_r;
       dec_squelch_r <= word_valid_r & squelch;
+      dec_burst_r   <= word_valid_r & word_tag_r.flagged;
       dec_epoch_r   <= word_valid_r ? word_tag_r.epoch : '0;
       dec_data_r    <= (word_valid_r & ~squelch) ? word_bits_r : '0;
       tap_valid_r   <= word_valid_r;
@@ -104,6 +108,7 @@ module eru_egress
 
   assign o_dec_valid   = dec_valid_r;
   assign o_dec_squelch = dec_squelch_r;
+  assign o_dec_burst   = dec_burst_r;
   assign o_dec_epoch   = dec_epoch_r;
   assign o_dec_data    = dec_data_r;
 
@@ -137,7 +142,7 @@ module eru_egress
 
   a_idle_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_dec_valid |-> !o_dec_squelch && o_dec_epoch == '0 && o_dec_data == '0);
+      !o_dec_valid |-> !o_dec_squelch && !o_dec_burst && o_dec_epoch == '0 && o_dec_data == '0);
 
   a_tap_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap.valid == o_dec_valid);

@@ -5,23 +5,25 @@
 module eru_ingress
   import eru_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_adc_valid,
-    input  logic                               i_adc_los,
-    input  logic        [SAMPLES*SAMPLE_W-1:0] i_adc_data,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_adc_valid,
+    input  logic                                 i_adc_los,
+    input  logic                                 i_adc_burst,
+    input  logic          [SAMPLES*SAMPLE_W-1:0] i_adc_data,
     // verilator lint_off UNUSEDSIGNAL
     // Only the ingress fields of the shared configuration are used here.
-    input  cfg_t                               i_cfg,
+    input  cfg_t                                 i_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                               o_valid,
-    output sample_t     [         SAMPLES-1:0] o_samples,
-    output word_flags_t                        o_flags,
-    output logic        [    CLIP_COUNT_W-1:0] o_clip_count,
-    output logic                               o_flush,
-    output logic                               o_los,
-    output logic                               o_stuck,
-    output irq_t                               o_events
+    output logic                                 o_valid,
+    output sample_t       [         SAMPLES-1:0] o_samples,
+    output word_flags_t                          o_flags,
+    output logic          [    CLIP_COUNT_W-1:0] o_clip_count,
+    output logic                                 o_flush,
+    output logic                                 o_los,
+    output logic                                 o_stuck,
+    output level_result_t                        o_level,
+    output irq_t                                 o_events
 );
 
   localparam int WIDE_W = SAMPLE_W + 1;
@@ -97,6 +99,8 @@ module eru_ingress
   logic                           raw_flush_r;
   logic                           raw_los_r;
   logic                           raw_start_r;
+  logic                           raw_flagged_r;
+  logic                           raw_burst_mode_r;
   logic    [SAMPLES*SAMPLE_W-1:0] raw_codes_r;
   logic    [         SAMPLES-1:0] raw_above_r;
   logic    [         SAMPLES-1:0] raw_below_r;
@@ -118,6 +122,8 @@ module eru_ingress
       raw_flush_r <= 1'b0;
       raw_los_r   <= 1'b0;
       raw_start_r <= 1'b0;
+      raw_flagged_r <= 1'b0;
+      raw_burst_mode_r <= 1'b0;
     end else begin
       enable_r    <= i_cfg.enable;
       started_r   <= i_cfg.enable & (started_r | i_adc_valid);
@@ -125,6 +131,8 @@ module eru_ingress
       raw_flush_r <= enable_r & ~i_cfg.enable;
       raw_los_r   <= i_adc_los;
       raw_start_r <= ~started_r;
+      raw_flagged_r <= i_adc_burst;
+      raw_burst_mode_r <= i_cfg.burst_enable;
     end
   end
 
@@ -290,6 +298,8 @@ module eru_ingress
         flags_r.stuck       <= stuck;
         flags_r.start       <= raw_start_r;
         flags_r.holdoff     <= holdoff;
+        flags_r.flagged     <= raw_flagged_r;
+        flags_r.burst_mode  <= raw_burst_mode_r;
         los_r               <= raw_los_r;
         stuck_r             <= stuck;
         events_r[IRQ_LOS]   <= raw_los_r & ~los_r;
@@ -316,6 +326,7 @@ module eru_ingress
   assign o_los        = los_r;
   assign o_stuck      = stuck_r;
   assign o_events     = events_r;
+  assign o_level      = '0;
 
   // ===========================================================================
   // Assertions

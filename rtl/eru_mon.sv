@@ -17,6 +17,9 @@ module eru_mon
     input  table_t        [             1:0] i_banks,
     input  logic                             i_clip_valid,
     input  logic          [CLIP_COUNT_W-1:0] i_clip_count,
+    // verilator lint_off UNUSEDSIGNAL
+    input  burst_events_t                    i_burst_events,
+    // verilator lint_on UNUSEDSIGNAL
     output mon_counters_t                    o_counters,
     output logic                             o_locked,
     output irq_t                             o_events

@@ -521,6 +521,16 @@ package eru_pkg;
     rep_t fit_mean;
   } reconf_status_t;
 
+  // Host profile operation, presented to the profile store in its serve
+  // cycle
+  typedef struct packed {
+    profile_op_t op;
+    profile_t    index;
+    mode_t       mode;   // SET
+    l_t          l;      // SET
+    level_t      level;  // SAVE: PROFILE_LEVEL
+  } profile_cmd_t;
+
   // Burst events that the monitor counts
   typedef struct packed {
     logic burst;  // an acting flag reached the sequencer

@@ -5,34 +5,50 @@
 module eru_reconf
   import eru_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
     // Only L_NEXT, the commit and L change requests and the active bank's
     // fields are used here.
     // verilator lint_off UNUSEDSIGNAL
-    input  cfg_t                 i_cfg,
-    input  host_req_t            i_host_req,
-    input  table_info_t          i_table_info,
+    input  cfg_t                  i_cfg,
+    input  host_req_t             i_host_req,
+    input  table_info_t           i_table_info,
     // verilator lint_on UNUSEDSIGNAL
-    input  table_write_t         i_host_write,
-    output logic                 o_host_write_ready,
+    input  table_write_t          i_host_write,
+    output logic                  o_host_write_ready,
     // trainer
-    input  logic                 i_load_request,
-    output logic                 o_load_grant,
-    input  table_write_t         i_train_write,
+    input  logic                  i_load_request,
+    output logic                  o_load_grant,
+    input  table_write_t          i_train_write,
     // tracker
-    input  logic                 i_track_request,
-    input  table_write_t         i_track_write,
-    output logic                 o_track_applied,
+    input  logic                  i_track_request,
+    input  table_write_t          i_track_write,
+    output logic                  o_track_applied,
     // banks
-    input  table_t         [1:0] i_banks,
-    output table_write_t         o_table_write,
-    output table_ctrl_t          o_table_ctrl,
-    output reconf_status_t       o_status,
-    output logic                 o_serve,
-    output mode_t                o_target_mode,
-    output logic                 o_mode_restart,
-    output irq_t                 o_events
+    input  table_t          [1:0] i_banks,
+    output table_write_t          o_table_write,
+    output table_ctrl_t           o_table_ctrl,
+    output reconf_status_t        o_status,
+    output logic                  o_serve,
+    output mode_t                 o_target_mode,
+    output logic                  o_mode_restart,
+    // burst mode
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                  i_flag,
+    input  profile_tag_t          i_burst_profile,
+    input  profile_status_t       i_profile_status,
+    input  level_result_t         i_level,
+    input  table_write_t          i_profile_write,
+    input  logic                  i_profile_done,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                  o_switch,
+    output logic                  o_save,
+    output logic                  o_save_valid,
+    output profile_cmd_t          o_profile_cmd,
+    output logic                  o_load_abandon,
+    output logic                  o_track_reload,
+    output burst_events_t         o_burst_events,
+    output irq_t                  o_events
 );
 
   // ===========================================================================
@@ -463,6 +479,13 @@ module eru_reconf
   assign o_table_ctrl.mode      = writing ? mode_target_r : i_table_info.active_mode;
   assign o_table_ctrl.l         = writing ? l_target_r : i_table_info.active_l;
   assign o_table_ctrl.copy      = copy;
+  assign o_switch               = 1'b0;
+  assign o_save                 = 1'b0;
+  assign o_save_valid           = 1'b0;
+  assign o_profile_cmd          = '0;
+  assign o_load_abandon         = 1'b0;
+  assign o_track_reload         = 1'b0;
+  assign o_burst_events         = '0;
   assign o_table_ctrl.prefetch  = 1'b0;
   assign o_table_ctrl.profile   = i_table_info.active_profile;
   assign o_table_ctrl.level     = i_table_info.active_level;

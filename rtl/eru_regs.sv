@@ -5,38 +5,41 @@
 module eru_regs
   import eru_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // APB4
-    input  logic                              i_psel,
-    input  logic                              i_penable,
-    input  logic                              i_pwrite,
-    input  logic           [  APB_ADDR_W-1:0] i_paddr,
-    input  logic           [  APB_DATA_W-1:0] i_pwdata,
-    input  logic           [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic                               i_psel,
+    input  logic                               i_penable,
+    input  logic                               i_pwrite,
+    input  logic            [  APB_ADDR_W-1:0] i_paddr,
+    input  logic            [  APB_DATA_W-1:0] i_pwdata,
+    input  logic            [APB_DATA_W/8-1:0] i_pstrb,
     // PPROT carries no meaning for this slave.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic           [             2:0] i_pprot,
+    input  logic            [             2:0] i_pprot,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                              o_pready,
-    output logic           [  APB_DATA_W-1:0] o_prdata,
-    output logic                              o_pslverr,
-    output logic                              o_irq,
+    output logic                               o_pready,
+    output logic            [  APB_DATA_W-1:0] o_prdata,
+    output logic                               o_pslverr,
+    output logic                               o_irq,
     // configuration and requests
-    output cfg_t                              o_cfg,
-    output host_req_t                         o_host_req,
-    output table_write_t                      o_host_write,
-    input  logic                              i_host_write_ready,
+    output cfg_t                               o_cfg,
+    output host_req_t                          o_host_req,
+    output table_write_t                       o_host_write,
+    input  logic                               i_host_write_ready,
     // status
-    input  table_t         [             1:0] i_banks,
-    input  table_info_t                       i_table_info,
-    input  reconf_status_t                    i_reconf_status,
-    input  train_status_t                     i_train_status,
-    input  mon_counters_t                     i_mon_counters,
-    input  logic                              i_mon_locked,
-    input  logic                              i_ingress_los,
-    input  logic                              i_ingress_stuck,
-    input  irq_t                              i_events
+    input  table_t          [             1:0] i_banks,
+    input  table_info_t                        i_table_info,
+    input  reconf_status_t                     i_reconf_status,
+    // verilator lint_off UNUSEDSIGNAL
+    input  profile_status_t                    i_profile_status,
+    // verilator lint_on UNUSEDSIGNAL
+    input  train_status_t                      i_train_status,
+    input  mon_counters_t                      i_mon_counters,
+    input  logic                               i_mon_locked,
+    input  logic                               i_ingress_los,
+    input  logic                               i_ingress_stuck,
+    input  irq_t                               i_events
 );
 
   // ===========================================================================

@@ -10,6 +10,9 @@ module eru_table
     input  logic               i_test_en,
     input  table_write_t       i_write,
     input  table_ctrl_t        i_ctrl,
+    // verilator lint_off UNUSEDSIGNAL
+    input  table_t             i_prefetch,
+    // verilator lint_on UNUSEDSIGNAL
     output table_t       [1:0] o_banks,
     output epoch_t       [1:0] o_epochs,
     output table_info_t        o_info

@@ -5,30 +5,35 @@
 module eru_top
   import eru_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_test_en,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_test_en,
     // ADC
-    input  logic                          i_adc_valid,
-    input  logic                          i_adc_los,
-    input  logic   [SAMPLES*SAMPLE_W-1:0] i_adc_data,
+    input  logic                            i_adc_valid,
+    input  logic                            i_adc_los,
+    input  logic                            i_adc_burst,
+    input  logic     [SAMPLES*SAMPLE_W-1:0] i_adc_data,
+    // burst announcement
+    input  logic                            i_burst_next_valid,
+    input  profile_t                        i_burst_next_profile,
     // decisions
-    output logic                          o_dec_valid,
-    output logic                          o_dec_squelch,
-    output epoch_t                        o_dec_epoch,
-    output logic   [         SYMBOLS-1:0] o_dec_data,
+    output logic                            o_dec_valid,
+    output logic                            o_dec_squelch,
+    output logic                            o_dec_burst,
+    output epoch_t                          o_dec_epoch,
+    output logic     [         SYMBOLS-1:0] o_dec_data,
     // APB4
-    input  logic                          i_psel,
-    input  logic                          i_penable,
-    input  logic                          i_pwrite,
-    input  logic   [      APB_ADDR_W-1:0] i_paddr,
-    input  logic   [      APB_DATA_W-1:0] i_pwdata,
-    input  logic   [    APB_DATA_W/8-1:0] i_pstrb,
-    input  logic   [                 2:0] i_pprot,
-    output logic                          o_pready,
-    output logic   [      APB_DATA_W-1:0] o_prdata,
-    output logic                          o_pslverr,
-    output logic                          o_irq
+    input  logic                            i_psel,
+    input  logic                            i_penable,
+    input  logic                            i_pwrite,
+    input  logic     [      APB_ADDR_W-1:0] i_paddr,
+    input  logic     [      APB_DATA_W-1:0] i_pwdata,
+    input  logic     [    APB_DATA_W/8-1:0] i_pstrb,
+    input  logic     [                 2:0] i_pprot,
+    output logic                            o_pready,
+    output logic     [      APB_DATA_W-1:0] o_prdata,
+    output logic                            o_pslverr,
+    output logic                            o_irq
 );
 
   // ===========================================================================
@@ -49,6 +54,8 @@ module eru_top
   word_flags_t                                                                    word_flags;
   logic            [CLIP_COUNT_W-1:0]                                             word_clip_count;
   logic                                                                           word_flush;
+  logic                                                                           word_flag;
+  level_result_t                                                                  level;
 
   symbol_samples_t [      BLOCKS-1:0][   BLOCK_SPAN-1:0]                          block_samples;
   word_tag_t                                                                      window_tag;
@@ -75,6 +82,19 @@ module eru_top
 
   tap_t                                                                           tap;
 
+  profile_tag_t                                                                   burst_profile;
+  table_t                                                                         prefetch_table;
+  profile_status_t                                                                profile_status;
+  table_write_t                                                                   profile_write;
+  logic                                                                           profile_done;
+  profile_cmd_t                                                                   profile_cmd;
+  logic                                                                           switch_served;
+  logic                                                                           save;
+  logic                                                                           save_valid;
+  logic                                                                           load_abandon;
+  logic                                                                           track_reload;
+  burst_events_t                                                                  burst_events;
+
   table_write_t                                                                   host_write;
   logic                                                                           host_write_ready;
   reconf_status_t                                                                 reconf_status;
@@ -86,7 +106,7 @@ module eru_top
   logic                                                                           load_grant;
   table_write_t                                                                   train_write;
   train_status_t                                                                  train_status;
-  logic                                                                           train_idle;
+  logic                                                                           train_hold;
 
   logic                                                                           track_request;
   table_write_t                                                                   track_write;
@@ -111,6 +131,10 @@ module eru_top
     events[IRQ_MON_LOCK_LOSS] = mon_events[IRQ_MON_LOCK_LOSS];
     events[IRQ_STAGING_LOST]  = reconf_events[IRQ_STAGING_LOST];
     events[IRQ_TRACK_COMMIT]  = reconf_events[IRQ_TRACK_COMMIT];
+    events[IRQ_BURST_LATE]    = reconf_events[IRQ_BURST_LATE];
+    events[IRQ_CANCELLED]     = reconf_events[IRQ_CANCELLED];
+    events[IRQ_PROFILE_DONE]  = reconf_events[IRQ_PROFILE_DONE];
+    events[IRQ_FIT_DONE]      = reconf_events[IRQ_FIT_DONE];
   end
 
   // ===========================================================================
@@ -138,6 +162,7 @@ module eru_top
       .i_banks           (banks),
       .i_table_info      (table_info),
       .i_reconf_status   (reconf_status),
+      .i_profile_status  (profile_status),
       .i_train_status    (train_status),
       .i_mon_counters    (mon_counters),
       .i_mon_locked      (mon_locked),
@@ -155,6 +180,7 @@ module eru_top
       .i_rst_n     (i_rst_n),
       .i_adc_valid (i_adc_valid),
       .i_adc_los   (i_adc_los),
+      .i_adc_burst (i_adc_burst),
       .i_adc_data  (i_adc_data),
       .i_cfg       (cfg),
       .o_valid     (word_valid),
@@ -164,24 +190,29 @@ module eru_top
       .o_flush     (word_flush),
       .o_los       (ingress_los),
       .o_stuck     (ingress_stuck),
+      .o_level     (level),
       .o_events    (ingress_events)
   );
+
+  // A flag acts when its word reaches the window in burst mode.
+  assign word_flag = word_valid && burst_flag(word_flags);
 
   // ===========================================================================
   // Window
   // ===========================================================================
 
   eru_window u_window (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (word_valid),
-      .i_samples   (word_samples),
-      .i_flags     (word_flags),
-      .i_flush     (word_flush),
-      .i_table_info(table_info),
-      .i_acquired  (reconf_status.acquired),
-      .o_blocks    (block_samples),
-      .o_tag       (window_tag)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (word_valid),
+      .i_samples      (word_samples),
+      .i_flags        (word_flags),
+      .i_flush        (word_flush),
+      .i_table_info   (table_info),
+      .i_acquired     (reconf_status.acquired),
+      .i_burst_profile(burst_profile),
+      .o_blocks       (block_samples),
+      .o_tag          (window_tag)
   );
 
   // ===========================================================================
@@ -196,6 +227,7 @@ module eru_top
       .i_tag        (window_tag),
       .i_table_write(table_write),
       .i_table_ctrl (table_ctrl),
+      .i_prefetch   (prefetch_table),
       .o_banks      (banks),
       .o_table_info (table_info),
       .o_bm         (branch_metrics),
@@ -248,6 +280,7 @@ module eru_top
       .i_tag        (merge_tags[0]),
       .o_dec_valid  (o_dec_valid),
       .o_dec_squelch(o_dec_squelch),
+      .o_dec_burst  (o_dec_burst),
       .o_dec_epoch  (o_dec_epoch),
       .o_dec_data   (o_dec_data),
       .o_tap        (tap)
@@ -278,7 +311,44 @@ module eru_top
       .o_serve           (serve),
       .o_target_mode     (target_mode),
       .o_mode_restart    (mode_restart),
+      .i_flag            (word_flag),
+      .i_burst_profile   (burst_profile),
+      .i_profile_status  (profile_status),
+      .i_level           (level),
+      .i_profile_write   (profile_write),
+      .i_profile_done    (profile_done),
+      .o_switch          (switch_served),
+      .o_save            (save),
+      .o_save_valid      (save_valid),
+      .o_profile_cmd     (profile_cmd),
+      .o_load_abandon    (load_abandon),
+      .o_track_reload    (track_reload),
+      .o_burst_events    (burst_events),
       .o_events          (reconf_events)
+  );
+
+  // ===========================================================================
+  // Profile store
+  // ===========================================================================
+
+  eru_profile u_profile (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_announce_valid  (i_burst_next_valid),
+      .i_announce_profile(i_burst_next_profile),
+      .i_flag            (word_flag),
+      .i_switch          (switch_served),
+      .i_save            (save),
+      .i_save_valid      (save_valid),
+      .i_cmd             (profile_cmd),
+      .i_banks           (banks),
+      .i_table_info      (table_info),
+      .o_burst_profile   (burst_profile),
+      .o_prefetch        (prefetch_table),
+      .o_status          (profile_status),
+      .o_write           (profile_write),
+      .o_done            (profile_done)
   );
 
   // ===========================================================================
@@ -298,9 +368,10 @@ module eru_top
       .o_load_request(load_request),
       .i_load_grant  (load_grant),
       .i_load_done   (reconf_events[IRQ_TRAIN_DONE]),
+      .i_load_abandon(load_abandon),
       .o_table_write (train_write),
       .o_status      (train_status),
-      .o_idle        (train_idle),
+      .o_track_hold  (train_hold),
       .o_events      (train_events)
   );
 
@@ -314,7 +385,9 @@ module eru_top
       .i_cfg           (cfg),
       .i_tap           (tap),
       .i_table_info    (table_info),
-      .i_trainer_idle  (train_idle),
+      .i_train_hold    (train_hold),
+      .i_reload        (track_reload),
+      .i_banks         (banks),
       .i_staging       (reconf_status.staging),
       .i_serve         (serve),
       .i_table_write   (table_write),
@@ -328,17 +401,18 @@ module eru_top
   // ===========================================================================
 
   eru_mon u_mon (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg),
-      .i_snapshot  (host_req.snapshot),
-      .i_tap       (tap),
-      .i_banks     (banks),
-      .i_clip_valid(word_valid),
-      .i_clip_count(word_clip_count),
-      .o_counters  (mon_counters),
-      .o_locked    (mon_locked),
-      .o_events    (mon_events)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cfg),
+      .i_snapshot    (host_req.snapshot),
+      .i_tap         (tap),
+      .i_banks       (banks),
+      .i_clip_valid  (word_valid),
+      .i_clip_count  (word_clip_count),
+      .i_burst_events(burst_events),
+      .o_counters    (mon_counters),
+      .o_locked      (mon_locked),
+      .o_events      (mon_events)
   );
 
   // ===========================================================================

@@ -5,22 +5,26 @@
 module eru_track
   import eru_pkg::*;
 (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
+    input  logic               i_clk,
+    input  logic               i_rst_n,
     // Only the tracker fields of the configuration, the tap samples, pattern
     // and tag, and the active epoch are used here.
     // verilator lint_off UNUSEDSIGNAL
-    input  cfg_t         i_cfg,
-    input  tap_t         i_tap,
-    input  table_info_t  i_table_info,
+    input  cfg_t               i_cfg,
+    input  tap_t               i_tap,
+    input  table_info_t        i_table_info,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic         i_trainer_idle,
-    input  logic         i_staging,
-    input  logic         i_serve,
-    input  table_write_t i_table_write,
-    output table_write_t o_write,
-    input  logic         i_applied,
-    output logic         o_commit_request
+    input  logic               i_train_hold,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic               i_reload,
+    input  table_t       [1:0] i_banks,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic               i_staging,
+    input  logic               i_serve,
+    input  table_write_t       i_table_write,
+    output table_write_t       o_write,
+    input  logic               i_applied,
+    output logic               o_commit_request
 );
 
   // ===========================================================================
@@ -152,7 +156,7 @@ module eru_track
   logic   [PHASES-1:0][ERROR_W-1:0] step;
   entry_t                           entry;
 
-  assign tracking = candidate_r && epoch_r == i_table_info.active_epoch && i_trainer_idle;
+  assign tracking = candidate_r && epoch_r == i_table_info.active_epoch && !i_train_hold;
 
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
@@ -213,7 +217,7 @@ module eru_track
     end
   end
 
-  assign o_commit_request = request_due_r && updated_r && !i_staging && i_trainer_idle;
+  assign o_commit_request = request_due_r && updated_r && !i_staging && !i_train_hold;
 
   // ===========================================================================
   // Assertions

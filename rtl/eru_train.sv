@@ -22,9 +22,12 @@ module eru_train
     output logic                o_load_request,
     input  logic                i_load_grant,
     input  logic                i_load_done,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                i_load_abandon,
+    // verilator lint_on UNUSEDSIGNAL
     output table_write_t        o_table_write,
     output train_status_t       o_status,
-    output logic                o_idle,
+    output logic                o_track_hold,
     output irq_t                o_events
 );
 
@@ -621,7 +624,7 @@ module eru_train
 
   assign o_load_request  = load_state && !served_r;
   assign o_table_write   = write_r;
-  assign o_idle          = state_r == TRAIN_IDLE;
+  assign o_track_hold    = state_r != TRAIN_IDLE;
 
   assign o_status.state  = state_r;
   assign o_status.failed = failed_r;

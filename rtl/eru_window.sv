@@ -16,6 +16,9 @@ module eru_window
     input  table_info_t                                   i_table_info,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                          i_acquired,
+    // verilator lint_off UNUSEDSIGNAL
+    input  profile_tag_t                                  i_burst_profile,
+    // verilator lint_on UNUSEDSIGNAL
     output symbol_samples_t [ BLOCKS-1:0][BLOCK_SPAN-1:0] o_blocks,
     output word_tag_t                                     o_tag
 );
@@ -138,6 +141,9 @@ module eru_window
     tag_nxt.epoch       = i_table_info.active_epoch;
     tag_nxt.mode        = i_table_info.active_mode;
     tag_nxt.l           = i_table_info.active_l;
+    tag_nxt.profile     = i_table_info.active_profile;
+    tag_nxt.flagged     = word_flags_r.flagged;
+    tag_nxt.burst_mode  = word_flags_r.burst_mode;
     tag_nxt.squelch     = squelch;
     tag_nxt.tap_pos     = tap_pos;
     tag_nxt.tap_unused  = limit_r & (tap_pos < SYMBOL_W'(L_MAX));

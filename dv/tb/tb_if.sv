@@ -12,6 +12,10 @@ interface tb_if
   logic            rst_n;
   logic            adc_valid;
   logic            adc_los;
+  logic            adc_burst;
+  logic            burst_next_valid;
+  profile_t        burst_next_profile;
+  logic            dec_burst;
   adc_data_t       adc_data;
   logic            dec_valid;
   logic            dec_squelch;

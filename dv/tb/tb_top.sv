@@ -22,27 +22,31 @@ module tb_top;
   tb_if bus (.clk(clk));
 
   eru_top u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (bus.rst_n),
-      .i_test_en    (1'b0),
-      .i_adc_valid  (bus.adc_valid),
-      .i_adc_los    (bus.adc_los),
-      .i_adc_data   (bus.adc_data),
-      .o_dec_valid  (bus.dec_valid),
-      .o_dec_squelch(bus.dec_squelch),
-      .o_dec_epoch  (bus.dec_epoch),
-      .o_dec_data   (bus.dec_data),
-      .i_psel       (bus.psel),
-      .i_penable    (bus.penable),
-      .i_pwrite     (bus.pwrite),
-      .i_paddr      (bus.paddr),
-      .i_pwdata     (bus.pwdata),
-      .i_pstrb      (bus.pstrb),
-      .i_pprot      (bus.pprot),
-      .o_pready     (bus.pready),
-      .o_prdata     (bus.prdata),
-      .o_pslverr    (bus.pslverr),
-      .o_irq        (bus.irq)
+      .i_clk               (clk),
+      .i_rst_n             (bus.rst_n),
+      .i_test_en           (1'b0),
+      .i_adc_valid         (bus.adc_valid),
+      .i_adc_los           (bus.adc_los),
+      .i_adc_burst         (bus.adc_burst),
+      .i_burst_next_valid  (bus.burst_next_valid),
+      .i_burst_next_profile(bus.burst_next_profile),
+      .i_adc_data          (bus.adc_data),
+      .o_dec_valid         (bus.dec_valid),
+      .o_dec_squelch       (bus.dec_squelch),
+      .o_dec_burst         (bus.dec_burst),
+      .o_dec_epoch         (bus.dec_epoch),
+      .o_dec_data          (bus.dec_data),
+      .i_psel              (bus.psel),
+      .i_penable           (bus.penable),
+      .i_pwrite            (bus.pwrite),
+      .i_paddr             (bus.paddr),
+      .i_pwdata            (bus.pwdata),
+      .i_pstrb             (bus.pstrb),
+      .i_pprot             (bus.pprot),
+      .o_pready            (bus.pready),
+      .o_prdata            (bus.prdata),
+      .o_pslverr           (bus.pslverr),
+      .o_irq               (bus.irq)
   );
 
   tb_apb_checker u_checker (
@@ -115,6 +119,9 @@ module tb_top;
     bus.rst_n = 1'b0;
     bus.adc_valid = 1'b0;
     bus.adc_los = 1'b0;
+    bus.adc_burst = 1'b0;
+    bus.burst_next_valid = 1'b0;
+    bus.burst_next_profile = '0;
     bus.adc_data = '0;
     bus.psel = 1'b0;
     bus.penable = 1'b0;
