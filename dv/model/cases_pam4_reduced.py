@@ -10,6 +10,7 @@ import learn_table
 import eru_model as m
 import gen_cases as g
 import cases_pam4_modes as modes
+import cases_pam4_probe as probe
 
 PAM4        = m.MODE_PAM4
 MEMORY      = 1      # the reduced build's only L_p
@@ -135,4 +136,4 @@ def reduced_pam4_case(folder):
     return words, case
 
 
-BUILDERS = [reduced_pam4_case]
+BUILDERS = [reduced_pam4_case, probe.race_reduced_case]
