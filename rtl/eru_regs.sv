@@ -14,7 +14,7 @@ module eru_regs
     input  logic            [  APB_ADDR_W-1:0] i_paddr,
     input  logic            [  APB_DATA_W-1:0] i_pwdata,
     input  logic            [APB_DATA_W/8-1:0] i_pstrb,
-    // PPROT carries no meaning for this slave.
+    // PPROT unused
     // verilator lint_off UNUSEDSIGNAL
     input  logic            [             2:0] i_pprot,
     // verilator lint_on UNUSEDSIGNAL
@@ -91,7 +91,7 @@ module eru_regs
     8'd0, 8'(LATENCY), 4'(BLOCKS), 4'(L_MAX), 8'(SYMBOLS)
   } | (APB_DATA_W'(1) << CONFIG_PAM4);
 
-  // Sign-extends both entries of a pattern into one table word.
+  // sign-extended table word
   function automatic logic [APB_DATA_W-1:0] table_word(input entry_t entry);
     logic signed [ENTRY_READ_W-1:0] phase0;
     logic signed [ENTRY_READ_W-1:0] phase1;
@@ -161,7 +161,7 @@ module eru_regs
   l_t                       written_l;
   logic                     written_pair_ok;
 
-  // L_NEXT takes a mode and L only as an allowed pair
+  // L_NEXT pair check
   assign written_mode = i_pwdata[L_NEXT_MODE_LSB+:L_NEXT_MODE_W];
   assign written_l = i_pwdata[L_NEXT_L_LSB+:L_W];
   assign written_pair_ok = written_mode[L_NEXT_MODE_W-1:1] == '0 && l_allowed(
@@ -220,10 +220,10 @@ module eru_regs
         end
         ADDR_STATUS:        read_value = status_value;
         ADDR_L_NEXT: begin
-          read_value[L_NEXT_L_LSB+:L_W] = cfg_r.next_l;
+          read_value[L_NEXT_L_LSB+:L_W]              = cfg_r.next_l;
           read_value[L_NEXT_MODE_LSB+:L_NEXT_MODE_W] = L_NEXT_MODE_W'(cfg_r.next_mode);
-          writable = 1'b1;
-          value_ok = written_pair_ok;
+          writable                                   = 1'b1;
+          value_ok                                   = written_pair_ok;
         end
         ADDR_IN_CTRL: begin
           read_value[1:0] = {cfg_r.phase, cfg_r.polarity};
@@ -266,7 +266,7 @@ module eru_regs
           read_value[3:0] = cfg_r.track_shift;
           read_value[31:16] = cfg_r.track_interval;
           writable = 1'b1;
-          value_ok = i_pwdata[3:0] >= 4'(TRACK_SHIFT_MIN) && i_pwdata[3:0] <= 4'(TRACK_SHIFT_MAX)
+          value_ok          = i_pwdata[3:0] >= 4'(TRACK_SHIFT_MIN) && i_pwdata[3:0] <= 4'(TRACK_SHIFT_MAX)
               && i_pwdata[31:16] != '0;
         end
         ADDR_MON_CTRL: begin
@@ -291,17 +291,17 @@ module eru_regs
           writable              = 1'b1;
         end
         ADDR_ACTIVE_INFO: begin
-          read_value[3:0] = i_table_info.active_epoch;
-          read_value[6:4] = i_table_info.active_l;
-          read_value[INFO_MODE] = i_table_info.active_mode;
-          read_value[8] = i_table_info.bank;
+          read_value[INFO_EPOCH_LSB+:EPOCH_W] = i_table_info.active_epoch;
+          read_value[INFO_L_LSB+:L_W]         = i_table_info.active_l;
+          read_value[INFO_MODE]               = i_table_info.active_mode;
+          read_value[INFO_BANK]               = i_table_info.bank;
         end
         ADDR_SHADOW_INFO: begin
-          read_value[3:0] = i_table_info.shadow_epoch;
-          read_value[6:4] = i_table_info.shadow_l;
-          read_value[INFO_MODE] = i_table_info.shadow_mode;
-          read_value[8] = ~i_table_info.bank;
-          read_value[9] = i_reconf_status.locked;
+          read_value[INFO_EPOCH_LSB+:EPOCH_W] = i_table_info.shadow_epoch;
+          read_value[INFO_L_LSB+:L_W]         = i_table_info.shadow_l;
+          read_value[INFO_MODE]               = i_table_info.shadow_mode;
+          read_value[INFO_BANK]               = ~i_table_info.bank;
+          read_value[INFO_LOCKED]             = i_reconf_status.locked;
         end
         default:            mapped = 1'b0;
       endcase
@@ -319,7 +319,7 @@ module eru_regs
 
   // The shadow write takes its checks from the shadow page alone, so that it
   // does not wait on the decode of every other register.
-  assign o_host_write.valid = access && i_pwrite && shadow_hit && aligned && strobes_full
+  assign o_host_write.valid   = access && i_pwrite && shadow_hit && aligned && strobes_full
       && !i_reconf_status.staging_lost;
   assign o_host_write.src = SRC_HOST;
   assign o_host_write.pattern = table_pattern;

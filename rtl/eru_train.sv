@@ -7,9 +7,7 @@ module eru_train
 (
     input  logic                i_clk,
     input  logic                i_rst_n,
-    // Only the trainer's fields of the configuration, the tap's squelch
-    // causes, mode, decisions, position and samples, and the active bank's
-    // index, mode and L are used here.
+    // partly read inputs
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_t                i_cfg,
     input  tap_t                i_tap,
@@ -98,9 +96,8 @@ module eru_train
 
   // A RETRAIN that meets a served load, or its grant, waits for the load's
   // done event, because the sequencer has already locked the shadow for it.
-  // A mode change restarts a trainer that is not idle like a RETRAIN. It
-  // needs no kept path, because the sequencer serves it neither during a
-  // load nor beside a grant.
+  // A mode change needs no such wait, because the sequencer serves it
+  // neither during a load nor beside a grant.
   logic                                                                 load_state;
   logic                                                                 grant;
   logic                                                                 mode_retrain;
@@ -193,7 +190,7 @@ module eru_train
       .o_ones     (ones)
   );
 
-  // Only the history after a seed word is needed from this predictor
+  // seed history only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SEED_W-1:0] seed_predicted;
   logic [$clog2(SEED_W+1)-1:0] seed_errors;
@@ -532,10 +529,9 @@ module eru_train
     );
   end
 
-  // Patterns without samples, and those above the load's width, keep the
-  // active bank's entry. It is read a cycle before the write, which is safe
-  // because the active bank cannot change during the load, and it keeps the
-  // bank select off the path into the write register.
+  // An empty or unused pattern keeps its active entry. That entry is read a
+  // cycle before the write, which is safe because the active bank cannot
+  // change during the load, and keeps the bank select off the write path.
   always_ff @(posedge i_clk) begin
     if (divide_start) begin
       divide_pattern_r <= slot_r[PATTERN_W-1:0];
@@ -762,6 +758,7 @@ module eru_train
   a_fail_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_events[IRQ_TRAIN_FAIL] |=> state_r == TRAIN_IDLE && failed_r);
+
   // RETRAIN and the load handshake
   a_retrain_withdraws :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -781,7 +778,7 @@ module eru_train
       i_load_done && served_r && !retrain_pending_r && !i_retrain
       |=> state_r == TRAIN_IDLE && done_r && !served_r);
 
-  // Mode of the run
+  // run mode
   mode_t tap_mode_r;
   mode_t word_mode_r;
 
