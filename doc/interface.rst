@@ -30,10 +30,14 @@ is a property of a table bank, like L. The block has one clock, one synchronous 
 APB4 control port and one level interrupt. The input has no ready signal and
 the output has no ready signal.
 
+A burst mode (Section 15) serves the upstream of a passive optical network. It
+keeps a stored profile for every transmitter and switches to the announced
+profile exactly at the first word of each burst.
+
 This document is the reference for the register header, the reference model
 and the testbench. Sizes are given at the shipped build. Section 13 lists the
-reduced build. Sections 3 to 12 describe the NRZ mode, and Section 14 gives
-what differs in the PAM4 mode.
+reduced build. Sections 3 to 12 describe the NRZ mode, Section 14 gives
+what differs in the PAM4 mode, and Section 15 gives burst mode.
 
 2. Ports
 ========
@@ -42,31 +46,35 @@ All ports are synchronous to ``i_clk`` and sampled on its rising edge. A
 *cycle* is one clock period, and a value presented in cycle *c* is sampled at
 the rising edge that ends cycle *c*. The following table lists the ports.
 
-=================  =====  ====  ==============================================
-Port               Width  Dir   Description
-=================  =====  ====  ==============================================
-i_clk              1      in    core clock, 388.8 MHz
-i_rst_n            1      in    synchronous reset, active low
-i_test_en          1      in    forces every clock gate open
-i_adc_valid        1      in    a word is presented
-i_adc_los          1      in    loss of signal, sampled with each word
-i_adc_data         1792   in    256 samples of 7 bits, offset binary
-o_dec_valid        1      out   a decision word is presented
-o_dec_squelch      1      out   the word is squelched, data is zero
-o_dec_epoch        4      out   epoch of the table that decoded the word
-o_dec_data         128    out   decided bits
-i_psel             1      in    APB4 select
-i_penable          1      in    APB4 enable
-i_pwrite           1      in    APB4 write
-i_paddr            12     in    APB4 byte address
-i_pwdata           32     in    APB4 write data
-i_pstrb            4      in    APB4 write strobes
-i_pprot            3      in    APB4 protection, ignored
-o_pready           1      out   APB4 ready
-o_prdata           32     out   APB4 read data
-o_pslverr          1      out   APB4 error
-o_irq              1      out   interrupt, level, active high
-=================  =====  ====  ==============================================
+=====================  =====  ====  ==============================================
+Port                   Width  Dir   Description
+=====================  =====  ====  ==============================================
+i_clk                  1      in    core clock, 388.8 MHz
+i_rst_n                1      in    synchronous reset, active low
+i_test_en              1      in    forces every clock gate open
+i_adc_valid            1      in    a word is presented
+i_adc_los              1      in    loss of signal, sampled with each word
+i_adc_data             1792   in    256 samples of 7 bits, offset binary
+i_adc_burst            1      in    the word starts a burst (Section 15)
+i_burst_next_valid     1      in    announcement of the next burst's profile
+i_burst_next_profile   6      in    profile of the next burst
+o_dec_valid            1      out   a decision word is presented
+o_dec_squelch          1      out   the word is squelched, data is zero
+o_dec_burst            1      out   the word was accepted with i_adc_burst
+o_dec_epoch            4      out   epoch of the table that decoded the word
+o_dec_data             128    out   decided bits
+i_psel                 1      in    APB4 select
+i_penable              1      in    APB4 enable
+i_pwrite               1      in    APB4 write
+i_paddr                12     in    APB4 byte address
+i_pwdata               32     in    APB4 write data
+i_pstrb                4      in    APB4 write strobes
+i_pprot                3      in    APB4 protection, ignored
+o_pready               1      out   APB4 ready
+o_prdata               32     out   APB4 read data
+o_pslverr              1      out   APB4 error
+o_irq                  1      out   interrupt, level, active high
+=====================  =====  ====  ==============================================
 
 A word is *accepted* in a cycle in which ``i_adc_valid`` is high, CTRL.ENABLE
 is 1 and ``i_rst_n`` is high. Words presented in any other cycle are ignored.
@@ -289,7 +297,12 @@ los        word N-1, N or N+1, where present, is LOS-flagged
 stuck      word N-1, N or N+1, where present, is stuck-flagged
 holdoff    word N is holdoff-flagged
 acquire    STATUS.ACQUIRED is 0 in cycle r(N) - 1, when the word is stamped
+profile    burst mode only: the bank does not hold the burst's profile
+           (Section 15.7)
 =========  ===================================================================
+
+For a word accepted in burst mode the los and stuck causes look at the word's
+own flags only (Section 15.7).
 
 The trainer uses every word free of the absent, los and stuck causes, also
 before acquisition. The tracker and the monitor use unsquelched words only.
@@ -342,8 +355,10 @@ training load     merge and divide, pattern q written in       822
 ================  ===========================================  =============
 
 A swap gives the new active bank the epoch of the old active bank plus 1
-(modulo 16). A host commit, a tracker commit and a training load keep the mode
-and L. An L change takes both fields of L_NEXT as they read in cycle s. A host commit and a training load set
+(modulo 16). A training load keeps the mode and L. A host commit and a
+tracker commit swap in the shadow bank's mode, L, profile tag and level
+references, which equal the active bank's except after a profile LOAD
+(Section 15.9). An L change takes both fields of L_NEXT as they read in cycle s. A host commit and a training load set
 STATUS.ACQUIRED at the end of their swap cycle, so no word decoded with the
 old table leaves unsquelched. Reset clears it, and so does the swap of a
 mode change (Section 14.5). The done event of an operation sets its IRQ_STATUS bit at the
@@ -375,7 +390,9 @@ cycle, both included, so a request served in the cycle it arrives reads 1 in
 that cycle. A request of a kind that is already pending merges with it. A
 request that arrives in the serve cycle of the same kind stays pending for a
 second operation. An idle sequencer serves, in this order, an L change, a
-host commit, a training load and a tracker commit. It serves nothing in a
+host commit, a training load and a tracker commit. Burst mode adds the burst
+switch, the level fit and the host profile operation to this order
+(Section 15.11). It serves nothing in a
 cycle in which an accepted host shadow write is in its access phase. A
 refused shadow write completes at once with PSLVERR and does not hold off a
 serve. The L change writes its 64 patterns in ascending order.
@@ -613,7 +630,7 @@ reset.
 ======================
 
 The following table gives the outcome wherever two requests meet on one
-address or resource.
+address or resource. Section 15.12 adds the burst requests.
 
 ==================================================  ==========================
 Case                                                Outcome
@@ -778,10 +795,18 @@ Offset   Name                Access  Description
 0x078    MON_CLIPPED         RO      clipped samples
 0x07C    MON_SATURATED       RO      words with a saturated tap metric
 0x080    MON_SQUELCHED       RO      squelched words
+0x084    MON_BURSTS          RO      flags in burst mode
+0x088    MON_LATE_BURSTS     RO      late bursts and bursts without profile
 0x090    IRQ_STATUS          W1C     interrupt events
 0x094    IRQ_ENABLE          RW      interrupt enables
 0x0A0    ACTIVE_INFO         RO      active bank index, epoch, mode and L
 0x0A4    SHADOW_INFO         RO      shadow bank index, epoch, mode, L and lock
+0x0B0    BURST_CTRL          RW      burst mode, level fit, save, level words
+0x0B4    BURST_STATUS        RO      active and prefetched profiles, queue
+0x0B8    BURST_FIT           RO      gain and mean of the last level fit
+0x0C0    PROFILE_CMD         RW, WP  profile select and host operation
+0x0C4    PROFILE_INFO        RO      selected profile's metadata
+0x0C8    PROFILE_LEVEL       RW      references for a host SAVE
 0x400    ACTIVE_TABLE[64]    RO      active entries, pattern p at 0x400+4p
 0x500    SHADOW_TABLE[64]    RW      shadow entries, pattern p at 0x500+4p
 =======  ==================  ======  =======================================
@@ -792,91 +817,132 @@ Offset   Name                Access  Description
 The following table gives every field. A range is given where a write can be
 refused.
 
-==============  =======  ==============  ======  =========  ===================
-Register        Bits     Field           Access  Reset      Range, notes
-==============  =======  ==============  ======  =========  ===================
-VERSION         15:0     MINOR           RO      1          minor release
-VERSION         31:16    MAJOR           RO      1          major release
-CONFIG          7:0      SYMBOLS         RO      128
-CONFIG          11:8     L_MAX           RO      5
-CONFIG          15:12    BLOCKS          RO      4
-CONFIG          23:16    LATENCY         RO      41
-CONFIG          24       PAM4            RO      1          PAM4 mode present
-CTRL            0        ENABLE          RW      0
-CTRL            1        TRACK_ENABLE    RW      0
-CTRL            8        COMMIT          WP      0          refused while
-                                                            STAGING_LOST
-CTRL            9        L_CHANGE        WP      0
-CTRL            10       RETRAIN         WP      0
-CTRL            11       SNAPSHOT        WP      0
-CTRL            12       STAGING_CLEAR   WP      0
-STATUS          3:0      EPOCH           RO      0          active epoch
-STATUS          6:4      L               RO      5          active L, in the
-                                                            mode's symbols
-STATUS          7        MODE            RO      0          active mode, 0 NRZ,
-                                                            1 PAM4
-STATUS          8        BUSY            RO      0          shadow locked
-STATUS          9        PEND_COMMIT     RO      0
-STATUS          10       PEND_L_CHANGE   RO      0
-STATUS          11       PEND_LOAD       RO      0
-STATUS          12       PEND_TRACK      RO      0
-STATUS          13       STAGING         RO      0
-STATUS          14       STAGING_LOST    RO      0
-STATUS          15       ACQUIRED        RO      0
-STATUS          16       LOS             RO      0          last accepted word
-STATUS          17       STUCK           RO      0          last accepted word
-STATUS          18       TRAIN_LOCKED    RO      0
-STATUS          19       MON_LOCKED      RO      0
-L_NEXT          2:0      L               RW      5          2..5 in NRZ, 1..2
-                                                            in PAM4
-L_NEXT          9:8      MODE            RW      0          0 NRZ, 1 PAM4;
-                                                            a write with any
-                                                            other pair is
-                                                            refused
-IN_CTRL         0        POLARITY        RW      0          1 inverts
-IN_CTRL         1        PHASE           RW      0
-IN_OFFSET       6:0      OFFSET          RW      0          signed
-IN_CLIP         5:0      CLIP            RW      63
-STUCK_WORDS     7:0      WORDS           RW      8          0 disables
-LOS_HOLDOFF     6:0      WORDS           RW      16         0..64
-TRAIN_COUNT     18:0     SYMBOLS         RW      262144     1..262144
-TRAIN_LOCK      7:0      CHECK_WORDS     RW      4          1..255
-TRAIN_LOCK      15:8     ERR_MAX         RW      128
-TRAIN_LOCK      31:16    MIN_ONES        RW      128
-TRAIN_TIMEOUT   15:0     WORDS           RW      4096       1..65535
-TRAIN_STATUS    1:0      STATE           RO      0          0 idle, 1 lock,
-                                                            2 accumulate,
-                                                            3 load
-TRAIN_STATUS    4        FAILED          RO      0          until RETRAIN
-TRAIN_STATUS    5        DONE            RO      0          until RETRAIN
-TRAIN_STATUS    30:12    COUNT           RO      0          tap symbols taken
-TRACK_CTRL      3:0      SHIFT           RW      5          1..12
-TRACK_CTRL      31:16    INTERVAL        RW      256        1..65535
-MON_CTRL        15:0     WINDOW          RW      1024       1..65535
-MON_BITS_LO     31:0     BITS            RO      0
-MON_BITS_HI     15:0     BITS            RO      0
-MON_ERRORS      31:0     ERRORS          RO      0
-MON_LOCK_LOSS   15:0     LOSSES          RO      0
-MON_QUALITY     31:0     SUM             RO      0
-MON_CLIPPED     31:0     SAMPLES         RO      0
-MON_SATURATED   31:0     WORDS           RO      0
-MON_SQUELCHED   31:0     WORDS           RO      0
-IRQ_STATUS      8:0      EVENTS          W1C     0          Section 12
-IRQ_ENABLE      8:0      ENABLES         RW      0
-ACTIVE_INFO     3:0      EPOCH           RO      0
-ACTIVE_INFO     6:4      L               RO      5
-ACTIVE_INFO     7        MODE            RO      0
-ACTIVE_INFO     8        BANK            RO      0
-SHADOW_INFO     3:0      EPOCH           RO      0
-SHADOW_INFO     6:4      L               RO      5
-SHADOW_INFO     7        MODE            RO      0
-SHADOW_INFO     8        BANK            RO      1
-SHADOW_INFO     9        LOCKED          RO      0
-\*_TABLE[p]     8:0      PHASE0          see     reset      reads sign-extended
-                                         map     table      to bits 15:0
-\*_TABLE[p]     24:16    PHASE1          see     reset      reads sign-extended
-                                         map     table      to bits 31:16
-==============  =======  ==============  ======  =========  ===================
+===============  =======  ==============  ======  =========  ===================
+Register         Bits     Field           Access  Reset      Range, notes
+===============  =======  ==============  ======  =========  ===================
+VERSION          15:0     MINOR           RO      1          minor release
+VERSION          31:16    MAJOR           RO      1          major release
+CONFIG           7:0      SYMBOLS         RO      128
+CONFIG           11:8     L_MAX           RO      5
+CONFIG           15:12    BLOCKS          RO      4
+CONFIG           23:16    LATENCY         RO      41
+CONFIG           24       PAM4            RO      1          PAM4 mode present
+CONFIG           31:25    PROFILES        RO      64         stored profiles
+CTRL             0        ENABLE          RW      0
+CTRL             1        TRACK_ENABLE    RW      0
+CTRL             8        COMMIT          WP      0          refused while
+                                                             STAGING_LOST
+CTRL             9        L_CHANGE        WP      0
+CTRL             10       RETRAIN         WP      0
+CTRL             11       SNAPSHOT        WP      0
+CTRL             12       STAGING_CLEAR   WP      0
+STATUS           3:0      EPOCH           RO      0          active epoch
+STATUS           6:4      L               RO      5          active L, in the
+                                                             mode's symbols
+STATUS           7        MODE            RO      0          active mode, 0 NRZ,
+                                                             1 PAM4
+STATUS           8        BUSY            RO      0          shadow locked
+STATUS           9        PEND_COMMIT     RO      0
+STATUS           10       PEND_L_CHANGE   RO      0
+STATUS           11       PEND_LOAD       RO      0
+STATUS           12       PEND_TRACK      RO      0
+STATUS           13       STAGING         RO      0
+STATUS           14       STAGING_LOST    RO      0
+STATUS           15       ACQUIRED        RO      0
+STATUS           16       LOS             RO      0          last accepted word
+STATUS           17       STUCK           RO      0          last accepted word
+STATUS           18       TRAIN_LOCKED    RO      0
+STATUS           19       MON_LOCKED      RO      0
+STATUS           20       PEND_SWITCH     RO      0          burst switch
+                                                             pending
+STATUS           21       PEND_FIT        RO      0          level fit pending
+STATUS           22       PEND_PROFILE    RO      0          host profile
+                                                             operation pending
+                                                             or running
+L_NEXT           2:0      L               RW      5          2..5 in NRZ, 1..2
+                                                             in PAM4
+L_NEXT           9:8      MODE            RW      0          0 NRZ, 1 PAM4;
+                                                             a write with any
+                                                             other pair is
+                                                             refused
+IN_CTRL          0        POLARITY        RW      0          1 inverts
+IN_CTRL          1        PHASE           RW      0
+IN_OFFSET        6:0      OFFSET          RW      0          signed
+IN_CLIP          5:0      CLIP            RW      63
+STUCK_WORDS      7:0      WORDS           RW      8          0 disables
+LOS_HOLDOFF      6:0      WORDS           RW      16         0..64
+TRAIN_COUNT      18:0     SYMBOLS         RW      262144     1..262144
+TRAIN_LOCK       7:0      CHECK_WORDS     RW      4          1..255
+TRAIN_LOCK       15:8     ERR_MAX         RW      128
+TRAIN_LOCK       31:16    MIN_ONES        RW      128
+TRAIN_TIMEOUT    15:0     WORDS           RW      4096       1..65535
+TRAIN_STATUS     1:0      STATE           RO      0          0 idle, 1 lock,
+                                                             2 accumulate,
+                                                             3 load
+TRAIN_STATUS     4        FAILED          RO      0          until RETRAIN
+TRAIN_STATUS     5        DONE            RO      0          until RETRAIN
+TRAIN_STATUS     30:12    COUNT           RO      0          tap symbols taken
+TRACK_CTRL       3:0      SHIFT           RW      5          1..12
+TRACK_CTRL       31:16    INTERVAL        RW      256        1..65535
+MON_CTRL         15:0     WINDOW          RW      1024       1..65535
+MON_BITS_LO      31:0     BITS            RO      0
+MON_BITS_HI      15:0     BITS            RO      0
+MON_ERRORS       31:0     ERRORS          RO      0
+MON_LOCK_LOSS    15:0     LOSSES          RO      0
+MON_QUALITY      31:0     SUM             RO      0
+MON_CLIPPED      31:0     SAMPLES         RO      0
+MON_SATURATED    31:0     WORDS           RO      0
+MON_SQUELCHED    31:0     WORDS           RO      0
+MON_BURSTS       31:0     BURSTS          RO      0
+MON_LATE_BURSTS  31:0     BURSTS          RO      0
+IRQ_STATUS       12:0     EVENTS          W1C     0          Section 12
+IRQ_ENABLE       12:0     ENABLES         RW      0
+ACTIVE_INFO      3:0      EPOCH           RO      0
+ACTIVE_INFO      6:4      L               RO      5
+ACTIVE_INFO      7        MODE            RO      0
+ACTIVE_INFO      8        BANK            RO      0
+SHADOW_INFO      3:0      EPOCH           RO      0
+SHADOW_INFO      6:4      L               RO      5
+SHADOW_INFO      7        MODE            RO      0
+SHADOW_INFO      8        BANK            RO      1
+SHADOW_INFO      9        LOCKED          RO      0
+BURST_CTRL       0        ENABLE          RW      0          burst mode
+BURST_CTRL       1        LEVEL           RW      0          level fit on
+BURST_CTRL       2        SAVE            RW      0          save at a switch
+BURST_CTRL       14:8     LEVEL_WORDS     RW      16         4, 8, 16, 32 or 64
+BURST_STATUS     5:0      ACTIVE          RO      0          active bank's
+                                                             profile
+BURST_STATUS     6        ACTIVE_HELD     RO      0          active bank holds
+                                                             a profile
+BURST_STATUS     13:8     PREFETCH        RO      0          prefetch target
+BURST_STATUS     14       PREFETCH_HELD   RO      0          a target is set
+BURST_STATUS     15       PREFETCH_DONE   RO      0          prefetch complete
+BURST_STATUS     16       QUEUED          RO      0          announcement
+                                                             queued
+BURST_STATUS     17       ANNOUNCED       RO      0          the next flag has
+                                                             a profile
+BURST_STATUS     29:24    NEXT            RO      0          profile of the
+                                                             next flag
+BURST_FIT        9:0      GAIN            RO      256        Q2.8
+BURST_FIT        24:16    MEAN            RO      0          signed
+PROFILE_CMD      5:0      PROFILE         RW      0          profile selected
+PROFILE_CMD      10:8     L               RW      5          for SET
+PROFILE_CMD      13:12    MODE            RW      0          for SET
+PROFILE_CMD      17:16    OP              WP      0          1 LOAD, 2 SAVE,
+                                                             3 SET
+PROFILE_INFO     0        VALID           RO      0
+PROFILE_INFO     1        MODE            RO      0
+PROFILE_INFO     6:4      L               RO      5          in the mode's
+                                                             symbols
+PROFILE_INFO     16:8     MEAN            RO      0          signed
+PROFILE_INFO     28:20    DEV             RO      96
+PROFILE_LEVEL    8:0      MEAN            RW      0          signed
+PROFILE_LEVEL    24:16    DEV             RW      96
+\*_TABLE[p]      8:0      PHASE0          see     reset      reads sign-extended
+                                          map     table      to bits 15:0
+\*_TABLE[p]      24:16    PHASE1          see     reset      reads sign-extended
+                                          map     table      to bits 31:16
+===============  =======  ==============  ======  =========  ===================
 
 A write to a table word takes bits 8:0 and 24:16 and ignores the other bits.
 
@@ -903,6 +969,10 @@ Bit  Name              Event
 6    MON_LOCK_LOSS     the monitor lost its PRBS lock
 7    STAGING_LOST      host staging was discarded
 8    TRACK_COMMIT      a tracker commit unlocked the shadow
+9    BURST_LATE        a flag's burst has no profile or its switch is late
+10   CANCELLED         a burst switch cancelled an L change or mode change
+11   PROFILE_DONE      a host profile operation ended
+12   FIT_DONE          a level fit unlocked the shadow
 ===  ================  =====================================================
 
 13. Sizes
@@ -918,7 +988,11 @@ and 3 in NRZ. ACTIVE_TABLE and SHADOW_TABLE map patterns 0 to 15, and the
 other words of their pages are not in the map. PAM4_L_MAX is 1, so the PAM4
 mode runs at L_p = 1 only, its reset table is keyed by pattern bits 3 to 0,
 its tap position runs modulo 16, and a PAM4 tap after a hold-limit release
-is unused at T = 0 only. The following table gives the shipped sizes.
+is unused at T = 0 only. Burst mode keeps 4 profiles of 8 RAM rows, so
+PREFETCH_LAT = 10, SAVE_LAT = 8, a LOAD takes 18 cycles and a SAVE 9, the
+level fit writes pattern q in t + 16 + q with its swap in t + 31
+(FIT_BOUND = 69), BURST_LEAD = 26 and BURST_SPACING = 19. The following
+table gives the shipped sizes.
 
 ============  =====  =======================================================
 Name          Value  Meaning
@@ -940,6 +1014,7 @@ HOLD_MAX      23     cycles a word waits for its successor
 D_DRAIN       40     cycles from a swap to the copy
 LOAD_BOUND    822    cycles from a training load's serve to its unlock
 PAM4_L_MAX    2      largest PAM4 memory, in PAM4 symbols
+PROFILES      64     stored profiles of burst mode
 ============  =====  =======================================================
 
 14. PAM4 mode
@@ -1125,3 +1200,438 @@ L_NEXT with any other pair, including MODE 2 or 3, is refused with PSLVERR
 and leaves both fields unchanged. STATUS.MODE, ACTIVE_INFO.MODE and
 SHADOW_INFO.MODE give the mode beside L, and every L field reads in the
 mode's own symbols. CONFIG.PAM4 reads 1.
+
+15. Burst mode
+==============
+
+Burst mode serves the upstream of a passive optical network, where the
+receiver sees bursts from many transmitters, each through its own fibre and
+optics, separated by guard words that carry LOS. The block keeps a *profile*
+for every transmitter, a stored table learned in earlier bursts. The MAC
+announces the profile of the next burst on a sideband and flags the burst's
+first word. The block switches to the announced profile in the exact cycle
+that makes the flagged word the first word decoded with it, fits the table to
+the burst's signal level from the burst's first words, and saves the refined
+table back into the profile when the next burst switches. With
+BURST_CTRL.ENABLE at 0 the block behaves as described in Sections 1 to 14.
+
+15.1 Profiles
+-------------
+
+There are PROFILES = 64 profiles. Each holds a table of 64 patterns of two
+entries, a mode, a memory length L, a valid bit and two *level references*:
+a mean m_ref (signed, 9 bits) and a mean absolute deviation a_ref (unsigned,
+9 bits), both in table units (1/256, the units of an entry). The references
+give the signal level at which the table holds. The tables are kept in a
+single-port RAM of 2,048 rows of 36 bits, two patterns a row, and the other
+fields in flip-flops. Reset clears every valid bit and sets every profile to
+NRZ at L = 5 with the references of R(NRZ, 5). Reset leaves the RAM contents
+undefined.
+
+A profile whose valid bit is 0 reads, wherever it is read, as the reset table
+R(mode, L) of its mode and L (Section 14.3) with that table's references,
+whatever the RAM holds. The references of a reset table are the mean of its
+2^P patterns of both phases, rounded down, and the mean absolute deviation of
+those entries about that mean, rounded down. The following table gives them.
+
+=============  ======  =======
+Table          m_ref   a_ref
+=============  ======  =======
+R(NRZ, 5)      0       96
+R(NRZ, 4)      0       96
+R(NRZ, 3)      0       96
+R(NRZ, 2)      0       64
+R(PAM4, 2)     0       104
+R(PAM4, 1)     0       104
+=============  ======  =======
+
+Each table bank carries a *profile tag*: whether it holds a profile's table,
+and which one. Reset clears both tags. Each bank also carries level
+references, which reset sets to those of R(NRZ, 5). A word carries the
+profile tag of the bank it is decoded with, as it carries its epoch.
+
+15.2 Ports
+----------
+
+Four ports serve burst mode. Every other port is as in Section 2.
+
+=====================  =====  ====  ========================================
+Port                   Width  Dir   Description
+=====================  =====  ====  ========================================
+i_adc_burst            1      in    with i_adc_valid: the word starts a
+                                    burst
+i_burst_next_valid     1      in    an announcement is presented
+i_burst_next_profile   6      in    the profile of the next burst
+o_dec_burst            1      out   with o_dec_valid: the word is the
+                                    output of a word accepted with
+                                    i_adc_burst high
+=====================  =====  ====  ========================================
+
+``o_dec_burst`` follows ``i_adc_burst`` of every accepted word, in both modes
+and whether or not burst mode is enabled, and it is 0 while ``o_dec_valid``
+is 0. A word is accepted *in burst mode* when BURST_CTRL.ENABLE is 1 in its
+accept cycle. A word accepted in burst mode with ``i_adc_burst`` high is
+*flagged*, and only such a flag acts. The flag of word N *arrives* in cycle
+f(N) = c(N) + 2.
+
+An announcement is *taken* in cycle a when ``i_burst_next_valid`` is high,
+``i_rst_n`` is high and BURST_CTRL.ENABLE is 1 in cycle a, and it arrives in
+cycle a + 2. No ready goes with it. An announcement and a flag that arrive in
+the same cycle are handled flag first, so that announcement is for the next
+burst.
+
+15.3 Announcements and prefetch
+-------------------------------
+
+The profile of a burst is the profile of the last announcement that arrived
+after the previous flag's arrival cycle and before the flag's own arrival
+cycle, which is the last announcement taken before the flagged word was
+accepted. A burst without such an announcement has no profile. Words
+accepted before the first flag after reset, or after BURST_CTRL.ENABLE rises,
+belong to a burst without a profile.
+
+The block has a *prefetch bank*: a third table with a profile tag, mode, L,
+valid bit and references, which no decoder reads. A *prefetch* of profile P
+started in cycle p reads P into the prefetch bank, one RAM row a cycle in
+cycles p to p + 31 (when P is invalid, its reset table is loaded instead,
+with the same timing), and the bank is *complete* with P from cycle
+p + PREFETCH_LAT, with PREFETCH_LAT = 34. The mode, L, valid bit and
+references of P are taken in cycle p.
+
+An announcement of P that arrives in cycle x while no switch is pending
+(Section 15.4) makes P the prefetch target and starts a prefetch of P in the
+first cycle p >= x in which the RAM port is free of a save and of a host
+profile operation. A running prefetch is abandoned by a later one. An
+announcement that arrives while a switch is pending, including in the arrival
+cycle of the flag that made it pending, waits in a one-entry *queue*, and a
+later one replaces it. When that switch is served in cycle s, the queued
+announcement is handled as if it had arrived in cycle s + 1.
+
+The RAM port serves one user at a time, and each runs to its end: the save of
+a burst switch, a prefetch, and a host profile operation, in that order of
+precedence. A host profile operation is not served while a prefetch runs or
+waits for the port.
+
+15.4 Burst switch
+-----------------
+
+A flag whose burst has a profile makes a *burst switch* pending from its
+arrival cycle f until the switch is served, until a later flag arrives, or
+until burst mode is disabled (Section 15.10). A later flag replaces a pending
+switch, which is then never served, and an announcement in the queue becomes
+the profile of the later flag's burst and starts its prefetch.
+
+When the burst's profile equals the active bank's profile tag in cycle f, the
+switch is served in cycle f *without a swap*. Nothing else happens: the bank,
+epoch, ACQUIRED, host staging and any running operation are unchanged, and
+nothing is saved.
+
+Otherwise the switch is a sequencer operation. It is served in the first
+cycle s >= f in which it is pending, the prefetch bank is complete with the
+burst's profile, no drain is in progress (from the cycle after a swap to the
+copy cycle, both included) and no host profile operation runs. In cycle s the
+prefetch bank is written into the shadow and the shadow is swapped in, both
+at the end of cycle s. The new active bank takes epoch + 1 and the prefetch
+bank's mode, L, profile tag and references. STATUS.ACQUIRED takes the
+profile's valid bit at the end of cycle s. The drain and the copy follow as
+for a commit, so STATUS.BUSY reads 0 from cycle s + 42, and at the copy the
+tracker reloads every estimate from the new active bank (Section 15.8).
+
+With s = f, the flagged word is the first word decoded with the new bank and
+its predecessor the last decoded with the old one, under continuous input,
+after a gap and after a release of the predecessor at the hold limit, because
+r(N-1) <= c(N) + 3 and r(N) >= c(N) + 4 in every case of Section 5.1. A
+switch served after f is *late*, and the words of its burst released before
+cycle s + 2 are squelched by the profile cause (Section 15.7).
+
+The switch ranks above every other request. An operation that has been served
+but has not passed its swap cycle is abandoned in cycle s, and the switch
+takes the shadow:
+
+- an L change or a mode change is cancelled and raises the CANCELLED event;
+- a training load is withdrawn. The trainer keeps its sums and its load
+  state and presents its request again from cycle s + 1, to be merged and
+  divided anew when it is served;
+- a level fit is dropped.
+
+A swapping switch also cancels a pending host commit and a pending L or mode
+change, whose request may reach the sequencer up to cycle s, and it discards
+host staging as an L change does: when STATUS.STAGING is 1 in cycle s, it
+sets STAGING_LOST and its event at the end of cycle s. A host shadow write
+that completes in cycle s is overwritten by the switch and starts no staging.
+A pending tracker commit and a pending training load stay pending.
+
+A flag that arrives in burst mode raises the BURST_LATE event at the end of
+cycle f when its burst has no profile or its switch is not served in cycle
+f. The monitor counts both (Section 15.8).
+
+15.5 Save
+---------
+
+When a swapping switch is served in cycle s, BURST_CTRL.SAVE is 1 in cycle s
+and the outgoing active bank holds a profile, the outgoing bank is saved into
+that profile. The outgoing bank is the shadow from cycle s + 1 and unchanged
+until the copy. Its rows are written in cycles s + 1 to s + 32, and at the end
+of cycle s + 32 the profile's mode, L and references become those of the
+outgoing bank and its valid bit becomes STATUS.ACQUIRED as it read in cycle s.
+The save therefore holds every level fit, tracker commit, host commit and
+training load that the burst made active, and it ends before the copy of
+cycle s + 41.
+
+15.6 Level measurement and level fit
+------------------------------------
+
+A flag starts a *level measurement* of its burst, and a later flag restarts
+it. A measurement takes the first K words, from the flagged word on, that
+are accepted in burst mode and are neither LOS-flagged nor stuck-flagged
+themselves, with K = BURST_CTRL.LEVEL_WORDS as it reads in the flagged word's
+accept cycle. The samples are the 256 corrected samples s of each word after
+step 4 of Section 4.1, as Q1.6 integers from -64 to +63, before phase
+mapping. With S1 the sum of the samples of the first such word, S the sum
+over all K words and D the sum over all K words of ``|4 s - u|``, where
+u = floor(S1 / 64):
+
+    m = floor(S / (64 K)),   a = min(511, floor(D / (256 K)))
+
+m is the mean and a the mean absolute deviation about the first word's mean,
+both in table units. With c_K the accept cycle of the K-th word, the result
+is *done* in cycle c_K + 6. A measurement adds no cycle to the decoding.
+
+A *level fit* becomes pending in the cycle its measurement is done when
+BURST_CTRL.LEVEL is 1 in that cycle and the burst's switch has been served,
+or later in the cycle the switch is served. A fit is never pending for a
+burst without a profile, and a flag drops a pending fit. An idle sequencer
+serves a pending fit in cycle t (Section 15.11 gives the order). From the
+active bank's references m_ref and a_ref in cycle t the fit forms the gain
+
+    g = min(512, max(128, floor(256 a / a_ref))),   g = 512 when a_ref = 0
+
+an unsigned Q2.8 value from 0.5 to 2.0, and writes pattern q of the shadow,
+both phases, in cycle t + 16 + q from the active entry e of that phase:
+
+    e' = min(255, max(-256, m + floor((g (e - m_ref) + 128) / 256)))
+
+for q from 0 to 63. The swap is in cycle t + 79, the cycle of the last write,
+with the active bank's mode, L and profile tag and the references m and a,
+then the drain and the copy follow, so the bound is 121 cycles and BUSY reads
+0 from cycle t + 121. The fit sets neither ACQUIRED nor the profile tag. Its
+writes set the tracker's copies of the entries they write, as every
+sequencer write does. At the end of the last busy cycle the FIT_DONE event is
+raised, and BURST_FIT shows g and m from the end of cycle t + 16.
+
+A flag that arrives in a cycle in which a served fit has not passed its swap
+cycle ends the fit. When the flag's switch is served in that cycle, the
+switch takes the shadow as above. Otherwise the sequencer copies the active
+bank into the shadow at the end of the following cycle and unlocks, so BUSY
+reads 0 two cycles after the flag's arrival.
+
+A known transmitter therefore decodes with its stored table from the flagged
+word on, and with a table fitted to the burst's level from the word released
+after cycle t + 81.
+
+15.7 Squelch, loss of signal and stuck ADC
+------------------------------------------
+
+A word accepted in burst mode is squelched by the *profile* cause when the
+bank it is decoded with does not hold its burst's profile: the burst has no
+profile, or the active bank's profile tag in cycle r(N) - 1 is another one.
+Every word of a burst decoded before its switch is therefore squelched, and
+so is every word of a burst without a profile.
+
+For a word accepted in burst mode the los and stuck causes of Section 6 look
+at the word's own flags only, not at its neighbours', so the first and last
+words of a burst, whose head and tail reach into the guard, are output
+unsquelched when nothing else squelches them. A flag ends the LOS holdoff:
+the flagged word and the words after it are not holdoff-flagged until the
+next LOS-flagged word. A flag also restarts the stuck-ADC detector, so the
+flagged word is the first of a new run of railed words.
+
+15.8 Training, tracking and monitoring
+--------------------------------------
+
+A training run trains the profile that is active when it starts. Its *run
+profile* is the active bank's profile tag in the cycle q of the run's restart
+(Section 8.3). For a word accepted in burst mode that the trainer would use
+otherwise, the following words *pause* the run instead of clearing it:
+
+- a word squelched by the profile cause;
+- a word whose profile tag differs from the run profile;
+- a word that is LOS-flagged itself.
+
+A pause unseeds the checker and, in the accumulate state, returns the state
+to lock with the sums, counts and TRAIN_STATUS.COUNT kept. A paused word adds
+nothing to the lock-word count, so it does not count towards TRAIN_TIMEOUT. A
+failed group, and an unusable word of the other kinds, still clear the sums.
+While BURST_CTRL.ENABLE is 1, the trainer presents its load request only in
+cycles in which the active bank's profile tag equals the run profile, so
+STATUS.PEND_LOAD reads 1 only then. A run over several bursts averages their
+levels, and the level fit of later bursts corrects the result.
+
+The tracker runs within a burst on unsquelched words as in Section 8.4. While
+BURST_CTRL.ENABLE is 1, a running trainer suspends the tracker only in cycles
+in which the active bank's profile tag equals the run profile. In the copy
+cycle of a swapping switch, every copy e of the tracker is set to the new
+active bank's entry times 256, so its fractions are cleared, and the update
+of a word in that cycle is discarded.
+
+The monitor unseeds its checker at every flagged word, before the word is
+used, so the flagged word may be a seed word, and the unseeding counts no
+lock loss. MON_BURSTS counts flags that arrive in burst mode and
+MON_LATE_BURSTS counts BURST_LATE events, with the snapshot and saturation of
+Section 8.5.
+
+15.9 Host profile operations
+----------------------------
+
+A write of PROFILE_CMD with a nonzero OP requests a host profile operation on
+profile PROFILE. The request reaches the sequencer in cycle w + 1 for the
+access cycle w, and STATUS.PEND_PROFILE reads 1 from that cycle to the
+operation's last busy cycle. A write of PROFILE_CMD with a nonzero OP while
+PEND_PROFILE is 1, with OP = SET and a MODE and L pair that L_NEXT would
+refuse, or with OP = SAVE while STAGING_LOST is 1, is refused with PSLVERR
+and has no effect. An idle sequencer serves it in cycle h, when nothing of
+higher rank wants service and no save or prefetch holds or waits for the RAM
+port. The shadow is locked from cycle h to the last busy cycle, and the
+PROFILE_DONE event is raised at the end of that cycle.
+
+========  ===============================================================  ======
+OP        Steps                                                            Bound
+========  ===============================================================  ======
+1 LOAD    RAM row i read in cycle h + 1 + 2i, patterns 2i and 2i + 1       66
+          written into the shadow in cycles h + 2 + 2i and h + 3 + 2i,
+          the shadow's mode, L, profile tag and references set to the
+          profile's at the end of cycle h + 65, and host staging started
+2 SAVE    the shadow written into RAM rows in cycles h + 1 to h + 32,      33
+          and at the end of cycle h + 32 the profile takes the shadow's
+          mode and L, PROFILE_LEVEL as its references and valid = 1
+3 SET     at the end of cycle h + 1 the profile takes MODE and L, valid    2
+          = 0 and the references of R(MODE, L)
+========  ===============================================================  ======
+
+The last busy cycle is h + 65, h + 32 or h + 1, and BUSY reads 0 from the
+cycle after it.
+
+A LOAD of an invalid profile writes the reset table of its mode and L. A
+host commit, and a tracker commit, swap in the shadow bank's mode, L,
+profile tag and references, which equal the active bank's except after a
+LOAD, so a LOAD followed by COMMIT makes the profile active as it is stored,
+and the commit sets ACQUIRED as any host commit does. An L change or a
+training load served after a LOAD discards the staging as in Section 7.5,
+and its swap keeps the active bank's profile tag and references.
+
+A SAVE or a SET of the profile that is the prefetch target, before the
+switch that takes it, restarts its prefetch in the cycle after the
+operation's last busy cycle.
+
+15.10 Enable and reset
+----------------------
+
+A write that clears BURST_CTRL.ENABLE in access cycle w drops, at the end of
+cycle w + 1, the latest announcement, the queue, the prefetch (running or
+complete) and a pending switch. A switch served before then completes with
+its save, and the banks are left as they are. Flags and announcements are
+ignored while ENABLE is 0. Setting ENABLE again starts with no announcement.
+
+Reset returns every profile to its reset state, clears the prefetch bank's
+target, the queue and every pending burst request, and clears the profile
+tags of both banks. A burst in flight is lost like any word in flight.
+
+15.11 Order, bounds, lead and spacing
+-------------------------------------
+
+An idle sequencer serves, in this order: a burst switch, an L or mode change,
+a host commit, a level fit, a training load, a host profile operation and a
+tracker commit. A switch waits at most for a drain (D_DRAIN + 2 cycles) or a
+host profile operation (66 cycles), never for an operation before its swap.
+The following table gives the new constants.
+
+===============  =====  =================================================
+Name             Value  Meaning
+===============  =====  =================================================
+PROFILES         64     stored profiles
+PREFETCH_LAT     34     cycles from a prefetch's start to its use
+SAVE_LAT         32     RAM writes of a switch's save
+FIT_BOUND        121    cycles from a level fit's serve to its unlock
+BURST_LEAD       98     announcement lead that guarantees a prefetch
+BURST_SPACING    67     least flag spacing with queued announcements
+===============  =====  =================================================
+
+A switch is in time when, in its flag's arrival cycle, the prefetch is
+complete, no drain is in progress and no host profile operation runs. An
+announcement taken at least BURST_LEAD cycles before its flagged word is
+accepted, and after the previous flag's arrival cycle, always finds its
+prefetch complete, because a host LOAD holds the RAM port for at most 64
+cycles and a save for 32. With no host profile operation, an announcement
+may also be taken any time after the previous flagged word is accepted. It
+then waits in the queue behind the previous switch, its prefetch starts
+after that switch's save, and every switch is in time when consecutive
+flagged words are accepted at least BURST_SPACING cycles apart, no host
+commit, L change, training load or tracker commit is served within 42
+cycles before a flag's arrival, and no level fit drain covers it. A level
+fit served 42 cycles after a switch is unlocked 163 cycles after it, and a
+flag that arrives in its drain is late.
+
+15.12 Where burst requests meet
+-------------------------------
+
+The following table gives the outcome wherever a burst request meets another
+request on one resource, in addition to Section 9.
+
+==================================================  ==========================
+Case                                                Outcome
+==================================================  ==========================
+announcement and flag arrive in the same cycle      flag first, announcement
+                                                    for the next burst
+announcement while a switch is pending              queued, prefetched after
+                                                    the switch
+two announcements while a switch is pending         the later one is queued
+later announcement before the next flag             prefetch restarts with it
+flag while a switch is pending                      earlier switch dropped,
+                                                    queued announcement is
+                                                    the new burst's profile
+flag, prefetch not complete                         late, served when
+                                                    complete
+flag with no announcement                           no switch, burst
+                                                    squelched, BURST_LATE
+flag, burst's profile already active                served in f, no swap
+flag during a drain                                 late, served after the
+                                                    copy
+flag during an L or mode change before its swap     change cancelled,
+                                                    CANCELLED event
+flag during a training load before its swap         load withdrawn and
+                                                    requested again, sums
+                                                    kept
+flag during a level fit before its swap             fit dropped
+flag during a host profile operation                late, served after it
+flag, host commit or L change pending               both cancelled
+flag, host staging set                              STAGING_LOST
+flag, tracker commit or training load pending       stays pending
+host shadow write completing in the switch cycle    overwritten, no staging
+switch and a prefetch                               switch takes the complete
+                                                    bank, prefetch of the
+                                                    queue follows the save
+save and a prefetch                                 save first
+prefetch and a host profile operation               prefetch first, operation
+                                                    waits
+host SAVE or SET of the prefetch target             prefetch restarts after
+                                                    the operation
+PROFILE_CMD while PEND_PROFILE                      PSLVERR, no effect
+ENABLE cleared during a prefetch                    prefetch dropped
+ENABLE cleared with a switch pending                switch dropped
+ENABLE cleared after a switch is served             switch and save complete
+level measurement done, switch not yet served       fit pending from the
+                                                    switch
+flag, level fit pending                             fit dropped
+==================================================  ==========================
+
+15.13 Registers
+---------------
+
+The burst registers are given in Section 11. BURST_STATUS shows the active
+bank's profile tag, the prefetch target and whether it is complete, whether
+an announcement is queued, and the profile of the latest announcement, which
+is the profile of the next flag. BURST_FIT shows the gain and mean of the
+last level fit. PROFILE_INFO shows the valid bit, mode, L and references of
+profile PROFILE_CMD.PROFILE as they were in the previous cycle. A read of
+PROFILE_INFO therefore reflects an operation from the second cycle after its
+last busy cycle. CONFIG.PROFILES reads 64.

@@ -151,7 +151,7 @@ package eru_pkg;
   // reads a row every second cycle and writes one pattern a cycle.
   localparam int PROFILE_LOAD_BOUND = PATTERNS + 2;
   localparam int PROFILE_SAVE_BOUND = PROFILE_ROWS + 1;
-  localparam int PROFILE_SET_BOUND = 1;
+  localparam int PROFILE_SET_BOUND = 2;
 
   // Level fit: the gain divide, then one pattern a cycle and the swap with
   // the last write.
@@ -463,14 +463,15 @@ package eru_pkg;
   } table_write_t;
 
   typedef struct packed {
-    logic         swap;      // shadow becomes active
-    logic         prefetch;  // with swap: the prefetch bank is written first
-    epoch_t       epoch;     // epoch of the new active bank
-    mode_t        mode;      // mode of the new active bank
-    l_t           l;         // memory length of the new active bank
-    profile_tag_t profile;   // profile tag of the new active bank
-    level_t       level;     // level references of the new active bank
-    logic         copy;      // active bank copied into the shadow
+    logic         swap;         // shadow becomes active
+    logic         prefetch;     // with swap: the prefetch bank is written first
+    epoch_t       epoch;        // epoch of the new active bank
+    mode_t        mode;         // mode of the new active bank
+    l_t           l;            // memory length of the new active bank
+    profile_tag_t profile;      // profile tag of the new active bank
+    level_t       level;        // level references of the new active bank
+    logic         copy;         // active bank copied into the shadow
+    logic         shadow_meta;  // without a swap: the shadow takes mode, L, profile, level
   } table_ctrl_t;
 
   typedef struct packed {
@@ -502,6 +503,8 @@ package eru_pkg;
     profile_tag_t   announced;       // profile of the next flag
     logic           ram_busy;        // a save, a prefetch or a host operation holds the RAM
     profile_meta_t  selected;        // PROFILE_INFO
+    profile_tag_t   op_profile;      // profile of the host operation
+    profile_meta_t  op_meta;         // its metadata, the reset table's if invalid
   } profile_status_t;
 
   typedef struct packed {
