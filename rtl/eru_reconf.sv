@@ -131,8 +131,6 @@ module eru_reconf
   logic                                             pend_commit_nxt;
   logic                                             pend_l_change_r;
   logic                                             pend_l_change_nxt;
-  logic                                             pend_load_r;
-  logic                                             pend_load_nxt;
   logic                                             pend_track_r;
   logic                                             pend_track_nxt;
   logic                                             staging_r;
@@ -209,7 +207,6 @@ module eru_reconf
     if (lose_staging || serve_mode_change) pend_commit_nxt = 1'b0;
 
     pend_l_change_nxt = serve_l_change ? pend_l_change_r && i_host_req.l_change : want_l_change;
-    pend_load_nxt = i_load_request && !serve_load;
     pend_track_nxt = serve_track ? pend_track_r && request_track : want_track;
     if (staging_nxt) pend_track_nxt = 1'b0;
   end
@@ -408,7 +405,6 @@ module eru_reconf
       span_r          <= '0;
       pend_commit_r   <= 1'b0;
       pend_l_change_r <= 1'b0;
-      pend_load_r     <= 1'b0;
       pend_track_r    <= 1'b0;
       staging_r       <= 1'b0;
       staging_lost_r  <= 1'b0;
@@ -432,7 +428,6 @@ module eru_reconf
       span_r          <= span_nxt;
       pend_commit_r   <= pend_commit_nxt;
       pend_l_change_r <= pend_l_change_nxt;
-      pend_load_r     <= pend_load_nxt;
       pend_track_r    <= pend_track_nxt;
       staging_r       <= staging_nxt;
       staging_lost_r  <= staging_lost_nxt;
@@ -474,41 +469,43 @@ module eru_reconf
     end
   end
 
-  assign o_table_ctrl.swap      = swap;
-  assign o_table_ctrl.epoch     = i_table_info.active_epoch + 1'b1;
-  assign o_table_ctrl.mode      = writing ? mode_target_r : i_table_info.active_mode;
-  assign o_table_ctrl.l         = writing ? l_target_r : i_table_info.active_l;
-  assign o_table_ctrl.copy      = copy;
-  assign o_switch               = 1'b0;
-  assign o_save                 = 1'b0;
-  assign o_save_valid           = 1'b0;
-  assign o_profile_cmd          = '0;
-  assign o_load_abandon         = 1'b0;
-  assign o_track_reload         = 1'b0;
-  assign o_burst_events         = '0;
-  assign o_table_ctrl.prefetch  = 1'b0;
-  assign o_table_ctrl.profile   = i_table_info.active_profile;
-  assign o_table_ctrl.level     = i_table_info.active_level;
+  assign o_table_ctrl.swap        = swap;
+  assign o_table_ctrl.epoch       = i_table_info.active_epoch + 1'b1;
+  assign o_table_ctrl.mode        = writing ? mode_target_r : i_table_info.active_mode;
+  assign o_table_ctrl.l           = writing ? l_target_r : i_table_info.active_l;
+  assign o_table_ctrl.copy        = copy;
+  assign o_switch                 = 1'b0;
+  assign o_save                   = 1'b0;
+  assign o_save_valid             = 1'b0;
+  assign o_profile_cmd            = '0;
+  assign o_load_abandon           = 1'b0;
+  assign o_track_reload           = 1'b0;
+  assign o_burst_events           = '0;
+  assign o_table_ctrl.prefetch    = 1'b0;
+  assign o_table_ctrl.shadow_meta = 1'b0;
+  assign o_table_ctrl.profile     = i_table_info.active_profile;
+  assign o_table_ctrl.level       = i_table_info.active_level;
 
   // The target mode leads the active mode from s+1 of a mode change to its
   // swap, so that training restarts in the new mode.
-  assign o_target_mode          = writing ? mode_target_r : i_table_info.active_mode;
-  assign o_mode_restart         = mode_restart_r;
+  assign o_target_mode            = writing ? mode_target_r : i_table_info.active_mode;
+  assign o_mode_restart           = mode_restart_r;
 
-  assign o_status.busy          = locked;
-  assign o_status.locked        = locked;
-  assign o_status.pend_commit   = pend_commit_r;
-  assign o_status.pend_l_change = pend_l_change_r;
-  assign o_status.pend_load     = pend_load_r;
-  assign o_status.pend_track    = pend_track_r;
-  assign o_status.staging       = staging_r;
-  assign o_status.staging_lost  = staging_lost_r;
-  assign o_status.acquired      = acquired_r;
-  assign o_status.pend_switch   = 1'b0;
-  assign o_status.pend_fit      = 1'b0;
-  assign o_status.pend_profile  = 1'b0;
-  assign o_status.fit_gain      = gain_t'(GAIN_ONE);
-  assign o_status.fit_mean      = '0;
+  assign o_status.busy            = locked;
+  assign o_status.locked          = locked;
+  // A pending bit reads 1 from the request's arrival to its serve cycle.
+  assign o_status.pend_commit     = want_commit;
+  assign o_status.pend_l_change   = want_l_change;
+  assign o_status.pend_load       = want_load;
+  assign o_status.pend_track      = want_track;
+  assign o_status.staging         = staging_r;
+  assign o_status.staging_lost    = staging_lost_r;
+  assign o_status.acquired        = acquired_r;
+  assign o_status.pend_switch     = 1'b0;
+  assign o_status.pend_fit        = 1'b0;
+  assign o_status.pend_profile    = 1'b0;
+  assign o_status.fit_gain        = gain_t'(GAIN_ONE);
+  assign o_status.fit_mean        = '0;
 
   always_comb begin
     o_events                    = '0;
