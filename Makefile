@@ -490,8 +490,11 @@ pnr-units:
 # lacks, and the summary reads it for the hold margin of those cells.
 PNR_FAST_LIB  := $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
 
+# Every port budget must cover the figure that the whole-path timing of the
+# top gives it, so make synth runs before make pnr.
 pnr-summary:
-	@$(PYTHON) syn/layout/summary.py --equivalence --fast-library $(PNR_FAST_LIB) $(PNR_DIR) $(PNR_UNITS)
+	@$(PYTHON) syn/layout/summary.py --equivalence --fast-library $(PNR_FAST_LIB) \
+	  --top-budgets $(TIMING_DIR)/summary.txt $(PNR_DIR) $(PNR_UNITS)
 
 # =============================================================================
 # Mutants

@@ -107,12 +107,42 @@ def read_unit(folder, unit, check_equivalence):
     }
 
 
+BUDGET_TITLE = "Layout port budgets against the top"
+
+
+def budgets_below_top(path, units):
+    """Rows of the whole-path timing's port table whose top figure exceeds the
+    layout budget, for the units laid out. A missing report or table fails."""
+    lines = pathlib.Path(path).read_text().splitlines()
+    if BUDGET_TITLE not in lines:
+        raise Unparsed(f"{path}: no port budget table")
+    start = lines.index(BUDGET_TITLE) + 2
+    laid_out = {unit.split("_backward")[0].split("_reduced")[0] for unit in units}
+    below = []
+    for line in lines[start:]:
+        if not line.strip():
+            break
+        cells = re.split(r"\s{2,}", line.strip())
+        if len(cells) != 7:
+            raise Unparsed(f"{path}: port budget row unparsed: {line}")
+        unit, port, _kind, _slack, figure, budget, result = cells
+        if result.startswith("FAIL"):
+            below.append(f"{unit} {port}: {result}")
+        elif result == "budget below the top" and unit in laid_out:
+            below.append(f"{unit} {port}: top {figure} ps against a budget of {budget} ps")
+        elif result not in ("within budget", "specification's delay", "untimed", "budget below the top"):
+            raise Unparsed(f"{path}: port budget result unparsed: {line}")
+    return below
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", type=pathlib.Path)
     parser.add_argument("units", nargs="+")
     parser.add_argument("--equivalence", action="store_true", help="the routed netlist must be proved too")
     parser.add_argument("--fast-library", help="fast-corner Liberty file of the XOR2 and XNOR2 cells")
+    parser.add_argument("--top-budgets", help="whole-path timing summary of the top, whose port figures "
+                        "the layout budgets must cover")
     args = parser.parse_args()
 
     # Hold through an XOR2 or XNOR2 at the fast corner must cover the most by
@@ -190,14 +220,24 @@ def main():
             row.append("FAIL " + ", ".join(faults) if faults else "met")
             rows.append(row)
 
+    # A port whose figure at the top exceeds its layout budget was laid out
+    # against too little.
+    below = []
+    if args.top_budgets:
+        try:
+            below = budgets_below_top(args.top_budgets, args.units)
+        except (Unparsed, OSError) as error:
+            below = [f"top figures unread: {error}"]
+        notes.extend(f"FAIL port budget below the top, {item}" for item in below)
+
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
              for row in [header] + rows]
     text = "\n".join(lines + [""] + notes) + "\n"
     (args.folder / "summary.txt").write_text(text)
     print(text, end="")
-    print(f"pnr: {len(rows) - failures} passed, {failures} failed")
-    return 1 if failures else 0
+    print(f"pnr: {len(rows) - failures} passed, {failures + len(below)} failed")
+    return 1 if failures or below else 0
 
 
 if __name__ == "__main__":
