@@ -374,9 +374,9 @@ def quarter_states(line, quarter):
     return dgd.min(), dgd.max(), gamma.min(), gamma.max()
 
 
-def report(results, setup, checks):
+def report(results, setup, checks, judged=(SHIFT, INTERVAL)):
     line = setup.drift
-    reset = (SHIFT, INTERVAL)
+    reset = judged
     print(f"{setup.code.name} at {setup.code.memory_label}, periods in bit periods")
     print(f"{LENGTH_KM:g} km, {LEVEL} ({line.snr_db} dB), DGD {line.dgd_mean_ps:g} +- "
           f"{line.dgd_depth_ps:g} ps (sine), gamma {line.gamma:g} +- {line.gamma_depth:g} (cosine), "
@@ -385,7 +385,8 @@ def report(results, setup, checks):
           f"from {INSTANT_SYMBOLS} symbols of the channel held at that state; held: the channel stays "
           f"at the start state")
     print()
-    print(f"BER at the reset SHIFT {SHIFT} and INTERVAL {INTERVAL}")
+    label = "the reset" if judged == (SHIFT, INTERVAL) else "the judged"
+    print(f"BER at {label} SHIFT {judged[0]} and INTERVAL {judged[1]}")
     print(f"{'period':>8} {'time us':>8} {'bits':>9} {'frozen':>9} {'tracked':>9} {'instant':>9} "
           f"{'commits':>8}")
     for result in results:
@@ -395,7 +396,7 @@ def report(results, setup, checks):
               f"{rate(result['instant']):9.2e} {result['commits'][reset]:8d}")
 
     print()
-    print("by quarter of the period, reset SHIFT and INTERVAL")
+    print(f"by quarter of the period, SHIFT {judged[0]} and INTERVAL {judged[1]}")
     print(f"{'period':>8} {'quarter':>8} {'DGD ps':>12} {'gamma':>10} {'frozen':>9} {'tracked':>9} "
           f"{'instant':>9}")
     span = CHECKPOINTS // 4
@@ -454,11 +455,11 @@ def worst_quarter(result, setting):
     return max(ratios)
 
 
-def failures(results, checks, tap):
+def failures(results, checks, tap, judged=(SHIFT, INTERVAL)):
     """Reasons the study fails: tap samples off the full waveform, a row,
     quarter or cross-check that counted no bits, and a quarter of a judged
     period in which the tracked table is worse than the frozen one."""
-    reset = (SHIFT, INTERVAL)
+    reset = judged
     span = CHECKPOINTS // 4
     found = []
     if not tap <= TAP_TOLERANCE:
@@ -500,6 +501,8 @@ def main(argv=None):
     parser.add_argument("--sweep", action="store_true",
                         help="run the SHIFT and INTERVAL sweep in PAM4 as well, which runs the reset values alone "
                              "by default")
+    parser.add_argument("--shift", type=int, default=SHIFT, help="SHIFT that is reported and judged")
+    parser.add_argument("--interval", type=int, default=INTERVAL, help="INTERVAL that is reported and judged")
     parser.add_argument("--no-held", action="store_true", help="skip the held channel")
     parser.add_argument("--no-check", action="store_true", help="skip the block-model cross-check")
     args = parser.parse_args(argv)
@@ -508,10 +511,11 @@ def main(argv=None):
     code = CODES[args.mode]
     tap = tap_error(code, args.seed)
     periods = [int(text) for text in args.periods.split(",")]
-    settings = [(SHIFT, INTERVAL)]
+    judged = (args.shift, args.interval)
+    settings = [judged]
     if not args.no_sweep and (args.sweep or not code.pam4):
         settings += [(shift, interval) for shift in SWEEP_SHIFTS for interval in SWEEP_INTERVALS
-                     if (shift, interval) != (SHIFT, INTERVAL)]
+                     if (shift, interval) != judged]
     with multiprocessing.Pool(max(1, args.jobs)) as pool:
         setup = make_setup(periods[0], args.seed, pool, code)
         jobs = [(period, setup, args.seed + 1000 * index, settings) for index, period in enumerate(periods)]
@@ -521,15 +525,15 @@ def main(argv=None):
         order = sorted(range(len(jobs)), key=lambda index: -jobs[index][0])
         pending = {index: pool.apply_async(period_study, jobs[index]) for index in order}
         checking = [] if args.no_check else [
-            pool.apply_async(cross_check, (setup, args.seed + 77 + index, SHIFT, INTERVAL, held))
+            pool.apply_async(cross_check, (setup, args.seed + 77 + index, *judged, held))
             for index, held in enumerate((False, True))]
         results = [pending[index].get() for index in range(len(jobs))]
         checks = [job.get() for job in checking]
-    report(results, setup, checks)
+    report(results, setup, checks, judged)
     print()
     print(f"tap samples against the full waveform, drift period 2^{int(math.log2(TAP_CHECK_DRIFT))}: "
           f"largest error {tap:.1e} of the eye")
-    found = failures(results, checks, tap)
+    found = failures(results, checks, tap, judged)
     print()
     for reason in found:
         print(f"FAIL {reason}")
