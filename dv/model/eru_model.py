@@ -81,6 +81,32 @@ FLAG_DELAY      = 1     # STATUS.LOS and STUCK of a word accepted in c from c + 
 FLAG_IRQ_DELAY  = 2     # its LOS and STUCK events read 1 from c + 3
 
 # =============================================================================
+# Burst mode sizes and timing
+# =============================================================================
+
+PROFILES            = 4 if REDUCED else 64
+PROFILE_ROWS        = PATTERNS // 2
+PREFETCH_LAT        = PROFILE_ROWS + 2
+SAVE_LAT            = PROFILE_ROWS
+PROFILE_LOAD_LAST   = PATTERNS + 1          # last busy cycle, from h
+PROFILE_SAVE_LAST   = PROFILE_ROWS
+PROFILE_SET_LAST    = 1
+PROFILE_LOAD_RAM    = 2 * PROFILE_ROWS - 1  # last row read of a LOAD, from h
+FIT_FIRST_WRITE     = 16
+FIT_SWAP            = FIT_FIRST_WRITE + PATTERNS - 1
+FIT_BOUND           = FIT_SWAP + D_DRAIN + 2
+ANNOUNCE_DELAY      = 2     # announcement taken in a arrives in a + 2
+FLAG_ARRIVAL        = 2     # flag of a word accepted in c arrives in c + 2
+LEVEL_DELAY         = 6     # measurement done in c_K + 6
+BURST_LEAD          = 26 if REDUCED else 98
+BURST_SPACING       = 19 if REDUCED else 67
+GAIN_ONE            = 256
+GAIN_MIN            = 128
+GAIN_MAX            = 512
+DEV_MAX             = 511
+LEVEL_WORDS_ALLOWED = (4, 8, 16, 32, 64)
+
+# =============================================================================
 # Register map
 # =============================================================================
 
@@ -109,10 +135,18 @@ ADDR_MON_QUALITY   = 0x074
 ADDR_MON_CLIPPED   = 0x078
 ADDR_MON_SATURATED = 0x07C
 ADDR_MON_SQUELCHED = 0x080
+ADDR_MON_BURSTS    = 0x084
+ADDR_MON_LATE_BURSTS = 0x088
 ADDR_IRQ_STATUS    = 0x090
 ADDR_IRQ_ENABLE    = 0x094
 ADDR_ACTIVE_INFO   = 0x0A0
 ADDR_SHADOW_INFO   = 0x0A4
+ADDR_BURST_CTRL    = 0x0B0
+ADDR_BURST_STATUS  = 0x0B4
+ADDR_BURST_FIT     = 0x0B8
+ADDR_PROFILE_CMD   = 0x0C0
+ADDR_PROFILE_INFO  = 0x0C4
+ADDR_PROFILE_LEVEL = 0x0C8
 ADDR_ACTIVE_TABLE  = 0x400
 ADDR_SHADOW_TABLE  = 0x500
 
@@ -122,8 +156,9 @@ VERSION_MINOR = 1
 ID_VALUE      = 0x4552554D
 VERSION_VALUE = (VERSION_MAJOR << 16) | VERSION_MINOR
 CONFIG_PAM4   = 24
+CONFIG_PROFILES = 25
 CONFIG_VALUE  = (SYMBOLS | (L_MAX << 8) | (BLOCKS << 12) | (LATENCY << 16)
-                 | (1 << CONFIG_PAM4))
+                 | (1 << CONFIG_PAM4) | (PROFILES << CONFIG_PROFILES))
 
 CTRL_ENABLE        = 0
 CTRL_TRACK_ENABLE  = 1
@@ -146,6 +181,9 @@ STATUS_LOS           = 16
 STATUS_STUCK         = 17
 STATUS_TRAIN_LOCKED  = 18
 STATUS_MON_LOCKED    = 19
+STATUS_PEND_SWITCH   = 20
+STATUS_PEND_FIT      = 21
+STATUS_PEND_PROFILE  = 22
 
 IRQ_COMMIT_DONE   = 0
 IRQ_L_CHANGE_DONE = 1
@@ -156,7 +194,11 @@ IRQ_STUCK         = 5
 IRQ_MON_LOCK_LOSS = 6
 IRQ_STAGING_LOST  = 7
 IRQ_TRACK_COMMIT  = 8
-IRQ_MASK          = 0x1FF
+IRQ_BURST_LATE    = 9
+IRQ_CANCELLED     = 10
+IRQ_PROFILE_DONE  = 11
+IRQ_FIT_DONE      = 12
+IRQ_MASK          = 0x1FFF
 
 INFO_L      = 4
 INFO_MODE   = 7
@@ -174,12 +216,43 @@ TRAIN_LOCK       = 1
 TRAIN_ACCUMULATE = 2
 TRAIN_LOAD       = 3
 
-# Operation kinds in serve priority, with their done events
-SERVE_ORDER = ("l_change", "commit", "load", "track")
+BURST_CTRL_ENABLE      = 0
+BURST_CTRL_LEVEL       = 1
+BURST_CTRL_SAVE        = 2
+BURST_CTRL_LEVEL_WORDS = 8
+
+BURST_STATUS_ACTIVE_HELD   = 6
+BURST_STATUS_PREFETCH      = 8
+BURST_STATUS_PREFETCH_HELD = 14
+BURST_STATUS_PREFETCH_DONE = 15
+BURST_STATUS_QUEUED        = 16
+BURST_STATUS_ANNOUNCED     = 17
+BURST_STATUS_NEXT          = 24
+
+BURST_FIT_MEAN = 16
+
+PROFILE_CMD_L    = 8
+PROFILE_CMD_MODE = 12
+PROFILE_CMD_OP   = 16
+
+PROFILE_OP_LOAD = 1
+PROFILE_OP_SAVE = 2
+PROFILE_OP_SET  = 3
+
+PROFILE_INFO_MODE = 1
+PROFILE_INFO_L    = 4
+PROFILE_INFO_MEAN = 8
+PROFILE_INFO_DEV  = 20
+
+# Operation kinds in serve priority below the burst switch, with their done
+# events
+SERVE_ORDER = ("l_change", "commit", "fit", "load", "profile", "track")
 DONE_EVENT  = {"commit":   IRQ_COMMIT_DONE,
                "l_change": IRQ_L_CHANGE_DONE,
                "load":     IRQ_TRAIN_DONE,
-               "track":    IRQ_TRACK_COMMIT}
+               "track":    IRQ_TRACK_COMMIT,
+               "fit":      IRQ_FIT_DONE,
+               "profile":  IRQ_PROFILE_DONE}
 
 # Monitor counter widths
 MONITOR_WIDTHS = {"bits":      48,
@@ -187,13 +260,17 @@ MONITOR_WIDTHS = {"bits":      48,
                   "losses":    16,
                   "clipped":   32,
                   "saturated": 32,
-                  "squelched": 32}
+                  "squelched": 32,
+                  "bursts":    32,
+                  "late_bursts": 32}
 
 MONITOR_REGISTERS = (ADDR_MON_BITS_LO, ADDR_MON_BITS_HI, ADDR_MON_ERRORS,
                      ADDR_MON_LOCK_LOSS, ADDR_MON_QUALITY, ADDR_MON_CLIPPED,
-                     ADDR_MON_SATURATED, ADDR_MON_SQUELCHED)
+                     ADDR_MON_SATURATED, ADDR_MON_SQUELCHED, ADDR_MON_BURSTS,
+                     ADDR_MON_LATE_BURSTS)
 READ_ONLY = (ADDR_ID, ADDR_VERSION, ADDR_CONFIG, ADDR_STATUS, ADDR_TRAIN_STATUS,
-             ADDR_ACTIVE_INFO, ADDR_SHADOW_INFO) + MONITOR_REGISTERS
+             ADDR_ACTIVE_INFO, ADDR_SHADOW_INFO, ADDR_BURST_STATUS, ADDR_BURST_FIT,
+             ADDR_PROFILE_INFO) + MONITOR_REGISTERS
 
 
 @dataclasses.dataclass
@@ -230,7 +307,12 @@ FIELDS = {
     ADDR_TRACK_CTRL:    {"track_shift": Field(0, 4, 5, 1, 12),
                          "track_interval": Field(16, 16, 256, 1, 65535)},
     ADDR_MON_CTRL:      {"mon_window": Field(0, 16, 1024, 1, 65535)},
+    ADDR_PROFILE_LEVEL: {"level_mean": Field(0, 9, 0),
+                         "level_dev": Field(16, 9, 96)},
 }
+
+# Signed fields of FIELDS, with their widths
+SIGNED_FIELDS = {"offset": 7, "level_mean": REP_W}
 
 
 class ModelError(Exception):
@@ -318,6 +400,54 @@ def table_write_data(entry):
 def signed(value, width):
     value &= (1 << width) - 1
     return value - (1 << width) if value >> (width - 1) else value
+
+
+# =============================================================================
+# Level references and level fit
+# =============================================================================
+
+
+def reset_reference(mode=MODE_NRZ, memory=None):
+    """(m_ref, a_ref) of R(mode, L): the mean of its 2^P patterns of both
+    phases and their mean absolute deviation about it, both rounded down."""
+    memory = L_MAX if memory is None else memory
+    used = reset_table(mode, memory)[:2 ** pattern_width(mode, memory)]
+    count = used.size
+    mean = int(used.sum()) // count
+    return mean, int(np.abs(used - mean).sum()) // count
+
+
+RESET_MEAN, RESET_DEV = reset_reference()
+
+
+def level_measure(words):
+    """(m, a) of a level measurement from the corrected samples of its K
+    words, first word first. The sums are scaled to table units by the
+    samples per word, which gives the specification's 64 K and 256 K at
+    256 samples."""
+    words = [np.asarray(word, dtype=np.int64) for word in words]
+    count = len(words)
+    per_word = words[0].size
+    first = int(words[0].sum())
+    total = sum(int(word.sum()) for word in words)
+    centre = (4 * first) // per_word
+    deviation = sum(int(np.abs(4 * word - centre).sum()) for word in words)
+    mean = (4 * total) // (per_word * count)
+    return mean, min(DEV_MAX, deviation // (per_word * count))
+
+
+def level_gain(deviation, deviation_ref):
+    """Gain g of a level fit, unsigned Q2.8."""
+    if deviation_ref == 0:
+        return GAIN_MAX
+    return min(GAIN_MAX, max(GAIN_MIN, (GAIN_ONE * deviation) // deviation_ref))
+
+
+def level_fit_table(active, mean, gain, mean_ref):
+    """Shadow entries written by a level fit from the active entries."""
+    active = np.asarray(active, dtype=np.int64)
+    scaled = (gain * (active - mean_ref) + GAIN_ONE // 2) // GAIN_ONE
+    return np.clip(mean + scaled, REP_MIN, REP_MAX)
 
 
 # =============================================================================
@@ -670,6 +800,7 @@ class Trainer:
         self.count = 0
         self.lock_words = 0
         self.mode = MODE_NRZ
+        self.profile = None
 
     def _clear(self):
         self.sums[:] = 0
@@ -681,8 +812,9 @@ class Trainer:
         self.checker.restart()
         self.state = TRAIN_LOCK
 
-    def restart(self, mode=MODE_NRZ):
+    def restart(self, mode=MODE_NRZ, profile=None):
         self.mode = mode
+        self.profile = profile
         self._clear()
         self.failed = False
         self.done = False
@@ -694,9 +826,15 @@ class Trainer:
         return (self.state | int(self.failed) << TRAIN_STATUS_FAILED
                 | int(self.done) << TRAIN_STATUS_DONE | self.count << TRAIN_STATUS_COUNT)
 
-    def word(self, data, usable, position, samples, fields):
-        """Apply one word. Returns True when it times the lock out."""
+    def word(self, data, usable, position, samples, fields, pause=False):
+        """Apply one word. Returns True when it times the lock out. A pause
+        unseeds the checker and keeps the sums and the lock-word count."""
         check = (fields["check_words"], fields["err_max"], fields["min_ones"])
+        if pause:
+            if self.state in (TRAIN_LOCK, TRAIN_ACCUMULATE):
+                self.checker.restart()
+                self.state = TRAIN_LOCK
+            return False
         if self.state == TRAIN_LOCK:
             self.lock_words += 1
             event = None
@@ -859,6 +997,9 @@ class Cycle:
     los: int = 0
     codes: np.ndarray | None = None
     apb: Transfer | None = None
+    burst: int = 0
+    announce_valid: int = 0
+    announce_profile: int = 0
 
 
 @dataclasses.dataclass
@@ -867,9 +1008,12 @@ class Bank:
     epoch: int = 0
     memory: int = L_MAX
     mode: int = MODE_NRZ
+    profile: int | None = None
+    mean: int = RESET_MEAN
+    dev: int = RESET_DEV
 
     def copy(self):
-        return Bank(self.entries.copy(), self.epoch, self.memory, self.mode)
+        return dataclasses.replace(self, entries=self.entries.copy())
 
     @property
     def width(self):
@@ -903,6 +1047,10 @@ class Word:
     samples: tuple = (0, 0)
     pattern: int = 0
     tap_used: bool = True
+    burst_input: bool = False
+    burst_mode: bool = False
+    flagged: bool = False
+    burst: "Burst | None" = None
 
     @property
     def mode(self):
@@ -928,6 +1076,7 @@ class OutputWord:
     causes: tuple = ()
     rule: str = "normal"
     raw: int = 0
+    burst: bool = False
 
 
 @dataclasses.dataclass
@@ -940,10 +1089,66 @@ class Operation:
     new_entries: np.ndarray | None = None
     mode: int = MODE_NRZ
     old_mode: int = MODE_NRZ
+    bank: Bank | None = None
+    valid: bool = False
+    level: tuple = (0, 0)
+    request: tuple | None = None
 
     @property
     def mode_change(self):
         return self.kind == "l_change" and self.mode != self.old_mode
+
+
+@dataclasses.dataclass
+class Burst:
+    """Words from one flag to the next. The profile is latched when the
+    flag arrives; a burst without a flag never has one."""
+
+    flag_word: Word | None = None
+    profile: int | None = None
+    arrived: bool = False
+    no_swap: bool = False
+    served: int | None = None
+    level: tuple | None = None
+    level_on: bool = False
+
+
+@dataclasses.dataclass
+class Profile:
+    """One stored profile. The table is None until a save writes it."""
+
+    valid: bool = False
+    mode: int = MODE_NRZ
+    memory: int = L_MAX
+    mean: int = RESET_MEAN
+    dev: int = RESET_DEV
+    table: np.ndarray | None = None
+
+    def read(self):
+        """Bank contents as a prefetch or a LOAD reads them."""
+        if not self.valid:
+            mean, dev = reset_reference(self.mode, self.memory)
+            return Bank(reset_table(self.mode, self.memory), 0, self.memory, self.mode,
+                        None, mean, dev)
+        return Bank(self.table.copy(), 0, self.memory, self.mode, None, self.mean, self.dev)
+
+    def info(self):
+        mean, dev = (self.mean, self.dev) if self.valid else reset_reference(self.mode, self.memory)
+        return (int(self.valid) | self.mode << PROFILE_INFO_MODE | self.memory << PROFILE_INFO_L
+                | (mean & 0x1FF) << PROFILE_INFO_MEAN | (dev & 0x1FF) << PROFILE_INFO_DEV)
+
+
+@dataclasses.dataclass
+class Prefetch:
+    profile: int
+    arrival: int
+    start: int | None = None
+    bank: Bank | None = None
+    valid: bool = False
+    taken: bool = False
+
+    def complete(self, cycle):
+        return self.start is not None and cycle >= self.start + PREFETCH_LAT
 
 
 # =============================================================================
@@ -967,6 +1172,7 @@ class Model:
         self.apb_active = None
         self.ended = False
         self._reset()
+        self._burst_start_of_cycle()
 
     # -------------------------------------------------------------------------
     # Reset
@@ -1018,6 +1224,40 @@ class Model:
         self.flag_events_due = {}
         self.held = None
         self.stamps = {}
+        self._reset_burst()
+
+    def _reset_burst(self):
+        self.burst_enable = 0
+        self.level_on = 0
+        self.save_on = 0
+        self.level_words = 16
+        self.profile_cmd = {"profile": 0, "l": L_MAX, "mode": MODE_NRZ}
+        self.profiles = [Profile() for _ in range(PROFILES)]
+        self.profile_request = None
+        self.profile_info_read = self.profiles[0].info()
+        self.profile_info_latch = self.profile_info_read
+        self.burst_fit = (GAIN_ONE, 0)
+        self.fit_request = None
+        self.fit_status_due = {}
+        self.load_wanted = False
+
+        self.current_burst = Burst()
+        self.arrived_burst = None
+        self.flag_due = {}
+        self.announce_due = {}
+        self.next_profile = None
+        self.next_value = 0
+        self.queue = None
+        self.replay = None
+        self.prefetch = None
+        self.switch_pending = None
+        self.switch_arrival = None
+        self.save = None
+        self.measure = None
+        self.measure_due = {}
+        self.burst_drop_due = None
+        self.burst_events = 0
+        self.burst_counts = []
 
     # -------------------------------------------------------------------------
     # Register reads
@@ -1037,6 +1277,25 @@ class Model:
         value |= int(self.last_stuck) << STATUS_STUCK
         value |= int(self.trainer.state in (TRAIN_ACCUMULATE, TRAIN_LOAD)) << STATUS_TRAIN_LOCKED
         value |= int(self.monitor.checker.locked) << STATUS_MON_LOCKED
+        value |= int(self.switch_pending is not None) << STATUS_PEND_SWITCH
+        value |= int(self.pending["fit"]) << STATUS_PEND_FIT
+        value |= int(self._profile_pending()) << STATUS_PEND_PROFILE
+        return value
+
+    def _profile_pending(self):
+        return self.pending["profile"] or (self.operation is not None
+                                           and self.operation.kind == "profile")
+
+    def _burst_status(self):
+        active = self.banks[self.active].profile
+        value = 0 if active is None else active | 1 << BURST_STATUS_ACTIVE_HELD
+        prefetch = self.prefetch
+        if prefetch is not None:
+            value |= prefetch.profile << BURST_STATUS_PREFETCH | 1 << BURST_STATUS_PREFETCH_HELD
+            value |= int(prefetch.complete(self.cycle)) << BURST_STATUS_PREFETCH_DONE
+        value |= int(self.queue is not None) << BURST_STATUS_QUEUED
+        value |= int(self.next_profile is not None) << BURST_STATUS_ANNOUNCED
+        value |= self.next_value << BURST_STATUS_NEXT
         return value
 
     def _monitor_read(self, address):
@@ -1049,7 +1308,8 @@ class Model:
             return self.monitor.quality
         name = {ADDR_MON_ERRORS: "errors", ADDR_MON_LOCK_LOSS: "losses",
                 ADDR_MON_CLIPPED: "clipped", ADDR_MON_SATURATED: "saturated",
-                ADDR_MON_SQUELCHED: "squelched"}[address]
+                ADDR_MON_SQUELCHED: "squelched", ADDR_MON_BURSTS: "bursts",
+                ADDR_MON_LATE_BURSTS: "late_bursts"}[address]
         return registers[name]
 
     def read_register(self, address):
@@ -1092,6 +1352,21 @@ class Model:
             if address == ADDR_SHADOW_INFO:
                 value |= int(self.locked) << INFO_LOCKED
             return value, False
+        if address == ADDR_BURST_CTRL:
+            return (self.burst_enable | self.level_on << BURST_CTRL_LEVEL
+                    | self.save_on << BURST_CTRL_SAVE
+                    | self.level_words << BURST_CTRL_LEVEL_WORDS), False
+        if address == ADDR_BURST_STATUS:
+            return self._burst_status(), False
+        if address == ADDR_BURST_FIT:
+            gain, mean = self.burst_fit
+            return gain | (mean & 0x1FF) << BURST_FIT_MEAN, False
+        if address == ADDR_PROFILE_CMD:
+            command = self.profile_cmd
+            return (command["profile"] | command["l"] << PROFILE_CMD_L
+                    | command["mode"] << PROFILE_CMD_MODE), False
+        if address == ADDR_PROFILE_INFO:
+            return self.profile_info_read, False
         return 0, True
 
     def irq(self):
@@ -1116,6 +1391,17 @@ class Model:
             return bool(data >> CTRL_COMMIT & 1) and self.staging_lost
         if address in (ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE):
             return False
+        if address == ADDR_BURST_CTRL:
+            return (data >> BURST_CTRL_LEVEL_WORDS & 0x7F) not in LEVEL_WORDS_ALLOWED
+        if address == ADDR_PROFILE_CMD:
+            operation = data >> PROFILE_CMD_OP & 3
+            if not operation:
+                return False
+            if self._profile_pending():
+                return True
+            if operation == PROFILE_OP_SET:
+                return not memory_legal(data >> PROFILE_CMD_MODE & 3, data >> PROFILE_CMD_L & 7)
+            return operation == PROFILE_OP_SAVE and self.staging_lost
         if address == ADDR_L_NEXT:
             fields = FIELDS[address]
             return not memory_legal(fields["mode"].extract(data), fields["l"].extract(data))
@@ -1127,6 +1413,9 @@ class Model:
         """Register effects of an accepted write, at the end of this cycle."""
         address, data = transfer.address, transfer.data
         if self._is_shadow(address):
+            operation = self.operation
+            if operation is not None and operation.kind == "switch" and operation.serve == self.cycle:
+                return
             pattern = (address - ADDR_SHADOW_TABLE) >> 2
             shadow = self.banks[1 - self.active]
             shadow.entries[pattern] = (signed(data, REP_W), signed(data >> 16, REP_W))
@@ -1135,6 +1424,10 @@ class Model:
             self.pending["track"] = False
         elif address == ADDR_CTRL:
             self._apply_ctrl(data)
+        elif address == ADDR_BURST_CTRL:
+            self._apply_burst_ctrl(data)
+        elif address == ADDR_PROFILE_CMD:
+            self._apply_profile_cmd(data)
         elif address == ADDR_IRQ_STATUS:
             events["clear"] = data & IRQ_MASK
         elif address == ADDR_IRQ_ENABLE:
@@ -1142,7 +1435,31 @@ class Model:
         else:
             for name, field in FIELDS[address].items():
                 value = field.extract(data)
-                self.fields[name] = signed(value, 7) if name == "offset" else value
+                width = SIGNED_FIELDS.get(name)
+                self.fields[name] = value if width is None else signed(value, width)
+
+    def _apply_burst_ctrl(self, data):
+        enable = data >> BURST_CTRL_ENABLE & 1
+        if self.burst_enable and not enable:
+            self.burst_drop_due = self.cycle + 1
+        if enable and not self.burst_enable:
+            self.current_burst = Burst()
+        self.burst_enable = enable
+        self.level_on = data >> BURST_CTRL_LEVEL & 1
+        self.save_on = data >> BURST_CTRL_SAVE & 1
+        self.level_words = data >> BURST_CTRL_LEVEL_WORDS & 0x7F
+
+    def _apply_profile_cmd(self, data):
+        command = {"profile": data & 0x3F, "l": data >> PROFILE_CMD_L & 7,
+                   "mode": data >> PROFILE_CMD_MODE & 3}
+        self.profile_cmd = command
+        operation = data >> PROFILE_CMD_OP & 3
+        if operation:
+            if command["profile"] >= PROFILES:
+                raise ModelError(f"profile operation on profile {command['profile']}, "
+                                 f"beyond the {PROFILES} of the build")
+            self.pending["profile"] = True
+            self.profile_request = (operation, command["profile"], command["mode"], command["l"])
 
     def _apply_ctrl(self, data):
         self.track_enable = data >> CTRL_TRACK_ENABLE & 1
@@ -1193,6 +1510,14 @@ class Model:
         samples, clipped = correct_samples(codes, fields["polarity"], fields["offset"], fields["clip"])
         self.clipped_due[self.cycle + CLIP_DELAY] = clipped
         los = bool(cycle.los)
+        burst_mode = bool(self.burst_enable)
+        flagged = burst_mode and bool(cycle.burst)
+        if flagged:
+            # a flag starts a new run of railed words and ends the holdoff
+            self.railed_run = 0
+            self.since_los = None
+            self.current_burst = Burst()
+            self.flag_due[self.cycle + FLAG_ARRIVAL] = self.current_burst
         self.railed_run = self.railed_run + 1 if is_railed(codes) else 0
         stuck = fields["stuck_words"] != 0 and self.railed_run >= fields["stuck_words"]
         # each word compares its own count with the setting in force at accept
@@ -1204,6 +1529,8 @@ class Model:
         else:
             self.since_los += 1
             holdoff = self.since_los <= fields["los_holdoff"]
+        if burst_mode:
+            self._measure_word(samples, flagged, los or stuck)
         if los or stuck:
             samples = np.zeros_like(samples)
         previous_last = 0 if self.stream_start else self.previous_last
@@ -1222,6 +1549,12 @@ class Model:
 
         predecessor = None if self.stream_start else (self.words[-1] if self.words else None)
         word = Word(self.cycle, symbols, los, stuck, holdoff, predecessor)
+        word.burst_input = bool(cycle.burst)
+        word.burst_mode = burst_mode
+        word.flagged = flagged
+        if flagged:
+            self.current_burst.flag_word = word
+        word.burst = self.current_burst
         word.tap_index = self.accepted_since_reset
         self.accepted_since_reset += 1
         if self.held is not None:
@@ -1243,6 +1576,25 @@ class Model:
         if kind in ("commit", "track"):
             operation = Operation(kind, cycle, cycle, cycle + D_DRAIN + 1, active.memory,
                                   mode=active.mode, old_mode=active.mode)
+        elif kind == "fit":
+            mean, dev = self.fit_request
+            self.fit_request = None
+            gain = level_gain(dev, active.dev)
+            swap = cycle + FIT_SWAP
+            operation = Operation(kind, cycle, swap, swap + D_DRAIN + 1, active.memory,
+                                  level_fit_table(active.entries, mean, gain, active.mean),
+                                  active.mode, active.mode, level=(mean, dev),
+                                  request=(gain, mean))
+        elif kind == "profile":
+            code, index, mode, memory = self.profile_request
+            last = {PROFILE_OP_LOAD: PROFILE_LOAD_LAST, PROFILE_OP_SAVE: PROFILE_SAVE_LAST,
+                    PROFILE_OP_SET: PROFILE_SET_LAST}[code]
+            bank = None
+            if code == PROFILE_OP_LOAD:
+                bank = self.profiles[index].read()
+                bank.profile = index
+            operation = Operation(kind, cycle, None, cycle + last, active.memory,
+                                  bank=bank, request=self.profile_request)
         else:
             mode = active.mode
             if kind == "l_change":
@@ -1270,10 +1622,122 @@ class Model:
                 events |= 1 << IRQ_STAGING_LOST
         if kind in ("commit", "l_change", "load"):
             self.staging = False
+        if kind == "load":
+            self.load_wanted = False
         self.pending[kind] = False
         self.operation = operation
         self.locked = True
         return events
+
+    def _serve_switch(self):
+        """A swapping burst switch served in this cycle. It abandons an
+        operation that has not passed its swap."""
+        cycle = self.cycle
+        burst = self.switch_pending
+        events = 0
+        abandoned = self.operation
+        if abandoned is not None:
+            if abandoned.kind == "l_change":
+                events |= 1 << IRQ_CANCELLED
+            elif abandoned.kind == "load":
+                self.load_wanted = True
+        if self.pending["l_change"]:
+            self.pending["l_change"] = False
+            events |= 1 << IRQ_CANCELLED
+        self.pending["commit"] = False
+        if self.staging:
+            self.staging = False
+            self.staging_lost = True
+            events |= 1 << IRQ_STAGING_LOST
+
+        # save of the outgoing bank
+        outgoing = self.banks[self.active]
+        if self.save_on and outgoing.profile is not None:
+            self.save = {"first": cycle + 1, "last": cycle + SAVE_LAT, "profile": outgoing.profile,
+                         "bank": outgoing.copy(), "valid": self.acquired}
+
+        prefetch = self.prefetch
+        prefetch.taken = True
+        self.operation = Operation("switch", cycle, cycle, cycle + D_DRAIN + 1,
+                                   prefetch.bank.memory, prefetch.bank.entries.copy(),
+                                   prefetch.bank.mode, outgoing.mode, bank=prefetch.bank.copy(),
+                                   valid=prefetch.valid)
+        self.locked = True
+        self.last_serve = cycle
+        self._switch_served(burst)
+        return events
+
+    def _switch_served(self, burst):
+        burst.served = self.cycle
+        self.switch_pending = None
+        if self.queue is not None:
+            self.replay = (self.cycle + 1, self.queue)
+            self.queue = None
+        if burst.level is not None and burst.level_on:
+            self.fit_request = burst.level
+            self.pending["fit"] = True
+
+    def _switch_ready(self):
+        burst = self.switch_pending
+        if burst is None or burst.no_swap:
+            return False
+        prefetch = self.prefetch
+        if prefetch is None or prefetch.profile != burst.profile or not prefetch.complete(self.cycle):
+            return False
+        operation = self.operation
+        if operation is None:
+            return True
+        if operation.kind == "profile":
+            return False
+        # a drain runs from the cycle after the swap to the copy cycle
+        return operation.swap is None or operation.swap >= self.cycle
+
+    def _ram_busy(self):
+        """The RAM port is held by a save or a host profile operation."""
+        cycle = self.cycle
+        save = self.save
+        if save is not None and save["first"] <= cycle <= save["last"]:
+            return True
+        operation = self.operation
+        if operation is None or operation.kind != "profile":
+            return False
+        code = operation.request[0]
+        last = {PROFILE_OP_LOAD: PROFILE_LOAD_RAM, PROFILE_OP_SAVE: PROFILE_SAVE_LAST,
+                PROFILE_OP_SET: PROFILE_SET_LAST}[code]
+        return cycle <= operation.serve + last
+
+    def _may_serve(self, kind):
+        if kind != "profile":
+            return True
+        save = self.save
+        if save is not None and self.cycle <= save["last"]:
+            return False
+        prefetch = self.prefetch
+        return prefetch is None or prefetch.complete(self.cycle)
+
+    def _profile_end(self, operation):
+        code, index, mode, memory = operation.request
+        profile = self.profiles[index]
+        shadow = self.banks[1 - self.active]
+        if code == PROFILE_OP_LOAD:
+            loaded = operation.bank
+            shadow.mode, shadow.memory = loaded.mode, loaded.memory
+            shadow.profile, shadow.mean, shadow.dev = index, loaded.mean, loaded.dev
+            self.staging = True
+            self.pending["track"] = False
+            return
+        if code == PROFILE_OP_SAVE:
+            profile.table = shadow.entries.copy()
+            profile.mode, profile.memory = shadow.mode, shadow.memory
+            profile.mean, profile.dev = self.fields["level_mean"], self.fields["level_dev"]
+            profile.valid = True
+        else:
+            profile.mode, profile.memory = mode, memory
+            profile.mean, profile.dev = reset_reference(mode, memory)
+            profile.valid = False
+        prefetch = self.prefetch
+        if prefetch is not None and prefetch.profile == index and not prefetch.taken:
+            self.prefetch = Prefetch(index, self.cycle + 1)
 
     def target_mode(self):
         """Active mode, or the incoming mode from s+1 of a mode change to
@@ -1295,14 +1759,28 @@ class Model:
         cycle = self.cycle
 
         # shadow writes
-        if operation.kind == "l_change" and operation.serve < cycle <= operation.swap:
+        kind = operation.kind
+        if kind == "l_change" and operation.serve < cycle <= operation.swap:
             pattern = cycle - operation.serve - 1
             self._shadow_write(pattern, operation.new_entries[pattern])
-        elif operation.kind == "load":
+        elif kind == "load":
             offset = cycle - operation.serve - LOAD_FIRST
             if 0 <= offset <= LOAD_SWAP - LOAD_FIRST and offset % LOAD_STEP == 0:
                 pattern = offset // LOAD_STEP
                 self._shadow_write(pattern, operation.new_entries[pattern])
+        elif kind == "fit":
+            pattern = cycle - operation.serve - FIT_FIRST_WRITE
+            if 0 <= pattern < PATTERNS:
+                self._shadow_write(pattern, operation.new_entries[pattern])
+            if pattern == 0:
+                self.burst_fit = operation.request
+        elif kind == "profile" and operation.request[0] == PROFILE_OP_LOAD:
+            # pattern q of a LOAD is written in h + 2 + q
+            pattern = cycle - operation.serve - 2
+            if 0 <= pattern < PATTERNS:
+                self._shadow_write(pattern, operation.bank.entries[pattern])
+        elif kind == "switch" and cycle == operation.serve:
+            self.tracker.copy = operation.new_entries.astype(np.int64) << TRACK_FRACTION
 
         # swap
         if cycle == operation.swap:
@@ -1310,24 +1788,186 @@ class Model:
             self.active = 1 - self.active
             new = self.banks[self.active]
             new.epoch = (old.epoch + 1) % EPOCHS
-            new.memory = operation.memory
-            new.mode = operation.mode
-            if operation.kind in ("commit", "load"):
+            if kind == "switch":
+                incoming = operation.bank
+                new.entries = incoming.entries.copy()
+                new.memory, new.mode = incoming.memory, incoming.mode
+                new.profile, new.mean, new.dev = incoming.profile, incoming.mean, incoming.dev
+                self.acquired = operation.valid
+            elif kind not in ("commit", "track"):
+                # commits keep the shadow's own mode, L, profile and references
+                new.memory = operation.memory
+                new.mode = operation.mode
+                new.profile = old.profile
+                new.mean, new.dev = operation.level if kind == "fit" else (old.mean, old.dev)
+            if kind in ("commit", "load"):
                 self.acquired = True
             if operation.mode_change:
                 self.acquired = False
+
+        # host profile operation end, which unlocks without a copy
+        if kind == "profile" and cycle == operation.copy:
+            self._profile_end(operation)
+            self.locked = False
+            self.operation = None
+            return events | 1 << IRQ_PROFILE_DONE
 
         # drain done, copy and unlock
         if cycle == operation.copy:
             self.banks[1 - self.active] = self.banks[self.active].copy()
             self.locked = False
             self.operation = None
-            events |= 1 << DONE_EVENT[operation.kind]
+            if kind in DONE_EVENT:
+                events |= 1 << DONE_EVENT[kind]
+            if kind == "switch":
+                self.tracker.copy = self.banks[self.active].entries.astype(np.int64) << TRACK_FRACTION
             if operation.kind == "load":
                 self.trainer.state = TRAIN_IDLE
                 self.trainer.done = True
                 if self.retrain_kept:
                     self._restart_trainer()
+        return events
+
+    # -------------------------------------------------------------------------
+    # Burst mode
+    # -------------------------------------------------------------------------
+
+    def _profile_info(self):
+        index = self.profile_cmd["profile"]
+        return self.profiles[index].info() if index < PROFILES else 0
+
+    def _measure_word(self, samples, flagged, skipped):
+        """Level measurement over the first K clean words from a flag."""
+        if flagged:
+            self.measure = {"burst": self.current_burst, "count": self.level_words, "words": []}
+        measure = self.measure
+        if measure is None or skipped:
+            return
+        measure["words"].append(np.array(samples, dtype=np.int64))
+        if len(measure["words"]) == measure["count"]:
+            self.measure_due[self.cycle + LEVEL_DELAY] = (measure["burst"],
+                                                          level_measure(measure["words"]))
+            self.measure = None
+
+    def _measure_done(self, burst, level):
+        # a flag that arrived since drops the result
+        if burst is not self.arrived_burst:
+            return
+        burst.level = level
+        burst.level_on = bool(self.level_on)
+        if burst.profile is not None and burst.level_on and burst.served is not None:
+            self.fit_request = level
+            self.pending["fit"] = True
+
+    def _start_prefetch(self, profile):
+        self.prefetch = Prefetch(profile, self.cycle)
+
+    def _announce(self, profile, replay=False):
+        if not replay:
+            self.next_profile = profile
+            self.next_value = profile
+        if self.switch_pending is not None:
+            self.queue = profile
+        else:
+            self._start_prefetch(profile)
+
+    def _flag_arrival(self, burst):
+        cycle = self.cycle
+        burst.arrived = True
+        self.arrived_burst = burst
+        self.flag_arrived = burst
+        burst.profile = self.next_profile
+        self.next_profile = None
+        self.burst_counts.append("bursts")
+
+        # a flag drops a pending fit and ends a served one before its swap
+        self.pending["fit"] = False
+        self.fit_request = None
+        operation = self.operation
+        if operation is not None and operation.kind == "fit" and cycle <= operation.swap:
+            self.operation = Operation("abort", operation.serve, None, cycle + 1, operation.memory)
+
+        if self.switch_pending is not None:
+            self.switch_pending = None
+            if self.queue is not None:
+                self._start_prefetch(self.queue)
+                self.queue = None
+        if burst.profile is None:
+            return
+        self.switch_pending = burst
+        burst.no_swap = burst.profile == self.banks[self.active].profile
+
+    def _burst_start_of_cycle(self):
+        """Arrivals and RAM port of this cycle, before any serve."""
+        cycle = self.cycle
+        self.profile_info_read = self.profile_info_latch
+        self.profile_info_latch = self._profile_info()
+        self.flag_arrived = None
+
+        # flag first, then the announcement of the same cycle
+        burst = self.flag_due.pop(cycle, None)
+        if burst is not None and self.burst_enable:
+            self._flag_arrival(burst)
+        if self.replay is not None and self.replay[0] == cycle:
+            self._announce(self.replay[1], replay=True)
+            self.replay = None
+        profile = self.announce_due.pop(cycle, None)
+        if profile is not None and self.burst_enable:
+            self._announce(profile)
+        result = self.measure_due.pop(cycle, None)
+        if result is not None:
+            self._measure_done(*result)
+
+        # prefetch start
+        prefetch = self.prefetch
+        if prefetch is not None and prefetch.start is None and not self._ram_busy():
+            stored = self.profiles[prefetch.profile]
+            prefetch.start = cycle
+            prefetch.bank = stored.read()
+            prefetch.bank.profile = prefetch.profile
+            prefetch.valid = stored.valid
+
+        # the trainer presents its load only while its run profile is active
+        self.pending["load"] = self.load_wanted and not self._load_gated()
+
+    def _load_gated(self):
+        return bool(self.burst_enable) and self.banks[self.active].profile != self.trainer.profile
+
+    def _trainer_suspends(self):
+        return self.trainer.state != TRAIN_IDLE and not self._load_gated()
+
+    def _burst_end_of_cycle(self):
+        cycle = self.cycle
+        events = 0
+        burst = self.switch_pending
+        if burst is not None and burst.no_swap:
+            self._switch_served(burst)
+        burst = self.flag_arrived
+        if burst is not None and (burst.profile is None or burst.served != cycle):
+            events |= 1 << IRQ_BURST_LATE
+            self.burst_counts.append("late_bursts")
+        for name in self.burst_counts:
+            self.monitor.add(name, 1)
+        self.burst_counts = []
+
+        # save
+        save = self.save
+        if save is not None and cycle == save["last"]:
+            profile = self.profiles[save["profile"]]
+            bank = save["bank"]
+            profile.table = bank.entries.copy()
+            profile.mode, profile.memory = bank.mode, bank.memory
+            profile.mean, profile.dev = bank.mean, bank.dev
+            profile.valid = save["valid"]
+            self.save = None
+
+        if cycle == self.burst_drop_due:
+            self.burst_drop_due = None
+            self.next_profile = None
+            self.queue = None
+            self.replay = None
+            self.prefetch = None
+            self.switch_pending = None
         return events
 
     # -------------------------------------------------------------------------
@@ -1390,7 +2030,7 @@ class Model:
     def _tracker_offer(self, word, serve, host_shadow_write):
         """Update of word N in cycle o(N) + 1, or None when it is not
         applied."""
-        if word.bank.epoch != self.banks[self.active].epoch or self.trainer.state != TRAIN_IDLE:
+        if word.bank.epoch != self.banks[self.active].epoch or self._trainer_suspends():
             return None
         pattern = word.used_pattern
         copy = self.tracker.offer(pattern, word.samples, self.fields["track_shift"])
@@ -1399,13 +2039,14 @@ class Model:
         return pattern, copy
 
     def _restart_trainer(self):
-        self.trainer.restart(self.target_mode())
+        self.trainer.restart(self.target_mode(), self.banks[self.active].profile)
         self.trainer_cutoff = self.cycle
         self.retrain_kept = False
         self.pending["load"] = False
+        self.load_wanted = False
 
     def _retrain(self):
-        if self.trainer.state == TRAIN_LOAD and not self.pending["load"]:
+        if self.trainer.state == TRAIN_LOAD and not self.load_wanted:
             self.retrain_kept = True
         else:
             self._restart_trainer()
@@ -1416,12 +2057,18 @@ class Model:
         trainer = self.trainer
         used = self.trainer_cutoff is None or word.output_cycle > self.trainer_cutoff
         if used and trainer.state in (TRAIN_LOCK, TRAIN_ACCUMULATE):
-            usable = usable_for_training(word.squelch_causes) and word.mode == trainer.mode
-            if trainer.word(word.raw, usable, word.position, word.samples, self.fields):
+            causes = set(word.squelch_causes)
+            same_mode = word.mode == trainer.mode
+            usable = usable_for_training(causes) and same_mode
+            pause = (word.burst_mode and same_mode and not {"absent", "stuck"} & causes
+                     and ("profile" in causes or word.bank.profile != trainer.profile or word.los))
+            if trainer.word(word.raw, usable, word.position, word.samples, self.fields, pause):
                 events |= 1 << IRQ_TRAIN_FAIL
             if trainer.state == TRAIN_LOAD:
-                self.pending["load"] = True
+                self.load_wanted = True
 
+        if word.flagged:
+            self.monitor.checker.restart()
         pattern = word.used_pattern
         saturation = 2 ** self.bm_w - 1
         metric = tap_metric(word.samples, word.bank.entries[pattern], saturation)
@@ -1435,7 +2082,7 @@ class Model:
         tracker = self.tracker
         if (tracker.last_applied is not None
                 and (self.last_serve is None or tracker.last_applied > self.last_serve)
-                and not self.staging and self.trainer.state == TRAIN_IDLE):
+                and not self.staging and not self._trainer_suspends()):
             self.pending["track"] = True
 
     # -------------------------------------------------------------------------
@@ -1483,8 +2130,11 @@ class Model:
 
         # sequencer serve
         serve = None
-        if not self.locked and not shadow_write_access and not in_reset:
-            serve = next((kind for kind in SERVE_ORDER if self.pending[kind]), None)
+        if not in_reset and self._switch_ready():
+            serve = "switch"
+        elif not self.locked and not shadow_write_access and not in_reset:
+            serve = next((kind for kind in SERVE_ORDER
+                          if self.pending[kind] and self._may_serve(kind)), None)
 
         # window stamps for releases in the next cycle
         for word in self.stamps.pop(now, []):
@@ -1497,9 +2147,14 @@ class Model:
         if held is not None and now == held.accept_cycle + 2 + HOLD_MAX:
             self._release(held, held.accept_cycle + FLUSH_DELAY + HOLD_MAX, "hold")
 
-        # ingress
+        # ingress and announcements
         if cycle.valid and cycle.rst_n and self.enable and not in_reset:
             self._accept(cycle)
+        if cycle.announce_valid and cycle.rst_n and self.burst_enable and not in_reset:
+            if not 0 <= cycle.announce_profile < PROFILES:
+                raise ModelError(f"announcement of profile {cycle.announce_profile}, "
+                                 f"beyond the {PROFILES} of the build")
+            self.announce_due[now + ANNOUNCE_DELAY] = cycle.announce_profile
 
         # decision port, tracker offer
         word = self.outputs.pop(now, None)
@@ -1509,7 +2164,9 @@ class Model:
         update = None if word is None else self._tracker_offer(word, serve, host_shadow_write)
 
         # end of cycle
-        if serve is not None:
+        if serve == "switch":
+            events["set"] |= self._serve_switch()
+        elif serve is not None:
             events["set"] |= self._serve(serve)
         # A mode change restarts a busy trainer in s+1, and a RETRAIN in the
         # same cycle gives one restart, not two.
@@ -1544,6 +2201,7 @@ class Model:
                 self._apply_write(completed, events)
         if cycle.apb is not None:
             self.apb_active = cycle.apb
+        events["set"] |= self._burst_end_of_cycle()
         if now + 1 in self.track_request_due:
             self.track_request_due.discard(now + 1)
             self._track_request()
@@ -1557,6 +2215,7 @@ class Model:
             self._reset()
         self.previous_rst_n = cycle.rst_n
         self.cycle += 1
+        self._burst_start_of_cycle()
         return completed
 
     @property
@@ -1590,8 +2249,10 @@ class Model:
         successor_present = word.release_rule == "normal"
         if not predecessor_present or not successor_present:
             causes.append("absent")
-        neighbours = [word] + ([word.predecessor] if predecessor_present else []) \
-            + ([word.successor] if successor_present else [])
+        neighbours = [word]
+        if not word.burst_mode:
+            neighbours += ([word.predecessor] if predecessor_present else []) \
+                + ([word.successor] if successor_present else [])
         if any(other.los for other in neighbours):
             causes.append("los")
         if any(other.stuck for other in neighbours):
@@ -1600,6 +2261,8 @@ class Model:
             causes.append("holdoff")
         if not word.acquired:
             causes.append("acquire")
+        if word.burst_mode and (word.burst.profile is None or word.bank.profile != word.burst.profile):
+            causes.append("profile")
         return tuple(causes)
 
     def output_words(self):
@@ -1608,7 +2271,7 @@ class Model:
         words.sort(key=lambda word: word.output_cycle)
         return [OutputWord(word.output_cycle, word.accept_cycle, bool(word.squelch_causes),
                            word.bank.epoch, word.data, word.squelch_causes, word.release_rule,
-                           word.raw or 0)
+                           word.raw or 0, word.burst_input)
                 for word in words]
 
 

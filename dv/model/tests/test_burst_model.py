@@ -1,0 +1,543 @@
+# =============================================================================
+# test_burst_model.py : burst-mode rules of the transaction model
+# =============================================================================
+
+import pathlib
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+
+import eru_model as m  # noqa: E402
+from line_stimulus import Driver, ENABLE, COMMIT, L_CHANGE, SNAPSHOT, table_data, table_read  # noqa: E402
+
+FULL = pytest.mark.skipif(m.REDUCED, reason="hand values at the shipped sizes")
+
+BURST_ON   = 1 << m.BURST_CTRL_ENABLE
+LEVEL_ON   = 1 << m.BURST_CTRL_LEVEL
+SAVE_ON    = 1 << m.BURST_CTRL_SAVE
+
+PEND_SWITCH = 1 << m.STATUS_PEND_SWITCH
+PEND_FIT    = 1 << m.STATUS_PEND_FIT
+PEND_PROFILE = 1 << m.STATUS_PEND_PROFILE
+BUSY        = 1 << m.STATUS_BUSY
+ACQUIRED    = 1 << m.STATUS_ACQUIRED
+LATE        = 1 << m.IRQ_BURST_LATE
+CANCELLED   = 1 << m.IRQ_CANCELLED
+
+PROBES = (m.ADDR_STATUS, m.ADDR_BURST_STATUS, m.ADDR_ACTIVE_INFO, m.ADDR_IRQ_STATUS,
+          m.ADDR_PROFILE_INFO, m.ADDR_BURST_FIT, m.ADDR_SHADOW_INFO)
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+
+
+class BurstDriver(Driver):
+    """Driver with the burst flag and the announcement sideband."""
+
+    def __init__(self, probes=PROBES):
+        super().__init__(probes)
+        self.announcements = {}
+
+    def tick(self, valid=0, los=0, codes=None, rst_n=1, burst=0):
+        for address, values in self.trace.items():
+            values.append(self.model.read_register(address)[0])
+        apb = self.scheduled.pop(self.now, None)
+        profile = self.announcements.pop(self.now, None)
+        if valid:
+            self.accepts.append(self.now)
+        self.model.step(m.Cycle(rst_n, valid, los, codes, apb, burst,
+                                int(profile is not None), profile or 0))
+
+    def announce(self, profile, cycle=None):
+        cycle = self.now if cycle is None else cycle
+        self.announcements[cycle] = profile
+        return cycle
+
+    def idle(self, count):
+        for _ in range(count):
+            self.tick()
+
+    def until(self, cycle):
+        self.idle(cycle - self.now)
+
+    def stream(self, count, codes=None, flags=(0,), los=()):
+        """count words under continuous input, flagged at the given indices."""
+        first = self.now
+        for index in range(count):
+            word = codes[index] if isinstance(codes, list) else codes
+            self.tick(1, int(index in los), word, burst=int(index in flags))
+        return first
+
+    def status(self, cycle):
+        return self.at(m.ADDR_STATUS, cycle)
+
+    def burst_status(self, cycle):
+        return self.at(m.ADDR_BURST_STATUS, cycle)
+
+    def epoch(self, cycle):
+        return self.at(m.ADDR_ACTIVE_INFO, cycle) & 0xF
+
+    def irq(self, cycle):
+        return self.at(m.ADDR_IRQ_STATUS, cycle)
+
+
+def flat(value):
+    """Codes of a word whose corrected samples are all value."""
+    return np.full(m.SAMPLES, 64 + value, dtype=np.uint8)
+
+
+def split(high, low):
+    """Codes of a word, half its samples at high and half at low."""
+    codes = np.full(m.SAMPLES, 64 + low, dtype=np.uint8)
+    codes[::2] = 64 + high
+    return codes
+
+
+def started(burst_ctrl=BURST_ON, level_words=16):
+    d = BurstDriver()
+    d.reset()
+    d.write(d.now + 2, m.ADDR_CTRL, ENABLE)
+    d.write(d.now + 5, m.ADDR_BURST_CTRL, burst_ctrl | level_words << m.BURST_CTRL_LEVEL_WORDS)
+    d.idle(8)
+    return d
+
+
+def by_accept(words):
+    return {word.accept_cycle: word for word in words}
+
+
+def profile_info(valid, mode, memory, mean, dev):
+    return (valid | mode << m.PROFILE_INFO_MODE | memory << m.PROFILE_INFO_L
+            | (mean & 0x1FF) << m.PROFILE_INFO_MEAN | dev << m.PROFILE_INFO_DEV)
+
+
+# =============================================================================
+# Profiles, references and the level fit arithmetic
+# =============================================================================
+
+
+@FULL
+@pytest.mark.parametrize("mode, memory, mean, dev", [
+    (m.MODE_NRZ, 5, 0, 96), (m.MODE_NRZ, 4, 0, 96), (m.MODE_NRZ, 3, 0, 96),
+    (m.MODE_NRZ, 2, 0, 64), (m.MODE_PAM4, 2, 0, 104), (m.MODE_PAM4, 1, 0, 104)])
+def test_reset_table_references(mode, memory, mean, dev):
+    assert m.reset_reference(mode, memory) == (mean, dev)
+
+
+def test_level_measurement_formula():
+    # S1 = 256 * 16, u = 64; every sample is 96 from u after the factor 4
+    words = [np.tile([40, -8], m.SAMPLES // 2)] * 4
+    assert m.level_measure(words) == (64, 96)
+
+    # first word flat at 10 (u = 40), second flat at -6: D = 0 + 256 * 64
+    words = [np.full(m.SAMPLES, 10), np.full(m.SAMPLES, -6)]
+    # m = floor(256 * 4 / (64 * 2)) = 8 and a = floor(256 * 64 / 512) = 32
+    assert m.level_measure(words) == (8, 32)
+
+    # negative mean rounds down: all samples -1 gives m = -4, one sample -2 pulls it below
+    words = [np.full(m.SAMPLES, -1)]
+    words[0][0] = -2
+    assert m.level_measure(words)[0] == -5
+
+    # the widest swing: u = floor(256 * 63 / 64) = 252, |4 (-64) - 252| = 508
+    # on three of four words, so a = 381 and never reaches the clamp at 511
+    words = [np.full(m.SAMPLES, 63)] + [np.full(m.SAMPLES, -64)] * 3
+    assert m.level_measure(words) == (63 - 3 * 64, 381)
+
+
+@pytest.mark.parametrize("deviation, gain", [
+    (67, 178),     # -3 dB of 96: 96 * 0.708
+    (96, 256),     # 0 dB
+    (135, 360),    # +3 dB: 96 * 1.413
+    (40, 128),     # below 0.5, clamped
+    (200, 512),    # above 2.0, clamped
+    (48, 128),     # exactly 0.5
+    (192, 512),    # exactly 2.0
+])
+def test_level_gain(deviation, gain):
+    assert m.level_gain(deviation, 96) == gain
+
+
+def test_level_gain_zero_reference():
+    assert m.level_gain(0, 0) == 512
+    assert m.level_gain(50, 0) == 512
+
+
+@pytest.mark.parametrize("gain, mean, mean_ref, entries, expected", [
+    # 0 dB about a zero mean moves the levels by m
+    (256, 64, 0, [-192, -64, 64, 192], [-128, 0, 128, 255]),
+    # -3 dB: floor((178 e + 128) / 256)
+    (178, 8, 0, [-192, -64, 64, 192], [8 - 133, 8 - 44, 8 + 45, 8 + 134]),
+    # +3 dB: floor((360 e + 128) / 256)
+    (360, 0, 0, [-192, -64, 64, 192], [-256, -90, 90, 255]),
+    # the difference is taken from m_ref, and the product rounds half up
+    (128, 0, 10, [7, 8, 9, 11], [-1, -1, 0, 1]),
+    # clamps at both ends
+    (512, 100, 0, [255], [255]),
+    (512, -100, 0, [-256], [-256]),
+])
+def test_level_fit_entries(gain, mean, mean_ref, entries, expected):
+    table = np.repeat(np.array(entries)[:, None], 2, axis=1)
+    fitted = m.level_fit_table(table, mean, gain, mean_ref)
+    assert fitted[:, 0].tolist() == expected
+    assert fitted[:, 1].tolist() == expected
+
+
+# =============================================================================
+# Registers
+# =============================================================================
+
+
+def test_burst_register_reset_values_and_refusals():
+    d = started(burst_ctrl=0)
+    reads = [d.read(d.now + 2 + 3 * i, address) for i, address in enumerate(
+        (m.ADDR_CONFIG, m.ADDR_BURST_CTRL, m.ADDR_BURST_STATUS, m.ADDR_BURST_FIT,
+         m.ADDR_PROFILE_CMD, m.ADDR_PROFILE_INFO, m.ADDR_PROFILE_LEVEL, m.ADDR_MON_BURSTS,
+         m.ADDR_MON_LATE_BURSTS))]
+    d.idle(30)
+    refused = d.write(d.now + 2, m.ADDR_BURST_CTRL, BURST_ON | 5 << m.BURST_CTRL_LEVEL_WORDS)
+    accepted = d.write(d.now + 5, m.ADDR_BURST_CTRL, SAVE_ON | 64 << m.BURST_CTRL_LEVEL_WORDS)
+    readback = d.read(d.now + 8, m.ADDR_BURST_CTRL)
+    enables = d.write(d.now + 11, m.ADDR_IRQ_ENABLE, 0xFFFFFFFF)
+    enables_back = d.read(d.now + 14, m.ADDR_IRQ_ENABLE)
+    written = d.write(d.now + 17, m.ADDR_BURST_STATUS, 0)
+    d.idle(20)
+    values = [transfer.read_data for transfer in reads]
+    assert values[0] >> m.CONFIG_PROFILES == m.PROFILES
+    assert values[1] == 16 << 8
+    assert values[2:] == [0, 256, 5 << 8, profile_info(0, 0, m.L_MAX, 0, m.RESET_DEV),
+                          96 << 16, 0, 0]
+    assert refused.error and not accepted.error and not written.error is False
+    assert readback.read_data == 4 | 64 << 8
+    assert not enables.error and enables_back.read_data == 0x1FFF
+    assert written.error
+
+
+def test_profile_level_mean_is_signed():
+    d = started()
+    d.write(d.now + 2, m.ADDR_PROFILE_LEVEL, 0x1FB | 80 << 16)
+    back = d.read(d.now + 5, m.ADDR_PROFILE_LEVEL)
+    d.idle(8)
+    assert back.read_data == 0x1FB | 80 << 16
+    assert d.model.fields["level_mean"] == -5
+
+
+# =============================================================================
+# Burst switch
+# =============================================================================
+
+
+def switched(lead=m.BURST_LEAD, before=2, after=40, profile=3, burst_ctrl=BURST_ON):
+    """One announcement, then words with the flag on word `before`."""
+    d = started(burst_ctrl)
+    announce = d.announce(profile)
+    d.idle(lead)
+    first = d.stream(before + after, flat(20), flags=(before,))
+    d.idle(80)
+    return d, announce, first + before, d.model.finish()
+
+
+def test_switch_exact_cycle_under_continuous_input():
+    d, _, flag, words = switched()
+    arrival = flag + m.FLAG_ARRIVAL
+    words = by_accept(words)
+    assert words[flag].epoch == 1 and words[flag - 1].epoch == 0
+    assert words[flag].burst and not words[flag - 1].burst and not words[flag + 1].burst
+    assert [bool(d.status(c) & PEND_SWITCH) for c in (arrival - 1, arrival, arrival + 1)] \
+        == [False, True, False]
+    assert [d.epoch(c) for c in (arrival, arrival + 1)] == [0, 1]
+    assert d.burst_status(arrival) & 0x7F == 0
+    assert d.burst_status(arrival + 1) & 0x7F == 3 | 1 << m.BURST_STATUS_ACTIVE_HELD
+    assert d.status(arrival + 1) & BUSY and d.status(arrival + 41) & BUSY
+    assert not d.status(arrival + 42) & BUSY
+
+    # an invalid profile leaves ACQUIRED clear, so the burst is squelched by
+    # the acquire cause only, and words before the first flag have no profile
+    assert "profile" not in words[flag].causes and "acquire" in words[flag].causes
+    assert "profile" in words[flag - 1].causes
+    assert not d.irq(arrival + 1) & LATE
+
+
+def test_switch_after_a_hold_limit_release():
+    d = started()
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    before = d.stream(1, flat(10), flags=())
+    d.idle(m.HOLD_MAX + 6)
+    flag = d.stream(4, flat(10), flags=(0,))
+    d.idle(80)
+    words = by_accept(d.model.finish())
+    assert words[before].rule == "hold" and words[before].epoch == 0
+    assert words[flag].epoch == 1
+    assert not d.irq(flag + 3) & LATE
+
+
+def test_switch_after_a_gap():
+    d = started()
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    before = d.stream(1, flat(10), flags=())
+    d.idle(10)
+    flag = d.stream(4, flat(10), flags=(0,))
+    d.idle(80)
+    words = by_accept(d.model.finish())
+    assert words[before].rule == "normal" and words[before].epoch == 0
+    assert words[flag].epoch == 1
+
+
+def test_same_profile_served_without_swap():
+    d = started()
+    d.announce(3)
+    d.idle(m.BURST_LEAD)
+    first = d.stream(10, flat(20), flags=(0,))
+    d.announce(3)
+    d.idle(m.BURST_LEAD)
+    second = d.stream(10, flat(20), flags=(0,))
+    d.idle(80)
+    arrival = second + m.FLAG_ARRIVAL
+    words = by_accept(d.model.finish())
+    assert words[first].epoch == 1 and words[second].epoch == 1
+    assert d.status(arrival) & PEND_SWITCH and not d.status(arrival + 1) & PEND_SWITCH
+    assert not d.status(arrival + 1) & BUSY
+    assert not d.irq(arrival + 1) & LATE
+    assert "profile" not in words[second + 5].causes
+
+
+def test_late_prefetch_squelches_until_the_switch():
+    lead = 20
+    d, announce, flag, words = switched(lead=lead, before=0, after=30)
+    arrival = flag + m.FLAG_ARRIVAL
+    served = announce + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
+    assert served > arrival
+    assert not d.irq(arrival) & LATE and d.irq(arrival + 1) & LATE
+    assert d.status(served) & PEND_SWITCH and not d.status(served + 1) & PEND_SWITCH
+    assert d.epoch(served) == 0 and d.epoch(served + 1) == 1
+    assert not d.burst_status(served - 1) & 1 << m.BURST_STATUS_PREFETCH_DONE
+    assert d.burst_status(served) & 1 << m.BURST_STATUS_PREFETCH_DONE
+
+    # words released before s + 2 (r = c + 4) carry the profile cause
+    words = by_accept(words)
+    cut = served + 2 - m.RELEASE_DELAY - 1
+    assert all("profile" in words[c].causes for c in range(flag, cut))
+    assert all("profile" not in words[c].causes for c in range(cut, flag + 30 - 1))
+    assert words[cut - 1].epoch == 0 and words[cut].epoch == 1
+
+
+def test_flag_without_announcement_is_squelched_whole():
+    d = started()
+    flag = d.stream(12, flat(20), flags=(2,)) + 2
+    d.write(d.now + 2, m.ADDR_CTRL, ENABLE | SNAPSHOT)
+    bursts = d.read(d.now + 5, m.ADDR_MON_BURSTS)
+    late = d.read(d.now + 8, m.ADDR_MON_LATE_BURSTS)
+    d.idle(80)
+    words = by_accept(d.model.finish())
+    arrival = flag + m.FLAG_ARRIVAL
+    assert d.irq(arrival + 1) & LATE
+    assert not any(d.status(c) & PEND_SWITCH for c in range(flag, flag + 30))
+    assert all("profile" in words[c].causes for c in range(flag, flag + 10))
+    assert {words[c].epoch for c in words} == {0}
+    assert (bursts.read_data, late.read_data) == (1, 1)
+
+
+def test_announcement_in_the_flag_cycle_is_for_the_next_burst():
+    d = started()
+    d.announce(1)
+    d.idle(m.BURST_LEAD)
+    flag = d.now
+    d.announce(2, flag)
+    d.stream(6, flat(20), flags=(0,))
+    d.idle(60)
+    arrival = flag + m.FLAG_ARRIVAL
+    queued = 1 << m.BURST_STATUS_QUEUED
+    announced = 1 << m.BURST_STATUS_ANNOUNCED
+    assert d.burst_status(arrival + 1) & 0x3F == 1
+    assert d.burst_status(arrival) & queued and not d.burst_status(arrival + 1) & queued
+    assert d.burst_status(arrival) & announced
+    assert d.burst_status(arrival) >> m.BURST_STATUS_NEXT & 0x3F == 2
+    # the queue is handled in s + 1, and no save holds the port
+    assert d.burst_status(arrival) >> m.BURST_STATUS_PREFETCH & 0x3F == 1
+    assert d.burst_status(arrival + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 2
+    done = 1 << m.BURST_STATUS_PREFETCH_DONE
+    start = arrival + 1
+    assert not d.burst_status(start + m.PREFETCH_LAT - 1) & done
+    assert d.burst_status(start + m.PREFETCH_LAT) & done
+
+
+def test_later_flag_replaces_a_pending_switch():
+    d = started()
+    announce = d.announce(1)
+    d.idle(10)
+    flag = d.stream(3, flat(20), flags=(0,))
+    d.announce(2)
+    d.stream(3, flat(20), flags=())
+    second = d.stream(30, flat(20), flags=(0,))
+    d.idle(80)
+    words = by_accept(d.model.finish())
+    arrival = second + m.FLAG_ARRIVAL
+    # the first switch waits for its prefetch and is dropped by the second flag
+    assert d.status(arrival - 1) & PEND_SWITCH
+    assert all(d.epoch(c) == 0 for c in range(announce, arrival + 1))
+    assert d.burst_status(arrival) >> m.BURST_STATUS_PREFETCH & 0x3F == 2
+    served = arrival + m.PREFETCH_LAT
+    assert d.epoch(served) == 0 and d.epoch(served + 1) == 1
+    assert d.burst_status(served + 1) & 0x3F == 2
+    assert all("profile" in words[c].causes for c in range(flag, second))
+
+
+def test_flag_during_a_drain_is_late_and_served_after_the_copy():
+    d = started()
+    d.announce(4)
+    d.idle(m.BURST_LEAD)
+    d.stream(2, flat(20), flags=())
+    commit = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | COMMIT)
+    d.stream(6, flat(20), flags=())
+    flag = d.stream(60, flat(20), flags=(0,))
+    d.idle(80)
+    serve = commit.complete_cycle + 1
+    arrival = flag + m.FLAG_ARRIVAL
+    assert serve < arrival <= serve + m.D_DRAIN + 1
+    copy = serve + m.D_DRAIN + 1
+    assert d.irq(arrival + 1) & LATE
+    assert d.status(copy + 1) & PEND_SWITCH and not d.status(copy + 2) & PEND_SWITCH
+    assert d.status(copy) & BUSY and not d.status(copy + 1) & BUSY
+    assert d.epoch(copy + 1) == 1 and d.epoch(copy + 2) == 2
+    assert d.status(copy + 2) & BUSY
+
+
+def test_flag_cancels_an_l_change_before_its_swap():
+    d = started()
+    d.announce(4)
+    d.idle(m.BURST_LEAD - 30)
+    d.write(d.now + 2, m.ADDR_L_NEXT, 3)
+    change = d.write(d.now + 5, m.ADDR_CTRL, ENABLE | L_CHANGE)
+    d.idle(30)
+    flag = d.stream(10, flat(20), flags=(0,))
+    d.idle(160)
+    serve = change.complete_cycle + 1
+    arrival = flag + m.FLAG_ARRIVAL
+    assert serve < arrival < serve + m.L_CHANGE_WRITES
+    assert not d.irq(arrival) & CANCELLED and d.irq(arrival + 1) & CANCELLED
+    assert d.epoch(arrival + 1) == 1
+    # the prefetch bank's L, never the cancelled change's
+    assert all(d.at(m.ADDR_ACTIVE_INFO, c) >> m.INFO_L & 7 == m.L_MAX
+               for c in range(serve, arrival + 120))
+    assert not d.irq(arrival + 120) & 1 << m.IRQ_L_CHANGE_DONE
+
+
+def test_flag_cancels_pending_commit_and_l_change():
+    d = started()
+    d.announce(4)
+    d.idle(m.BURST_LEAD)
+    d.stream(2, flat(20), flags=())
+    commit = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | COMMIT)
+    d.write(d.now + 5, m.ADDR_CTRL, ENABLE | COMMIT | L_CHANGE)
+    d.stream(8, flat(20), flags=())
+    flag = d.stream(50, flat(20), flags=(0,))
+    d.idle(80)
+    copy = commit.complete_cycle + 1 + m.D_DRAIN + 1
+    pending = 1 << m.STATUS_PEND_COMMIT | 1 << m.STATUS_PEND_L_CHANGE
+    # the switch is served in copy + 1, where both still read pending
+    assert d.status(copy + 1) & pending == pending
+    assert not d.status(copy + 2) & pending
+    assert not d.irq(copy + 1) & CANCELLED and d.irq(copy + 2) & CANCELLED
+    assert d.epoch(copy + 2) == 2 and d.epoch(copy + 60) == 2
+    assert flag + m.FLAG_ARRIVAL < copy
+
+
+def test_flag_discards_host_staging():
+    d = started()
+    d.announce(4)
+    d.idle(m.BURST_LEAD - 10)
+    d.write(d.now + 2, m.ADDR_SHADOW_TABLE, table_data((50, -50)))
+    d.idle(10)
+    flag = d.stream(6, flat(20), flags=(0,))
+    d.idle(60)
+    arrival = flag + m.FLAG_ARRIVAL
+    staging = 1 << m.STATUS_STAGING
+    lost = 1 << m.STATUS_STAGING_LOST
+    assert d.status(arrival) & staging and not d.status(arrival) & lost
+    assert d.status(arrival + 1) & lost and not d.status(arrival + 1) & staging
+    assert d.irq(arrival + 1) & 1 << m.IRQ_STAGING_LOST
+
+
+def test_save_and_reload_across_bursts():
+    d = started(BURST_ON | SAVE_ON)
+    d.write(d.now + 2, m.ADDR_PROFILE_CMD, 1)
+    d.announce(1)
+    d.idle(m.BURST_LEAD)
+    first = d.stream(20, flat(20), flags=(0,))
+    d.idle(30)
+
+    # a committed table in burst A sets ACQUIRED, so the save marks A valid
+    d.write(d.now + 2, m.ADDR_SHADOW_TABLE, table_data((100, -100)))
+    commit = d.write(d.now + 5, m.ADDR_CTRL, ENABLE | COMMIT)
+    d.idle(50)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    second = d.stream(20, flat(20), flags=(0,))
+    switch = second + m.FLAG_ARRIVAL
+    d.announce(1)
+    d.idle(m.BURST_LEAD + 10)
+    third = d.stream(20, flat(20), flags=(0,))
+    table = d.read(d.now + 2, m.ADDR_ACTIVE_TABLE)
+    d.idle(80)
+    words = by_accept(d.model.finish())
+
+    assert commit.complete_cycle < switch - 60
+    assert d.status(switch) & ACQUIRED and not d.status(switch + 1) & ACQUIRED
+    last = switch + m.SAVE_LAT
+    assert d.at(m.ADDR_PROFILE_INFO, last + 1) & 1 == 0
+    assert d.at(m.ADDR_PROFILE_INFO, last + 2) == profile_info(1, 0, m.L_MAX, m.RESET_MEAN, m.RESET_DEV)
+
+    # the next prefetch waits for the save to free the RAM port
+    done = 1 << m.BURST_STATUS_PREFETCH_DONE
+    assert not d.burst_status(last + m.PREFETCH_LAT) & done
+    assert d.burst_status(last + 1 + m.PREFETCH_LAT) & done
+
+    # burst A again: its own table, ACQUIRED from the saved valid bit
+    arrival = third + m.FLAG_ARRIVAL
+    assert d.status(arrival + 1) & ACQUIRED
+    assert table.read_data == table_read((100, -100))
+    assert "acquire" not in words[third].causes and "profile" not in words[third].causes
+    assert not words[third].squelch
+    assert words[first].epoch == 1 and words[second].epoch == 3 and words[third].epoch == 4
+
+
+def test_switch_spacing_with_queued_announcements_and_save():
+    d = started(BURST_ON | SAVE_ON)
+    d.announce(1)
+    d.idle(m.BURST_LEAD)
+    d.stream(4, flat(20), flags=(0,))
+    d.announce(2)
+    d.stream(m.BURST_SPACING - 4, flat(20), flags=())
+    d.announce(3)
+    d.stream(m.BURST_SPACING, flat(20), flags=(0,))
+    third = d.stream(m.BURST_SPACING, flat(20), flags=(0,))
+    d.idle(60)
+    late = [c for c in range(len(d.trace[m.ADDR_IRQ_STATUS])) if d.irq(c) & LATE]
+    assert not late
+    assert d.epoch(third + m.FLAG_ARRIVAL + 1) == 3
+    assert d.burst_status(third + m.FLAG_ARRIVAL + 1) & 0x3F == 3
+
+
+def test_switch_one_cycle_short_of_spacing_is_late():
+    d = started(BURST_ON | SAVE_ON)
+    d.announce(1)
+    d.idle(m.BURST_LEAD)
+    d.stream(4, flat(20), flags=(0,))
+    d.announce(2)
+    d.stream(m.BURST_SPACING - 4, flat(20), flags=())
+    second = d.stream(m.BURST_SPACING - 1, flat(20), flags=(0,))
+    d.announce(3)
+    third = d.stream(m.BURST_SPACING - 1, flat(20), flags=(0,))
+    d.idle(60)
+    # burst 1 was invalid and never acquired, so its save still holds the port
+    assert not d.irq(second + m.FLAG_ARRIVAL + 1) & LATE
+    assert d.irq(third + m.FLAG_ARRIVAL) == 0
+    assert d.irq(third + m.FLAG_ARRIVAL + 1) & LATE
