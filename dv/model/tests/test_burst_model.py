@@ -541,3 +541,291 @@ def test_switch_one_cycle_short_of_spacing_is_late():
     assert not d.irq(second + m.FLAG_ARRIVAL + 1) & LATE
     assert d.irq(third + m.FLAG_ARRIVAL) == 0
     assert d.irq(third + m.FLAG_ARRIVAL + 1) & LATE
+
+
+# =============================================================================
+# Host profile operations
+# =============================================================================
+
+
+def command(profile, operation=0, mode=m.MODE_NRZ, memory=m.L_MAX):
+    return (profile | memory << m.PROFILE_CMD_L | mode << m.PROFILE_CMD_MODE
+            | operation << m.PROFILE_CMD_OP)
+
+
+def test_profile_set_timing_info_and_refusals():
+    d = started()
+    pam4 = min(2, m.PAM4_L_MAX)
+    set_op = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(2, m.PROFILE_OP_SET, m.MODE_PAM4, pam4))
+    d.idle(4)
+    bad_pair = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(2, m.PROFILE_OP_SET, m.MODE_PAM4, 3))
+    d.idle(10)
+    h = set_op.complete_cycle + 1
+    assert not set_op.error and bad_pair.error
+    assert d.status(h) & PEND_PROFILE and d.status(h + 1) & PEND_PROFILE
+    assert not d.status(h + 2) & PEND_PROFILE
+    assert d.status(h + 1) & BUSY and not d.status(h + 2) & BUSY
+    assert not d.irq(h + 1) & 1 << m.IRQ_PROFILE_DONE and d.irq(h + 2) & 1 << m.IRQ_PROFILE_DONE
+    mean, dev = m.reset_reference(m.MODE_PAM4, pam4)
+    assert d.at(m.ADDR_PROFILE_INFO, h + 2) == profile_info(0, 0, m.L_MAX, 0, m.RESET_DEV)
+    assert d.at(m.ADDR_PROFILE_INFO, h + 3) == profile_info(0, 1, pam4, mean, dev)
+
+
+def test_profile_command_refused_while_pending():
+    d = started()
+    first = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_SAVE))
+    second = d.write(d.now + 5, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_SET))
+    select = d.write(d.now + 8, m.ADDR_PROFILE_CMD, command(3))
+    back = d.read(d.now + 11, m.ADDR_PROFILE_CMD)
+    d.idle(50)
+    assert not first.error and second.error and not select.error
+    assert back.read_data == command(3)
+
+
+def test_profile_save_then_load_and_commit():
+    d = started()
+    d.write(d.now + 2, m.ADDR_PROFILE_LEVEL, 0x1FB | 80 << 16)
+    d.write(d.now + 5, m.ADDR_SHADOW_TABLE + 4, table_data((30, -40)))
+    save = d.write(d.now + 8, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_SAVE))
+    d.idle(40)
+    # the host write moved the shadow; restore it through a commit and an
+    # unrelated shadow entry, then load profile 1 back
+    d.write(d.now + 2, m.ADDR_CTRL, ENABLE | COMMIT)
+    d.idle(50)
+    load = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_LOAD))
+    d.idle(80)
+    commit = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | COMMIT)
+    table = d.read(d.now + 5, m.ADDR_ACTIVE_TABLE + 4)
+    d.idle(50)
+
+    h = save.complete_cycle + 1
+    assert d.status(h + m.PROFILE_SAVE_LAST) & BUSY and not d.status(h + m.PROFILE_SAVE_LAST + 1) & BUSY
+    assert d.irq(h + m.PROFILE_SAVE_LAST + 1) & 1 << m.IRQ_PROFILE_DONE
+    assert d.at(m.ADDR_PROFILE_INFO, h + m.PROFILE_SAVE_LAST + 2) == profile_info(1, 0, m.L_MAX, -5, 80)
+
+    h = load.complete_cycle + 1
+    last = h + m.PROFILE_LOAD_LAST
+    staging = 1 << m.STATUS_STAGING
+    assert d.status(last) & BUSY and not d.status(last + 1) & BUSY
+    assert not d.status(last) & staging and d.status(last + 1) & staging
+    assert d.burst_status(last + 1) & 0x7F == 0
+    s = commit.complete_cycle + 1
+    assert d.burst_status(s + 1) & 0x7F == 1 | 1 << m.BURST_STATUS_ACTIVE_HELD
+    assert d.status(s + 1) & ACQUIRED
+    assert table.read_data == table_read((30, -40))
+    assert (d.model.banks[d.model.active].mean, d.model.banks[d.model.active].dev) == (-5, 80)
+
+
+def test_profile_save_refused_while_staging_lost():
+    d = started()
+    d.write(d.now + 2, m.ADDR_SHADOW_TABLE, table_data((1, 1)))
+    d.write(d.now + 5, m.ADDR_CTRL, ENABLE | L_CHANGE)
+    d.idle(m.L_CHANGE_BOUND + 4)
+    save = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_SAVE))
+    load = d.write(d.now + 5, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_LOAD))
+    d.idle(10)
+    assert d.status(save.complete_cycle) & 1 << m.STATUS_STAGING_LOST
+    assert save.error and not load.error
+
+
+def test_flag_during_a_host_profile_operation_is_late():
+    d = started()
+    d.announce(5)
+    d.idle(m.BURST_LEAD - 20)
+    load = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_LOAD))
+    d.idle(20)
+    flag = d.stream(90, flat(20), flags=(0,))
+    d.idle(60)
+    last = load.complete_cycle + 1 + m.PROFILE_LOAD_LAST
+    arrival = flag + m.FLAG_ARRIVAL
+    assert arrival < last
+    assert d.irq(arrival + 1) & LATE
+    assert d.status(last + 1) & PEND_SWITCH and not d.status(last + 2) & PEND_SWITCH
+    assert d.epoch(last + 2) == 1
+    # the switch discards the LOAD's staging
+    assert d.status(last + 2) & 1 << m.STATUS_STAGING_LOST
+
+
+def test_host_save_of_the_prefetch_target_restarts_its_prefetch():
+    d = started()
+    d.announce(1)
+    d.idle(50)
+    save = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_SAVE))
+    d.idle(40 + m.PREFETCH_LAT)
+    last = save.complete_cycle + 1 + m.PROFILE_SAVE_LAST
+    done = 1 << m.BURST_STATUS_PREFETCH_DONE
+    assert d.burst_status(last) & done and not d.burst_status(last + 1) & done
+    assert not d.burst_status(last + m.PREFETCH_LAT) & done
+    assert d.burst_status(last + 1 + m.PREFETCH_LAT) & done
+
+
+def test_profile_operation_waits_for_a_prefetch():
+    d = started()
+    d.announce(1)
+    request = d.write(d.now + 4, m.ADDR_PROFILE_CMD, command(2, m.PROFILE_OP_SET))
+    d.idle(60)
+    start = request.complete_cycle - 4 + m.ANNOUNCE_DELAY
+    # the request reaches the sequencer while the prefetch runs
+    assert d.status(request.complete_cycle + 1) & PEND_PROFILE
+    assert not d.status(start + m.PREFETCH_LAT) & BUSY
+    assert d.status(start + m.PREFETCH_LAT + 1) & BUSY
+
+
+# =============================================================================
+# ENABLE cleared
+# =============================================================================
+
+
+def test_enable_cleared_drops_the_prefetch_and_the_announcement():
+    d = started()
+    d.announce(1)
+    d.idle(10)
+    clear = d.write(d.now + 2, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.write(d.now + 5, m.ADDR_BURST_CTRL, BURST_ON | 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.idle(m.BURST_LEAD)
+    flag = d.stream(6, flat(20), flags=(0,))
+    d.idle(60)
+    w = clear.complete_cycle
+    held = 1 << m.BURST_STATUS_PREFETCH_HELD | 1 << m.BURST_STATUS_ANNOUNCED
+    assert d.burst_status(w + 1) & held == held
+    assert not d.burst_status(w + 2) & held
+    assert d.irq(flag + m.FLAG_ARRIVAL + 1) & LATE
+    assert all(d.epoch(c) == 0 for c in range(w, flag + 60))
+
+
+def test_enable_cleared_with_a_switch_pending():
+    d = started()
+    d.announce(1)
+    d.idle(10)
+    flag = d.stream(4, flat(20), flags=(0,))
+    clear = d.write(d.now + 2, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.stream(50, flat(20), flags=())
+    d.idle(60)
+    w = clear.complete_cycle
+    words = by_accept(d.model.finish())
+    assert d.status(w + 1) & PEND_SWITCH and not d.status(w + 2) & PEND_SWITCH
+    assert all(d.epoch(c) == 0 for c in range(flag, w + 100))
+    # words accepted after the clear are not in burst mode and have no profile cause
+    assert "profile" in words[flag].causes
+    assert "profile" not in words[w + 1].causes and not words[w + 1].burst
+
+
+def test_burst_flag_output_with_burst_mode_off():
+    d = started(burst_ctrl=0)
+    first = d.stream(8, flat(20), flags=(0, 3))
+    d.idle(60)
+    words = by_accept(d.model.finish())
+    assert [words[first + k].burst for k in range(7)] == [1, 0, 0, 1, 0, 0, 0]
+    assert all("profile" not in words[first + k].causes for k in range(7))
+    assert not d.irq(first + 10) & LATE
+
+
+# =============================================================================
+# Level measurement and level fit
+# =============================================================================
+
+
+@FULL
+@pytest.mark.parametrize("high, low, gain, fitted", [
+    # mean 16 samples, so m = 64, and |4 s - 64| = 96 gives a = 96 and g = 1.0
+    (40, -8, 256, [-128, 0, 128, 255]),
+    # |4 s - 64| = 144 gives a = 144 and g = 1.5: 64 + floor((384 e + 128) / 256)
+    (52, -20, 384, [-224, -32, 160, 255]),
+    # |4 s - 64| = 64 gives a = 64 and g = floor(256 * 64 / 96) = 170
+    (32, 0, 170, [64 - 127, 64 - 42, 64 + 43, 64 + 128]),
+])
+def test_level_fit_in_traffic(high, low, gain, fitted):
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.stream(60, split(high, low), flags=(0,))
+    d.idle(150)
+    table = [d.read(d.now + 2 + 3 * i, m.ADDR_ACTIVE_TABLE + 4 * pattern)
+             for i, pattern in enumerate((0, 4, 12, 28))]
+    d.idle(20)
+    arrival = flag + m.FLAG_ARRIVAL
+    done = flag + 3 + m.LEVEL_DELAY
+    t = arrival + m.COMMIT_BOUND
+    assert not d.status(done - 1) & PEND_FIT and d.status(done) & PEND_FIT
+    assert d.status(t) & PEND_FIT and not d.status(t + 1) & PEND_FIT
+    assert d.at(m.ADDR_BURST_FIT, t + 16) == 256
+    assert d.at(m.ADDR_BURST_FIT, t + 17) == gain | 64 << 16
+    assert d.epoch(t + m.FIT_SWAP) == 1 and d.epoch(t + m.FIT_SWAP + 1) == 2
+    assert d.status(t + m.FIT_BOUND - 1) & BUSY and not d.status(t + m.FIT_BOUND) & BUSY
+    assert d.irq(t + m.FIT_BOUND) & 1 << m.IRQ_FIT_DONE
+    assert not d.irq(t + m.FIT_BOUND - 1) & 1 << m.IRQ_FIT_DONE
+    # patterns 0, 4, 12 and 28 hold -192, -64, 64 and 192 in R(NRZ, 5)
+    assert [transfer.read_data for transfer in table] == [table_read((v, v)) for v in fitted]
+    bank = d.model.banks[d.model.active]
+    assert (bank.mean, bank.profile) == (64, 2) and bank.dev == abs(4 * high - 64)
+
+
+def test_level_measurement_skips_los_words_and_waits_for_the_switch():
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(20)
+    flag = d.stream(60, split(40, -8), flags=(0,), los=(1, 2))
+    d.idle(80)
+    done = flag + 5 + m.LEVEL_DELAY
+    served = flag - 20 + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
+    assert done < served
+    assert not d.status(served - 1) & PEND_FIT
+    assert not d.status(served) & PEND_FIT and d.status(served + 1) & PEND_FIT
+    t = served + m.COMMIT_BOUND
+    assert d.status(t) & PEND_FIT and not d.status(t + 1) & PEND_FIT
+
+
+def test_flag_drops_a_fit_before_its_swap():
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.stream(100, split(40, -8), flags=(0,))
+    second = d.stream(10, split(40, -8), flags=(0,))
+    d.idle(80)
+    t = flag + m.FLAG_ARRIVAL + m.COMMIT_BOUND
+    arrival = second + m.FLAG_ARRIVAL
+    assert t < arrival < t + m.FIT_SWAP
+    # no profile on the second burst: the fit ends, the shadow is copied in
+    # the next cycle, and BUSY reads 0 two cycles after the arrival
+    assert d.status(arrival + 1) & BUSY and not d.status(arrival + 2) & BUSY
+    assert all(d.epoch(c) == 1 for c in range(t, arrival + 60))
+    assert not d.irq(arrival + 60) & 1 << m.IRQ_FIT_DONE
+
+
+# =============================================================================
+# Squelch, loss of signal and stuck ADC
+# =============================================================================
+
+
+def test_burst_words_look_at_their_own_los_and_flag_ends_holdoff():
+    d = started()
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    first = d.stream(16, flat(20), flags=(4,), los=(0, 1, 2, 3, 14, 15))
+    d.idle(60)
+    words = by_accept(d.model.finish())
+    flag = first + 4
+    assert "los" not in words[flag].causes and "holdoff" not in words[flag].causes
+    assert "los" not in words[flag + 9].causes
+    assert "los" in words[flag + 10].causes
+    assert all("holdoff" not in words[c].causes for c in range(flag, flag + 10))
+
+
+def test_holdoff_without_a_flag_outside_burst_mode():
+    d = started(burst_ctrl=0)
+    first = d.stream(8, flat(20), flags=(4,), los=(0, 1, 2, 3))
+    d.idle(60)
+    words = by_accept(d.model.finish())
+    assert "los" in words[first + 4].causes and "holdoff" in words[first + 4].causes
+
+
+def test_flag_restarts_the_stuck_detector():
+    d = started()
+    d.write(d.now + 2, m.ADDR_STUCK_WORDS, 2)
+    d.idle(4)
+    railed = np.zeros(m.SAMPLES, dtype=np.uint8)
+    first = d.stream(5, railed, flags=(1,))
+    d.idle(60)
+    words = by_accept(d.model.finish())
+    assert "stuck" not in words[first + 1].causes
+    assert "stuck" in words[first + 2].causes
