@@ -20,6 +20,7 @@ module tb_apb_checker
     input logic            i_irq,
     input logic            i_dec_valid,
     input logic            i_dec_squelch,
+    input logic            i_dec_burst,
     input epoch_t          i_dec_epoch,
     input dec_data_t       i_dec_data
 );
@@ -111,7 +112,7 @@ module tb_apb_checker
 
   a_decision_idle_zero :
   assert property (@(posedge i_clk) disable iff (!armed_r)
-      !i_dec_valid |-> !i_dec_squelch && i_dec_epoch == '0 && i_dec_data == '0)
+      !i_dec_valid |-> !i_dec_squelch && !i_dec_burst && i_dec_epoch == '0 && i_dec_data == '0)
   else $fatal(1, "decision port not zero while o_dec_valid is low");
 
   a_squelch_zero :

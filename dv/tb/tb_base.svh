@@ -64,6 +64,11 @@ class tb_base;
   bit        stuck_model;
   irq_t      irq_model;
 
+  // Profile metadata and the burst status
+  profile_meta_t profile_model[PROFILES];
+  data_t         burst_status_model;
+  bit            pend_profile_model;
+
   function void model_reset();
     reg_specs(specs);
     reg_model.delete();
@@ -83,6 +88,40 @@ class tb_base;
     los_model = 1'b0;
     stuck_model = 1'b0;
     irq_model = '0;
+    for (int p = 0; p < PROFILES; p++) profile_model[p] = profile_reset();
+    burst_status_model = '0;
+    burst_status_mask = '1;
+    pend_profile_model = 1'b0;
+  endfunction
+
+  // References of the reset tables, from the table of Section 15.1
+  function level_t table_level(int mode, int l);
+    level_t level;
+    level.mean = '0;
+    if (mode != 0) level.dev = dev_t'(LEVEL_DEV_PAM4);
+    else if (l == 2) level.dev = dev_t'(LEVEL_DEV_NRZ_2);
+    else level.dev = dev_t'(LEVEL_DEV_NRZ);
+    return level;
+  endfunction
+
+  function profile_meta_t profile_reset();
+    profile_meta_t meta;
+    meta.valid = 1'b0;
+    meta.mode  = MODE_NRZ;
+    meta.l     = l_t'(L_RESET);
+    meta.level = table_level(0, L_RESET);
+    return meta;
+  endfunction
+
+  function data_t profile_info(profile_meta_t meta);
+    data_t value;
+    value = '0;
+    value[PROFILE_INFO_VALID] = meta.valid;
+    value[PROFILE_INFO_MODE] = meta.mode == MODE_PAM4;
+    value[PROFILE_INFO_L_LSB+:3] = meta.l;
+    value[PROFILE_INFO_MEAN_LSB+:REP_W] = meta.level.mean;
+    value[PROFILE_INFO_DEV_LSB+:DEV_W] = meta.level.dev;
+    return value;
   endfunction
 
   function data_t status_model();
@@ -95,6 +134,7 @@ class tb_base;
     value[STATUS_ACQUIRED] = acquired_model;
     value[STATUS_LOS] = los_model;
     value[STATUS_STUCK] = stuck_model;
+    value[STATUS_PEND_PROFILE] = pend_profile_model;
     return value;
   endfunction
 
@@ -112,6 +152,9 @@ class tb_base;
     case (addr)
       ADDR_STATUS: return status_model();
       ADDR_IRQ_STATUS: return data_t'(irq_model);
+      ADDR_BURST_STATUS: return burst_status_model;
+      ADDR_PROFILE_INFO:
+      return profile_info(profile_model[reg_model[ADDR_PROFILE_CMD][PROFILE_CMD_PROFILE_LSB+:PROFILE_W]]);
       ADDR_ACTIVE_INFO:
       return {23'd0, bank_model, 1'b0, 3'(active_l_model), 4'(active_epoch_model)};
       ADDR_SHADOW_INFO: return {23'd0, !bank_model, 1'b0, shadow_l_model, shadow_epoch_model};
@@ -127,7 +170,22 @@ class tb_base;
     if (is_table(addr)) return !addr[8] || staging_lost_model;
     if (specs[spec_index(addr)].access == ACCESS_RO) return 1;
     if (addr == ADDR_CTRL && data[CTRL_COMMIT] && staging_lost_model) return 1;
+    if (addr == ADDR_PROFILE_CMD) return profile_cmd_refused(data);
     return !write_in_range(addr, data);
+  endfunction
+
+  // A nonzero OP is refused while PEND_PROFILE, a SET with a pair that
+  // L_NEXT refuses, and a SAVE while STAGING_LOST.
+  function bit profile_cmd_refused(data_t data);
+    int op;
+    op = int'(data[PROFILE_CMD_OP_LSB+:2]);
+    if (op == 0) return 0;
+    if (pend_profile_model) return 1;
+    if (op == int'(PROFILE_SET)) begin
+      return !l_next_allowed(int'(data[PROFILE_CMD_MODE_LSB+:2]), int'(data[PROFILE_CMD_L_LSB+:3]));
+    end
+    if (op == int'(PROFILE_SAVE)) return staging_lost_model;
+    return 0;
   endfunction
 
   // Effect of an accepted write. CTRL requests other than STAGING_CLEAR are
@@ -143,6 +201,7 @@ class tb_base;
     case (spec.access)
       ACCESS_RW: reg_model[addr] = data & spec.mask;
       ACCESS_W1C: irq_model &= ~irq_t'(data);
+      ACCESS_PROFILE_CMD: reg_model[addr] = data & spec.mask;
       ACCESS_CTRL: begin
         if (reg_model[addr][CTRL_ENABLE] && !data[CTRL_ENABLE]) disables.push_back(apb_done_cycle);
         reg_model[addr] = data & spec.mask;
@@ -211,8 +270,29 @@ class tb_base;
     end
   endtask
 
+  // The NEXT field of BURST_STATUS is left out once no announcement holds.
+  data_t burst_status_mask = '1;
+
+  task read_masked(addr_t addr, data_t mask, data_t expected, string what);
+    data_t rdata;
+    bit    error;
+    apb_read(addr, rdata, error);
+    if (error || (rdata & mask) != (expected & mask)) begin
+      fail($sformatf(
+           "%s: read %03h gave %08h pslverr %0d, expected %08h under mask %08h",
+           what,
+           addr,
+           rdata,
+           error,
+           expected,
+           mask
+           ));
+    end
+  endtask
+
   task read_model(addr_t addr, string what);
-    read_expect(addr, model_read(addr), !is_mapped(addr), what);
+    if (addr == ADDR_BURST_STATUS) read_masked(addr, burst_status_mask, model_read(addr), what);
+    else read_expect(addr, model_read(addr), !is_mapped(addr), what);
   endtask
 
   // Checks PSLVERR against the model, then updates the model.
@@ -316,6 +396,9 @@ class tb_base;
   bit traffic_on = 1'b0;
   bit traffic_los = 1'b0;
   bit traffic_railed = 1'b0;
+  bit traffic_flags = 1'b1;
+  bit traffic_flag_request = 1'b0;
+  longint flag_cycle = -1;
   int traffic_gap_percent = 0;
   int traffic_gap_left = 0;
 
@@ -331,11 +414,14 @@ class tb_base;
       vif.adc_valid = 1'b1;
       vif.adc_data  = traffic_railed ? '0 : rng_adc_data();
       vif.adc_los   = traffic_los;
+      vif.adc_burst = traffic_flag_request || (traffic_flags && rng_below(8) == 0);
+      traffic_flag_request = 1'b0;
       if (rng_below(100) < traffic_gap_percent) traffic_gap_left = pick_gap();
     end else begin
       vif.adc_valid = 1'b0;
       vif.adc_data  = rng_adc_data();
       vif.adc_los   = rng_below(2) == 0;
+      vif.adc_burst = rng_below(2) == 0;
       if (traffic_gap_left > 0) traffic_gap_left--;
     end
   endfunction
@@ -347,6 +433,7 @@ class tb_base;
   typedef struct {
     longint cycle;
     bit     los;
+    bit     burst;
   } accepted_t;
 
   typedef struct {
@@ -405,7 +492,7 @@ class tb_base;
       return;
     end
     word = accepted.pop_front();
-    next = (accepted.size() > 0) ? accepted[0] : '{0, 1'b0};
+    next = (accepted.size() > 0) ? accepted[0] : '{0, 1'b0, 1'b0};
     latency = vif.cycle - word.cycle;
     expected = expected_latency(word, accepted.size() > 0, next);
     if (latency != expected) begin
@@ -417,6 +504,14 @@ class tb_base;
            ));
     end
     if (latency > LATENCY_LIMIT) fail($sformatf("latency %0d above the limit", latency));
+    if (vif.dec_burst != word.burst) begin
+      fail($sformatf(
+           "word accepted in cycle %0d has o_dec_burst %0b, expected %0b",
+           word.cycle,
+           vif.dec_burst,
+           word.burst
+           ));
+    end
     if (expect_all_squelched && !vif.dec_squelch) fail("unsquelched word before any commit");
     if (int'(vif.dec_epoch) != epoch_at(vif.cycle - (LATENCY_CONTINUOUS - 3))) begin
       fail($sformatf(
@@ -438,7 +533,8 @@ class tb_base;
   virtual function void monitor_step();
     if (reset_seen && vif.dec_valid) monitor_output();
     if (vif.rst_n && vif.adc_valid && reg_model[ADDR_CTRL][CTRL_ENABLE]) begin
-      accepted.push_back('{vif.cycle, vif.adc_los});
+      accepted.push_back('{vif.cycle, vif.adc_los, vif.adc_burst});
+      if (vif.adc_burst) flag_cycle = vif.cycle;
       accept_total++;
       clip_total += longint'(clip_count(
           vif.adc_data,

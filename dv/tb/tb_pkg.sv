@@ -26,7 +26,10 @@ package tb_pkg;
   localparam longint L_CHANGE_CYCLES = 54;
   localparam int L_RESET = 3;
   localparam int PAM4_L_HIGH = 1;
-  localparam logic [31:0] CONFIG_VALUE = {7'd0, 1'b1, 8'd37, 4'd1, 4'd3, 8'd32};
+  localparam longint PROFILE_LOAD_CYCLES = 18;
+  localparam longint PROFILE_SAVE_CYCLES = 9;
+  localparam longint PREFETCH_CYCLES = 10;
+  localparam logic [31:0] CONFIG_VALUE = {7'd4, 1'b1, 8'd37, 4'd1, 4'd3, 8'd32};
 `else
   localparam longint LATENCY_CONTINUOUS = 41;
   localparam longint HOLD_LIMIT = 23;
@@ -34,7 +37,10 @@ package tb_pkg;
   localparam longint L_CHANGE_CYCLES = 106;
   localparam int L_RESET = 5;
   localparam int PAM4_L_HIGH = 2;
-  localparam logic [31:0] CONFIG_VALUE = {7'd0, 1'b1, 8'd41, 4'd4, 4'd5, 8'd128};
+  localparam longint PROFILE_LOAD_CYCLES = 66;
+  localparam longint PROFILE_SAVE_CYCLES = 33;
+  localparam longint PREFETCH_CYCLES = 34;
+  localparam logic [31:0] CONFIG_VALUE = {7'd64, 1'b1, 8'd41, 4'd4, 4'd5, 8'd128};
 `endif
 
   typedef logic [DATA_W-1:0] adc_data_t;
@@ -63,6 +69,9 @@ package tb_pkg;
     bit        los;
     adc_data_t data;
     apb_op_t   apb;
+    bit        burst;
+    bit        next_valid;
+    profile_t  next_profile;
   } stim_cycle_t;
 
   typedef struct {
@@ -71,6 +80,7 @@ package tb_pkg;
     bit        squelch;
     epoch_t    epoch;
     dec_data_t data;
+    bit        burst;
     int        line;
   } exp_word_t;
 
@@ -172,7 +182,8 @@ package tb_pkg;
     ACCESS_RO,
     ACCESS_RW,
     ACCESS_W1C,
-    ACCESS_CTRL
+    ACCESS_CTRL,
+    ACCESS_PROFILE_CMD
   } access_t;
 
   typedef struct {
@@ -203,6 +214,21 @@ package tb_pkg;
   localparam data_t SHADOW_INFO_RESET = 32'h0000_0100 | data_t'(L_RESET) << 4;
   localparam data_t CTRL_RW_MASK = 32'h0000_0003;
 
+  // Burst registers of Section 15
+  localparam longint PROFILE_SET_CYCLES = 2;
+  localparam data_t IRQ_MASK = 32'h0000_1FFF;
+  localparam data_t BURST_CTRL_MASK = 32'h0000_7F07;
+  localparam data_t BURST_CTRL_RESET = 32'h0000_1000;
+  localparam data_t BURST_FIT_RESET = 32'h0000_0100;
+  localparam data_t PROFILE_CMD_MASK = 32'h0000_373F;
+  localparam data_t PROFILE_CMD_OP_MASK = 32'h0003_0000;
+  localparam data_t PROFILE_LEVEL_MASK = 32'h01FF_01FF;
+  localparam int LEVEL_DEV_NRZ = 96;
+  localparam int LEVEL_DEV_NRZ_2 = 64;
+  localparam int LEVEL_DEV_PAM4 = 104;
+  localparam data_t PROFILE_LEVEL_RESET = data_t'(LEVEL_DEV_NRZ) << 16;
+  localparam data_t PROFILE_INFO_RESET = data_t'(LEVEL_DEV_NRZ) << 20 | data_t'(L_RESET) << 4;
+
   function automatic void reg_specs(ref reg_spec_t specs[$]);
     specs.delete();
     specs.push_back('{"ID", ADDR_ID, ACCESS_RO, 32'h4552_554D, 32'h0});
@@ -230,10 +256,20 @@ package tb_pkg;
     specs.push_back('{"MON_CLIPPED", ADDR_MON_CLIPPED, ACCESS_RO, 32'h0, 32'h0});
     specs.push_back('{"MON_SATURATED", ADDR_MON_SATURATED, ACCESS_RO, 32'h0, 32'h0});
     specs.push_back('{"MON_SQUELCHED", ADDR_MON_SQUELCHED, ACCESS_RO, 32'h0, 32'h0});
-    specs.push_back('{"IRQ_STATUS", ADDR_IRQ_STATUS, ACCESS_W1C, 32'h0, 32'h0000_01FF});
-    specs.push_back('{"IRQ_ENABLE", ADDR_IRQ_ENABLE, ACCESS_RW, 32'h0, 32'h0000_01FF});
+    specs.push_back('{"MON_BURSTS", ADDR_MON_BURSTS, ACCESS_RO, 32'h0, 32'h0});
+    specs.push_back('{"MON_LATE_BURSTS", ADDR_MON_LATE_BURSTS, ACCESS_RO, 32'h0, 32'h0});
+    specs.push_back('{"IRQ_STATUS", ADDR_IRQ_STATUS, ACCESS_W1C, 32'h0, IRQ_MASK});
+    specs.push_back('{"IRQ_ENABLE", ADDR_IRQ_ENABLE, ACCESS_RW, 32'h0, IRQ_MASK});
     specs.push_back('{"ACTIVE_INFO", ADDR_ACTIVE_INFO, ACCESS_RO, ACTIVE_INFO_RESET, 32'h0});
     specs.push_back('{"SHADOW_INFO", ADDR_SHADOW_INFO, ACCESS_RO, SHADOW_INFO_RESET, 32'h0});
+    specs.push_back('{"BURST_CTRL", ADDR_BURST_CTRL, ACCESS_RW, BURST_CTRL_RESET, BURST_CTRL_MASK});
+    specs.push_back('{"BURST_STATUS", ADDR_BURST_STATUS, ACCESS_RO, 32'h0, 32'h0});
+    specs.push_back('{"BURST_FIT", ADDR_BURST_FIT, ACCESS_RO, BURST_FIT_RESET, 32'h0});
+    specs.push_back('{"PROFILE_CMD", ADDR_PROFILE_CMD, ACCESS_PROFILE_CMD, 32'h0000_0000 | data_t'(L_RESET) << 8,
+                      PROFILE_CMD_MASK});
+    specs.push_back('{"PROFILE_INFO", ADDR_PROFILE_INFO, ACCESS_RO, PROFILE_INFO_RESET, 32'h0});
+    specs.push_back('{"PROFILE_LEVEL", ADDR_PROFILE_LEVEL, ACCESS_RW, PROFILE_LEVEL_RESET,
+                      PROFILE_LEVEL_MASK});
   endfunction
 
   function automatic bit is_table(addr_t addr);
@@ -255,6 +291,11 @@ package tb_pkg;
     return 0;
   endfunction
 
+  // BURST_CTRL.LEVEL_WORDS: a power of two from 4 to 64
+  function automatic bit level_words_allowed(int words);
+    return words inside {4, 8, 16, 32, 64};
+  endfunction
+
   // Field ranges of Section 11.3; a write outside them is refused whole.
   function automatic bit write_in_range(addr_t addr, data_t data);
     case (addr)
@@ -265,6 +306,7 @@ package tb_pkg;
       ADDR_TRAIN_TIMEOUT: return data[15:0] != 0;
       ADDR_TRACK_CTRL:    return data[3:0] >= 1 && data[3:0] <= 12 && data[31:16] != 0;
       ADDR_MON_CTRL:      return data[15:0] != 0;
+      ADDR_BURST_CTRL:    return level_words_allowed(int'(data[14:8]));
       default:            return 1;
     endcase
   endfunction

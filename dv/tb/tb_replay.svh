@@ -91,7 +91,7 @@ class tb_replay extends tb_base;
         stim_idle_left = count - 1;
         return;
       end
-      if (fields.size() != 5)
+      if (fields.size() != 5 && fields.size() != 7)
         format_error(stim_path, stim_line, $sformatf("cannot parse '%s'", text));
       if (!parse_bit(
               fields[0], stim.rst_n
@@ -109,9 +109,22 @@ class tb_replay extends tb_base;
         stim.data = value;
       end
       parse_apb(fields[4], stim_line, stim.apb);
+      if (fields.size() == 7) parse_burst(fields[5], fields[6], stim_line, stim);
       return;
     end
   endtask
+
+  // Burst flag of the cycle's word, then the announced profile or '-'
+  function void parse_burst(string flag, string next, int line, ref stim_cycle_t stim);
+    adc_data_t value;
+    if (!parse_bit(flag, stim.burst)) format_error(stim_path, line, "bad burst flag");
+    if (next == "-") return;
+    if (!parse_hex(next, 2, value) || value >= PROFILES) begin
+      format_error(stim_path, line, $sformatf("bad announced profile '%s'", next));
+    end
+    stim.next_valid = 1'b1;
+    stim.next_profile = profile_t'(value);
+  endfunction
 
   task load_expected(ref exp_word_t words[$]);
     int        fd;
@@ -131,8 +144,14 @@ class tb_replay extends tb_base;
       text = strip_eol(text);
       if (text.len() > 0 && text.getc(0) == "#") continue;
       split(text, " ", fields);
-      if (fields.size() != 5) format_error(exp_path, line, $sformatf("cannot parse '%s'", text));
+      if (fields.size() != 5 && fields.size() != 6) begin
+        format_error(exp_path, line, $sformatf("cannot parse '%s'", text));
+      end
       word.line = line;
+      word.burst = 1'b0;
+      if (fields.size() == 6 && !parse_bit(fields[5], word.burst)) begin
+        format_error(exp_path, line, "bad burst flag");
+      end
       if (!parse_dec(fields[0], word.cycle) || !parse_dec(fields[1], word.accept)) begin
         format_error(exp_path, line, "bad cycle");
       end
@@ -187,21 +206,24 @@ class tb_replay extends tb_base;
   endfunction
 
   function void check_word(exp_word_t word);
-    if (vif.dec_squelch != word.squelch || vif.dec_epoch != word.epoch || vif.dec_data != word.data) begin
+    if (vif.dec_squelch != word.squelch || vif.dec_epoch != word.epoch || vif.dec_data != word.data
+        || vif.dec_burst != word.burst) begin
       fail($sformatf(
-           "expected line %0d, cycle %0d: got squelch %0d epoch %h data %032h",
+           "expected line %0d, cycle %0d: got squelch %0d epoch %h burst %0d data %032h",
            word.line,
            word.cycle,
            vif.dec_squelch,
            vif.dec_epoch,
+           vif.dec_burst,
            vif.dec_data
            ));
       fail($sformatf(
-           "expected line %0d, cycle %0d: exp squelch %0d epoch %h data %032h",
+           "expected line %0d, cycle %0d: exp squelch %0d epoch %h burst %0d data %032h",
            word.line,
            word.cycle,
            word.squelch,
            word.epoch,
+           word.burst,
            word.data
            ));
     end
@@ -257,6 +279,9 @@ class tb_replay extends tb_base;
       vif.adc_valid = stim.valid;
       vif.adc_los = stim.los;
       vif.adc_data = stim.data;
+      vif.adc_burst = stim.burst;
+      vif.burst_next_valid = stim.next_valid;
+      vif.burst_next_profile = stim.next_profile;
       if (stim.rst_n && stim.valid) last_valid_cycle = vif.cycle;
       if (phase == APB_SETUP) begin
         phase = APB_ACCESS;
@@ -296,10 +321,11 @@ class tb_replay extends tb_base;
         void'(expected.pop_front());
       end else if (vif.dec_valid && reset_seen) begin
         fail($sformatf(
-             "unexpected word in cycle %0d: squelch %0d epoch %h data %032h",
+             "unexpected word in cycle %0d: squelch %0d epoch %h burst %0d data %032h",
              vif.cycle,
              vif.dec_squelch,
              vif.dec_epoch,
+             vif.dec_burst,
              vif.dec_data
              ));
       end

@@ -64,6 +64,7 @@ module tb_top;
       .i_irq        (bus.irq),
       .i_dec_valid  (bus.dec_valid),
       .i_dec_squelch(bus.dec_squelch),
+      .i_dec_burst  (bus.dec_burst),
       .i_dec_epoch  (bus.dec_epoch),
       .i_dec_data   (bus.dec_data)
   );
