@@ -829,3 +829,159 @@ def test_flag_restarts_the_stuck_detector():
     words = by_accept(d.model.finish())
     assert "stuck" not in words[first + 1].causes
     assert "stuck" in words[first + 2].causes
+
+
+# =============================================================================
+# Training, tracking and monitoring
+# =============================================================================
+
+RETRAIN = 1 << m.CTRL_RETRAIN
+
+
+def test_trainer_pause_keeps_sums_and_lock_count():
+    fields = {"check_words": 4, "err_max": 128, "min_ones": 128, "train_timeout": 10,
+              "train_count": 1000}
+    trainer = m.Trainer()
+    trainer.restart(profile=3)
+    trainer.state = m.TRAIN_ACCUMULATE
+    trainer.checker.state = m.CHECK_LOCKED
+    trainer.sums[5] = (40, -40)
+    trainer.counts[5] = 2
+    trainer.count = 2
+    trainer.lock_words = 0
+    trainer.word(0x1234, True, 0, (1, 1), fields, pause=True)
+    assert trainer.state == m.TRAIN_LOCK and trainer.checker.state == m.CHECK_UNSEEDED
+    assert trainer.sums[5].tolist() == [40, -40] and trainer.count == 2
+    for _ in range(20):
+        assert not trainer.word(0x1234, True, 0, (1, 1), fields, pause=True)
+    assert trainer.lock_words == 0 and trainer.state == m.TRAIN_LOCK
+
+    # an unusable word still counts and clears
+    trainer.word(0x1234, False, 0, (1, 1), fields)
+    assert trainer.lock_words == 1
+
+
+def test_words_of_another_profile_pause_the_run():
+    # the run starts while profile 3 is active and takes the last words of
+    # its burst, then every later word is of profile 5 or LOS-flagged
+    d = started()
+    d.write(d.now + 2, m.ADDR_TRAIN_TIMEOUT, 60)
+    d.announce(3)
+    d.idle(m.BURST_LEAD)
+    d.stream(30, flat(20), flags=(0,))
+    d.announce(5)
+    d.stream(m.BURST_LEAD - 30 - 3, flat(20), flags=())
+    retrain = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | RETRAIN)
+    d.stream(3, flat(20), flags=())
+    second = d.stream(100, flat(20), flags=(0,), los=tuple(range(60, 100)))
+    d.idle(80)
+    q = retrain.complete_cycle + 1
+    assert d.burst_status(q) & 0x3F == 3 and q == second
+    assert d.model.trainer.profile == 3
+    used = [c for c in d.accepts if c < second and c + m.LATENCY > q]
+    assert len(used) == m.LATENCY - 1
+    assert not any(d.irq(c) & 1 << m.IRQ_TRAIN_FAIL for c in range(q, d.now))
+    assert d.model.trainer.state == m.TRAIN_LOCK
+    # the last word leaves at the hold limit, and its absent successor makes
+    # it an unusable word, which counts
+    assert d.model.trainer.lock_words == len(used) + 1
+
+
+def test_words_of_the_run_profile_count_towards_the_timeout():
+    d = started()
+    d.write(d.now + 2, m.ADDR_TRAIN_TIMEOUT, 10)
+    d.announce(3)
+    d.idle(m.BURST_LEAD)
+    d.stream(10, flat(20), flags=(0,))
+    retrain = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | RETRAIN)
+    d.stream(40, flat(20), flags=())
+    d.idle(80)
+    q = retrain.complete_cycle + 1
+    assert any(d.irq(c) & 1 << m.IRQ_TRAIN_FAIL for c in range(q, d.now))
+
+
+def test_load_request_presented_only_while_the_run_profile_is_active():
+    d = started()
+    d.idle(2)
+    d.model.trainer.state = m.TRAIN_LOAD
+    d.model.trainer.profile = 7
+    d.model.load_wanted = True
+    d.idle(4)
+    clear = d.write(d.now + 2, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.idle(6)
+    w = clear.complete_cycle
+    pend_load = 1 << m.STATUS_PEND_LOAD
+    assert not any(d.status(c) & pend_load for c in range(w - 4, w + 1))
+    assert not any(d.status(c) & BUSY for c in range(w - 4, w + 1))
+    # with burst mode off the request is presented and served at once
+    assert d.status(w + 1) & pend_load and d.status(w + 2) & BUSY
+
+
+def test_trainer_suspends_the_tracker_only_on_its_own_profile():
+    d = started()
+    d.idle(2)
+    d.model.trainer.state = m.TRAIN_LOCK
+    d.model.trainer.profile = 7
+    assert not d.model._trainer_suspends()
+    d.model.trainer.profile = None
+    assert d.model._trainer_suspends()
+    d.model.burst_enable = 0
+    d.model.trainer.profile = 7
+    assert d.model._trainer_suspends()
+
+
+def test_switch_withdraws_a_served_training_load():
+    d = started()
+    d.announce(3)
+    d.idle(m.BURST_LEAD - 20)
+    d.model.trainer.state = m.TRAIN_LOAD
+    d.model.trainer.profile = None
+    d.model.trainer.sums[0] = (64, 64)
+    d.model.trainer.counts[0] = 1
+    d.model.load_wanted = True
+    d.idle(20)
+    flag = d.stream(10, flat(20), flags=(0,))
+    d.idle(60)
+    pend_load = 1 << m.STATUS_PEND_LOAD
+    arrival = flag + m.FLAG_ARRIVAL
+    serve = next(c for c in range(flag - 20, arrival) if d.status(c) & pend_load)
+    assert d.status(serve + 1) & BUSY and not d.status(serve + 1) & pend_load
+    assert d.epoch(arrival + 1) == 1 and d.burst_status(arrival + 1) & 0x3F == 3
+    # requested again from s + 1, but profile 3 is not the run's, so it waits
+    assert d.model.load_wanted and d.model.trainer.state == m.TRAIN_LOAD
+    assert not any(d.status(c) & pend_load for c in range(arrival + 1, arrival + 60))
+    assert d.model.trainer.sums[0].tolist() == [64, 64]
+
+
+def test_switch_copy_reloads_the_tracker():
+    d = started()
+    d.announce(3)
+    d.idle(m.BURST_LEAD)
+    d.model.tracker.copy += 37
+    flag = d.stream(4, flat(20), flags=(0,))
+    arrival = flag + m.FLAG_ARRIVAL
+    d.until(arrival + m.D_DRAIN + 2)
+    active = d.model.banks[d.model.active].entries
+    assert (d.model.tracker.copy == active.astype(np.int64) << m.TRACK_FRACTION).all()
+
+
+def test_monitor_reseeds_at_a_flag_without_a_lock_loss():
+    d = started()
+    load = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(3, m.PROFILE_OP_LOAD))
+    d.idle(m.PROFILE_LOAD_LAST + 4)
+    d.write(d.now + 2, m.ADDR_CTRL, ENABLE | COMMIT)
+    d.idle(50)
+    assert load.complete_cycle and d.status(d.now - 1) & ACQUIRED
+    d.announce(3)
+    d.idle(m.BURST_LEAD)
+    codes = [np.where(np.arange(m.SAMPLES) % 6 < 3, 84, 44).astype(np.uint8)] * 12
+    flag = d.stream(12, codes, flags=(4,)) + 4
+    output = flag + m.LATENCY
+    d.until(output + m.APPLY_DELAY)
+    d.model.monitor.checker.state = m.CHECK_LOCKED
+    d.tick()
+    assert d.model.monitor.checker.state == m.CHECK_SEEDED
+    assert d.model.monitor.counters["losses"] == 0
+    d.idle(60)
+    words = by_accept(d.model.finish())
+    assert not words[flag].squelch and words[flag].burst
