@@ -1152,11 +1152,398 @@ class Prefetch:
 
 
 # =============================================================================
+# Burst mode
+# =============================================================================
+
+
+class BurstMode:
+    """Burst mode of the block model, mixed into Model.
+
+    Stimulus. Three fields of Cycle drive the burst ports, and every other
+    field is as before:
+
+        Cycle(rst_n, valid, los, codes, apb, burst, announce_valid, announce_profile)
+
+    burst is i_adc_burst and acts only on a word accepted while
+    BURST_CTRL.ENABLE is 1. announce_valid and announce_profile are the
+    sideband i_burst_next_valid and i_burst_next_profile. An announcement is
+    taken only while ENABLE is 1, and a profile at or above PROFILES raises
+    ModelError, as does a PROFILE_CMD operation on such a profile. A case
+    that flags its burst at accept cycle c and wants the switch in time
+    takes its announcement at c - BURST_LEAD or earlier, and after the
+    previous flag's arrival (c_previous + FLAG_ARRIVAL). channel.burst_stream
+    gives the words, flags and announcement offsets of a burst sequence.
+
+    Expected words. OutputWord.burst is o_dec_burst, which follows the burst
+    input of every accepted word. A word squelched by the profile cause has
+    "profile" in OutputWord.causes. squelch, epoch and data are as before.
+
+    Registers. Reads and writes go through Transfer as before, at
+    ADDR_BURST_CTRL, ADDR_BURST_STATUS, ADDR_BURST_FIT, ADDR_PROFILE_CMD,
+    ADDR_PROFILE_INFO, ADDR_PROFILE_LEVEL, ADDR_MON_BURSTS and
+    ADDR_MON_LATE_BURSTS, with the field positions BURST_CTRL_*,
+    BURST_STATUS_*, BURST_FIT_MEAN, PROFILE_CMD_*, PROFILE_OP_* and
+    PROFILE_INFO_*. STATUS gains STATUS_PEND_SWITCH, STATUS_PEND_FIT and
+    STATUS_PEND_PROFILE, and IRQ_STATUS gains IRQ_BURST_LATE, IRQ_CANCELLED,
+    IRQ_PROFILE_DONE and IRQ_FIT_DONE. read_register(address) gives the value
+    a read in the current cycle returns, the same as a read whose access
+    cycle is the model's next step().
+
+    Timing constants follow the build: PROFILES, ANNOUNCE_DELAY,
+    FLAG_ARRIVAL, PREFETCH_LAT, SAVE_LAT, LEVEL_DELAY, FIT_FIRST_WRITE,
+    FIT_SWAP, FIT_BOUND, PROFILE_LOAD_LAST, PROFILE_SAVE_LAST,
+    PROFILE_SET_LAST, BURST_LEAD and BURST_SPACING.
+
+    State for checks. profiles[i] is a Profile (valid, mode, memory, mean,
+    dev and table, None until a save writes it), banks[i].profile, .mean and
+    .dev are the bank tags and references, and prefetch is the prefetch
+    bank or None. reset_reference, level_measure, level_gain and
+    level_fit_table give the arithmetic of the references and the level
+    fit."""
+
+    # -------------------------------------------------------------------------
+    # Reset and registers
+    # -------------------------------------------------------------------------
+
+    def _reset_burst(self):
+        self.burst_enable = 0
+        self.level_on = 0
+        self.save_on = 0
+        self.level_words = 16
+        self.profile_cmd = {"profile": 0, "l": L_MAX, "mode": MODE_NRZ}
+        self.profiles = [Profile() for _ in range(PROFILES)]
+        self.profile_request = None
+        self.profile_info_read = self.profiles[0].info()
+        self.profile_info_latch = self.profile_info_read
+        self.burst_fit = (GAIN_ONE, 0)
+        self.fit_request = None
+        self.fit_status_due = {}
+        self.load_wanted = False
+
+        self.current_burst = Burst()
+        self.arrived_burst = None
+        self.flag_due = {}
+        self.announce_due = {}
+        self.next_profile = None
+        self.next_value = 0
+        self.queue = None
+        self.replay = None
+        self.prefetch = None
+        self.switch_pending = None
+        self.switch_arrival = None
+        self.save = None
+        self.measure = None
+        self.measure_due = {}
+        self.burst_drop_due = None
+        self.burst_events = 0
+        self.burst_counts = []
+
+    def _profile_pending(self):
+        return self.pending["profile"] or (self.operation is not None
+                                           and self.operation.kind == "profile")
+
+    def _burst_status(self):
+        active = self.banks[self.active].profile
+        value = 0 if active is None else active | 1 << BURST_STATUS_ACTIVE_HELD
+        prefetch = self.prefetch
+        if prefetch is not None:
+            value |= prefetch.profile << BURST_STATUS_PREFETCH | 1 << BURST_STATUS_PREFETCH_HELD
+            value |= int(prefetch.complete(self.cycle)) << BURST_STATUS_PREFETCH_DONE
+        value |= int(self.queue is not None) << BURST_STATUS_QUEUED
+        value |= int(self.next_profile is not None) << BURST_STATUS_ANNOUNCED
+        value |= self.next_value << BURST_STATUS_NEXT
+        return value
+
+    def _profile_info(self):
+        index = self.profile_cmd["profile"]
+        return self.profiles[index].info() if index < PROFILES else 0
+
+    def _apply_burst_ctrl(self, data):
+        enable = data >> BURST_CTRL_ENABLE & 1
+        if self.burst_enable and not enable:
+            self.burst_drop_due = self.cycle + 1
+        if enable and not self.burst_enable:
+            self.current_burst = Burst()
+        self.burst_enable = enable
+        self.level_on = data >> BURST_CTRL_LEVEL & 1
+        self.save_on = data >> BURST_CTRL_SAVE & 1
+        self.level_words = data >> BURST_CTRL_LEVEL_WORDS & 0x7F
+
+    def _apply_profile_cmd(self, data):
+        command = {"profile": data & 0x3F, "l": data >> PROFILE_CMD_L & 7,
+                   "mode": data >> PROFILE_CMD_MODE & 3}
+        self.profile_cmd = command
+        operation = data >> PROFILE_CMD_OP & 3
+        if operation:
+            if command["profile"] >= PROFILES:
+                raise ModelError(f"profile operation on profile {command['profile']}, "
+                                 f"beyond the {PROFILES} of the build")
+            self.pending["profile"] = True
+            self.profile_request = (operation, command["profile"], command["mode"], command["l"])
+
+    # -------------------------------------------------------------------------
+    # Announcements, flags and prefetch
+    # -------------------------------------------------------------------------
+
+    def _burst_start_of_cycle(self):
+        """Arrivals and RAM port of this cycle, before any serve."""
+        cycle = self.cycle
+        self.profile_info_read = self.profile_info_latch
+        self.profile_info_latch = self._profile_info()
+        self.flag_arrived = None
+
+        # flag first, then the announcement of the same cycle
+        burst = self.flag_due.pop(cycle, None)
+        if burst is not None and self.burst_enable:
+            self._flag_arrival(burst)
+        if self.replay is not None and self.replay[0] == cycle:
+            self._announce(self.replay[1], replay=True)
+            self.replay = None
+        profile = self.announce_due.pop(cycle, None)
+        if profile is not None and self.burst_enable:
+            self._announce(profile)
+        result = self.measure_due.pop(cycle, None)
+        if result is not None:
+            self._measure_done(*result)
+
+        # prefetch start
+        prefetch = self.prefetch
+        if prefetch is not None and prefetch.start is None and not self._ram_busy():
+            stored = self.profiles[prefetch.profile]
+            prefetch.start = cycle
+            prefetch.bank = stored.read()
+            prefetch.bank.profile = prefetch.profile
+            prefetch.valid = stored.valid
+
+        # the trainer presents its load only while its run profile is active
+        self.pending["load"] = self.load_wanted and not self._load_gated()
+
+    def _flag_arrival(self, burst):
+        cycle = self.cycle
+        burst.arrived = True
+        self.arrived_burst = burst
+        self.flag_arrived = burst
+        burst.profile = self.next_profile
+        self.next_profile = None
+        self.burst_counts.append("bursts")
+
+        # a flag drops a pending fit and ends a served one before its swap
+        self.pending["fit"] = False
+        self.fit_request = None
+        operation = self.operation
+        if operation is not None and operation.kind == "fit" and cycle <= operation.swap:
+            self.operation = Operation("abort", operation.serve, None, cycle + 1, operation.memory)
+
+        if self.switch_pending is not None:
+            self.switch_pending = None
+            if self.queue is not None:
+                self._start_prefetch(self.queue)
+                self.queue = None
+        if burst.profile is None:
+            return
+        self.switch_pending = burst
+        burst.no_swap = burst.profile == self.banks[self.active].profile
+
+    def _announce(self, profile, replay=False):
+        if not replay:
+            self.next_profile = profile
+            self.next_value = profile
+        if self.switch_pending is not None:
+            self.queue = profile
+        else:
+            self._start_prefetch(profile)
+
+    def _start_prefetch(self, profile):
+        self.prefetch = Prefetch(profile, self.cycle)
+
+    def _ram_busy(self):
+        """The RAM port is held by a save or a host profile operation."""
+        cycle = self.cycle
+        save = self.save
+        if save is not None and save["first"] <= cycle <= save["last"]:
+            return True
+        operation = self.operation
+        if operation is None or operation.kind != "profile":
+            return False
+        code = operation.request[0]
+        last = {PROFILE_OP_LOAD: PROFILE_LOAD_RAM, PROFILE_OP_SAVE: PROFILE_SAVE_LAST,
+                PROFILE_OP_SET: PROFILE_SET_LAST}[code]
+        return cycle <= operation.serve + last
+
+    # -------------------------------------------------------------------------
+    # Switch, save and host profile operations
+    # -------------------------------------------------------------------------
+
+    def _switch_ready(self):
+        burst = self.switch_pending
+        if burst is None or burst.no_swap:
+            return False
+        prefetch = self.prefetch
+        if prefetch is None or prefetch.profile != burst.profile or not prefetch.complete(self.cycle):
+            return False
+        operation = self.operation
+        if operation is None:
+            return True
+        if operation.kind == "profile":
+            return False
+        # a drain runs from the cycle after the swap to the copy cycle
+        return operation.swap is None or operation.swap >= self.cycle
+
+    def _serve_switch(self):
+        """A swapping burst switch served in this cycle. It abandons an
+        operation that has not passed its swap."""
+        cycle = self.cycle
+        burst = self.switch_pending
+        events = 0
+        abandoned = self.operation
+        if abandoned is not None:
+            if abandoned.kind == "l_change":
+                events |= 1 << IRQ_CANCELLED
+            elif abandoned.kind == "load":
+                self.load_wanted = True
+        if self.pending["l_change"]:
+            self.pending["l_change"] = False
+            events |= 1 << IRQ_CANCELLED
+        self.pending["commit"] = False
+        if self.staging:
+            self.staging = False
+            self.staging_lost = True
+            events |= 1 << IRQ_STAGING_LOST
+
+        # save of the outgoing bank
+        outgoing = self.banks[self.active]
+        if self.save_on and outgoing.profile is not None:
+            self.save = {"first": cycle + 1, "last": cycle + SAVE_LAT, "profile": outgoing.profile,
+                         "bank": outgoing.copy(), "valid": self.acquired}
+
+        prefetch = self.prefetch
+        prefetch.taken = True
+        self.operation = Operation("switch", cycle, cycle, cycle + D_DRAIN + 1,
+                                   prefetch.bank.memory, prefetch.bank.entries.copy(),
+                                   prefetch.bank.mode, outgoing.mode, bank=prefetch.bank.copy(),
+                                   valid=prefetch.valid)
+        self.locked = True
+        self.last_serve = cycle
+        self._switch_served(burst)
+        return events
+
+    def _switch_served(self, burst):
+        burst.served = self.cycle
+        self.switch_pending = None
+        if self.queue is not None:
+            self.replay = (self.cycle + 1, self.queue)
+            self.queue = None
+        if burst.level is not None and burst.level_on:
+            self.fit_request = burst.level
+            self.pending["fit"] = True
+
+    def _may_serve(self, kind):
+        if kind != "profile":
+            return True
+        save = self.save
+        if save is not None and self.cycle <= save["last"]:
+            return False
+        prefetch = self.prefetch
+        return prefetch is None or prefetch.complete(self.cycle)
+
+    def _profile_end(self, operation):
+        code, index, mode, memory = operation.request
+        profile = self.profiles[index]
+        shadow = self.banks[1 - self.active]
+        if code == PROFILE_OP_LOAD:
+            loaded = operation.bank
+            shadow.mode, shadow.memory = loaded.mode, loaded.memory
+            shadow.profile, shadow.mean, shadow.dev = index, loaded.mean, loaded.dev
+            self.staging = True
+            self.pending["track"] = False
+            return
+        if code == PROFILE_OP_SAVE:
+            profile.table = shadow.entries.copy()
+            profile.mode, profile.memory = shadow.mode, shadow.memory
+            profile.mean, profile.dev = self.fields["level_mean"], self.fields["level_dev"]
+            profile.valid = True
+        else:
+            profile.mode, profile.memory = mode, memory
+            profile.mean, profile.dev = reset_reference(mode, memory)
+            profile.valid = False
+        prefetch = self.prefetch
+        if prefetch is not None and prefetch.profile == index and not prefetch.taken:
+            self.prefetch = Prefetch(index, self.cycle + 1)
+
+    def _burst_end_of_cycle(self):
+        cycle = self.cycle
+        events = 0
+        burst = self.switch_pending
+        if burst is not None and burst.no_swap:
+            self._switch_served(burst)
+        burst = self.flag_arrived
+        if burst is not None and (burst.profile is None or burst.served != cycle):
+            events |= 1 << IRQ_BURST_LATE
+            self.burst_counts.append("late_bursts")
+        for name in self.burst_counts:
+            self.monitor.add(name, 1)
+        self.burst_counts = []
+
+        # save
+        save = self.save
+        if save is not None and cycle == save["last"]:
+            profile = self.profiles[save["profile"]]
+            bank = save["bank"]
+            profile.table = bank.entries.copy()
+            profile.mode, profile.memory = bank.mode, bank.memory
+            profile.mean, profile.dev = bank.mean, bank.dev
+            profile.valid = save["valid"]
+            self.save = None
+
+        if cycle == self.burst_drop_due:
+            self.burst_drop_due = None
+            self.next_profile = None
+            self.queue = None
+            self.replay = None
+            self.prefetch = None
+            self.switch_pending = None
+        return events
+
+    # -------------------------------------------------------------------------
+    # Level measurement, training and tracking
+    # -------------------------------------------------------------------------
+
+    def _measure_word(self, samples, flagged, skipped):
+        """Level measurement over the first K clean words from a flag."""
+        if flagged:
+            self.measure = {"burst": self.current_burst, "count": self.level_words, "words": []}
+        measure = self.measure
+        if measure is None or skipped:
+            return
+        measure["words"].append(np.array(samples, dtype=np.int64))
+        if len(measure["words"]) == measure["count"]:
+            self.measure_due[self.cycle + LEVEL_DELAY] = (measure["burst"],
+                                                          level_measure(measure["words"]))
+            self.measure = None
+
+    def _measure_done(self, burst, level):
+        # a flag that arrived since drops the result
+        if burst is not self.arrived_burst:
+            return
+        burst.level = level
+        burst.level_on = bool(self.level_on)
+        if burst.profile is not None and burst.level_on and burst.served is not None:
+            self.fit_request = level
+            self.pending["fit"] = True
+
+    def _load_gated(self):
+        return bool(self.burst_enable) and self.banks[self.active].profile != self.trainer.profile
+
+    def _trainer_suspends(self):
+        return self.trainer.state != TRAIN_IDLE and not self._load_gated()
+
+
+# =============================================================================
 # Block model
 # =============================================================================
 
 
-class Model:
+class Model(BurstMode):
     """Cycle-driven model of eru_top. Feed one Cycle per step(), then call
     finish(). Released words are decoded in batches when the first of them
     reaches its output cycle, because the trainer, tracker and monitor need
@@ -1226,39 +1613,6 @@ class Model:
         self.stamps = {}
         self._reset_burst()
 
-    def _reset_burst(self):
-        self.burst_enable = 0
-        self.level_on = 0
-        self.save_on = 0
-        self.level_words = 16
-        self.profile_cmd = {"profile": 0, "l": L_MAX, "mode": MODE_NRZ}
-        self.profiles = [Profile() for _ in range(PROFILES)]
-        self.profile_request = None
-        self.profile_info_read = self.profiles[0].info()
-        self.profile_info_latch = self.profile_info_read
-        self.burst_fit = (GAIN_ONE, 0)
-        self.fit_request = None
-        self.fit_status_due = {}
-        self.load_wanted = False
-
-        self.current_burst = Burst()
-        self.arrived_burst = None
-        self.flag_due = {}
-        self.announce_due = {}
-        self.next_profile = None
-        self.next_value = 0
-        self.queue = None
-        self.replay = None
-        self.prefetch = None
-        self.switch_pending = None
-        self.switch_arrival = None
-        self.save = None
-        self.measure = None
-        self.measure_due = {}
-        self.burst_drop_due = None
-        self.burst_events = 0
-        self.burst_counts = []
-
     # -------------------------------------------------------------------------
     # Register reads
     # -------------------------------------------------------------------------
@@ -1280,22 +1634,6 @@ class Model:
         value |= int(self.switch_pending is not None) << STATUS_PEND_SWITCH
         value |= int(self.pending["fit"]) << STATUS_PEND_FIT
         value |= int(self._profile_pending()) << STATUS_PEND_PROFILE
-        return value
-
-    def _profile_pending(self):
-        return self.pending["profile"] or (self.operation is not None
-                                           and self.operation.kind == "profile")
-
-    def _burst_status(self):
-        active = self.banks[self.active].profile
-        value = 0 if active is None else active | 1 << BURST_STATUS_ACTIVE_HELD
-        prefetch = self.prefetch
-        if prefetch is not None:
-            value |= prefetch.profile << BURST_STATUS_PREFETCH | 1 << BURST_STATUS_PREFETCH_HELD
-            value |= int(prefetch.complete(self.cycle)) << BURST_STATUS_PREFETCH_DONE
-        value |= int(self.queue is not None) << BURST_STATUS_QUEUED
-        value |= int(self.next_profile is not None) << BURST_STATUS_ANNOUNCED
-        value |= self.next_value << BURST_STATUS_NEXT
         return value
 
     def _monitor_read(self, address):
@@ -1437,29 +1775,6 @@ class Model:
                 value = field.extract(data)
                 width = SIGNED_FIELDS.get(name)
                 self.fields[name] = value if width is None else signed(value, width)
-
-    def _apply_burst_ctrl(self, data):
-        enable = data >> BURST_CTRL_ENABLE & 1
-        if self.burst_enable and not enable:
-            self.burst_drop_due = self.cycle + 1
-        if enable and not self.burst_enable:
-            self.current_burst = Burst()
-        self.burst_enable = enable
-        self.level_on = data >> BURST_CTRL_LEVEL & 1
-        self.save_on = data >> BURST_CTRL_SAVE & 1
-        self.level_words = data >> BURST_CTRL_LEVEL_WORDS & 0x7F
-
-    def _apply_profile_cmd(self, data):
-        command = {"profile": data & 0x3F, "l": data >> PROFILE_CMD_L & 7,
-                   "mode": data >> PROFILE_CMD_MODE & 3}
-        self.profile_cmd = command
-        operation = data >> PROFILE_CMD_OP & 3
-        if operation:
-            if command["profile"] >= PROFILES:
-                raise ModelError(f"profile operation on profile {command['profile']}, "
-                                 f"beyond the {PROFILES} of the build")
-            self.pending["profile"] = True
-            self.profile_request = (operation, command["profile"], command["mode"], command["l"])
 
     def _apply_ctrl(self, data):
         self.track_enable = data >> CTRL_TRACK_ENABLE & 1
@@ -1629,116 +1944,6 @@ class Model:
         self.locked = True
         return events
 
-    def _serve_switch(self):
-        """A swapping burst switch served in this cycle. It abandons an
-        operation that has not passed its swap."""
-        cycle = self.cycle
-        burst = self.switch_pending
-        events = 0
-        abandoned = self.operation
-        if abandoned is not None:
-            if abandoned.kind == "l_change":
-                events |= 1 << IRQ_CANCELLED
-            elif abandoned.kind == "load":
-                self.load_wanted = True
-        if self.pending["l_change"]:
-            self.pending["l_change"] = False
-            events |= 1 << IRQ_CANCELLED
-        self.pending["commit"] = False
-        if self.staging:
-            self.staging = False
-            self.staging_lost = True
-            events |= 1 << IRQ_STAGING_LOST
-
-        # save of the outgoing bank
-        outgoing = self.banks[self.active]
-        if self.save_on and outgoing.profile is not None:
-            self.save = {"first": cycle + 1, "last": cycle + SAVE_LAT, "profile": outgoing.profile,
-                         "bank": outgoing.copy(), "valid": self.acquired}
-
-        prefetch = self.prefetch
-        prefetch.taken = True
-        self.operation = Operation("switch", cycle, cycle, cycle + D_DRAIN + 1,
-                                   prefetch.bank.memory, prefetch.bank.entries.copy(),
-                                   prefetch.bank.mode, outgoing.mode, bank=prefetch.bank.copy(),
-                                   valid=prefetch.valid)
-        self.locked = True
-        self.last_serve = cycle
-        self._switch_served(burst)
-        return events
-
-    def _switch_served(self, burst):
-        burst.served = self.cycle
-        self.switch_pending = None
-        if self.queue is not None:
-            self.replay = (self.cycle + 1, self.queue)
-            self.queue = None
-        if burst.level is not None and burst.level_on:
-            self.fit_request = burst.level
-            self.pending["fit"] = True
-
-    def _switch_ready(self):
-        burst = self.switch_pending
-        if burst is None or burst.no_swap:
-            return False
-        prefetch = self.prefetch
-        if prefetch is None or prefetch.profile != burst.profile or not prefetch.complete(self.cycle):
-            return False
-        operation = self.operation
-        if operation is None:
-            return True
-        if operation.kind == "profile":
-            return False
-        # a drain runs from the cycle after the swap to the copy cycle
-        return operation.swap is None or operation.swap >= self.cycle
-
-    def _ram_busy(self):
-        """The RAM port is held by a save or a host profile operation."""
-        cycle = self.cycle
-        save = self.save
-        if save is not None and save["first"] <= cycle <= save["last"]:
-            return True
-        operation = self.operation
-        if operation is None or operation.kind != "profile":
-            return False
-        code = operation.request[0]
-        last = {PROFILE_OP_LOAD: PROFILE_LOAD_RAM, PROFILE_OP_SAVE: PROFILE_SAVE_LAST,
-                PROFILE_OP_SET: PROFILE_SET_LAST}[code]
-        return cycle <= operation.serve + last
-
-    def _may_serve(self, kind):
-        if kind != "profile":
-            return True
-        save = self.save
-        if save is not None and self.cycle <= save["last"]:
-            return False
-        prefetch = self.prefetch
-        return prefetch is None or prefetch.complete(self.cycle)
-
-    def _profile_end(self, operation):
-        code, index, mode, memory = operation.request
-        profile = self.profiles[index]
-        shadow = self.banks[1 - self.active]
-        if code == PROFILE_OP_LOAD:
-            loaded = operation.bank
-            shadow.mode, shadow.memory = loaded.mode, loaded.memory
-            shadow.profile, shadow.mean, shadow.dev = index, loaded.mean, loaded.dev
-            self.staging = True
-            self.pending["track"] = False
-            return
-        if code == PROFILE_OP_SAVE:
-            profile.table = shadow.entries.copy()
-            profile.mode, profile.memory = shadow.mode, shadow.memory
-            profile.mean, profile.dev = self.fields["level_mean"], self.fields["level_dev"]
-            profile.valid = True
-        else:
-            profile.mode, profile.memory = mode, memory
-            profile.mean, profile.dev = reset_reference(mode, memory)
-            profile.valid = False
-        prefetch = self.prefetch
-        if prefetch is not None and prefetch.profile == index and not prefetch.taken:
-            self.prefetch = Prefetch(index, self.cycle + 1)
-
     def target_mode(self):
         """Active mode, or the incoming mode from s+1 of a mode change to
         its swap."""
@@ -1826,148 +2031,6 @@ class Model:
                 self.trainer.done = True
                 if self.retrain_kept:
                     self._restart_trainer()
-        return events
-
-    # -------------------------------------------------------------------------
-    # Burst mode
-    # -------------------------------------------------------------------------
-
-    def _profile_info(self):
-        index = self.profile_cmd["profile"]
-        return self.profiles[index].info() if index < PROFILES else 0
-
-    def _measure_word(self, samples, flagged, skipped):
-        """Level measurement over the first K clean words from a flag."""
-        if flagged:
-            self.measure = {"burst": self.current_burst, "count": self.level_words, "words": []}
-        measure = self.measure
-        if measure is None or skipped:
-            return
-        measure["words"].append(np.array(samples, dtype=np.int64))
-        if len(measure["words"]) == measure["count"]:
-            self.measure_due[self.cycle + LEVEL_DELAY] = (measure["burst"],
-                                                          level_measure(measure["words"]))
-            self.measure = None
-
-    def _measure_done(self, burst, level):
-        # a flag that arrived since drops the result
-        if burst is not self.arrived_burst:
-            return
-        burst.level = level
-        burst.level_on = bool(self.level_on)
-        if burst.profile is not None and burst.level_on and burst.served is not None:
-            self.fit_request = level
-            self.pending["fit"] = True
-
-    def _start_prefetch(self, profile):
-        self.prefetch = Prefetch(profile, self.cycle)
-
-    def _announce(self, profile, replay=False):
-        if not replay:
-            self.next_profile = profile
-            self.next_value = profile
-        if self.switch_pending is not None:
-            self.queue = profile
-        else:
-            self._start_prefetch(profile)
-
-    def _flag_arrival(self, burst):
-        cycle = self.cycle
-        burst.arrived = True
-        self.arrived_burst = burst
-        self.flag_arrived = burst
-        burst.profile = self.next_profile
-        self.next_profile = None
-        self.burst_counts.append("bursts")
-
-        # a flag drops a pending fit and ends a served one before its swap
-        self.pending["fit"] = False
-        self.fit_request = None
-        operation = self.operation
-        if operation is not None and operation.kind == "fit" and cycle <= operation.swap:
-            self.operation = Operation("abort", operation.serve, None, cycle + 1, operation.memory)
-
-        if self.switch_pending is not None:
-            self.switch_pending = None
-            if self.queue is not None:
-                self._start_prefetch(self.queue)
-                self.queue = None
-        if burst.profile is None:
-            return
-        self.switch_pending = burst
-        burst.no_swap = burst.profile == self.banks[self.active].profile
-
-    def _burst_start_of_cycle(self):
-        """Arrivals and RAM port of this cycle, before any serve."""
-        cycle = self.cycle
-        self.profile_info_read = self.profile_info_latch
-        self.profile_info_latch = self._profile_info()
-        self.flag_arrived = None
-
-        # flag first, then the announcement of the same cycle
-        burst = self.flag_due.pop(cycle, None)
-        if burst is not None and self.burst_enable:
-            self._flag_arrival(burst)
-        if self.replay is not None and self.replay[0] == cycle:
-            self._announce(self.replay[1], replay=True)
-            self.replay = None
-        profile = self.announce_due.pop(cycle, None)
-        if profile is not None and self.burst_enable:
-            self._announce(profile)
-        result = self.measure_due.pop(cycle, None)
-        if result is not None:
-            self._measure_done(*result)
-
-        # prefetch start
-        prefetch = self.prefetch
-        if prefetch is not None and prefetch.start is None and not self._ram_busy():
-            stored = self.profiles[prefetch.profile]
-            prefetch.start = cycle
-            prefetch.bank = stored.read()
-            prefetch.bank.profile = prefetch.profile
-            prefetch.valid = stored.valid
-
-        # the trainer presents its load only while its run profile is active
-        self.pending["load"] = self.load_wanted and not self._load_gated()
-
-    def _load_gated(self):
-        return bool(self.burst_enable) and self.banks[self.active].profile != self.trainer.profile
-
-    def _trainer_suspends(self):
-        return self.trainer.state != TRAIN_IDLE and not self._load_gated()
-
-    def _burst_end_of_cycle(self):
-        cycle = self.cycle
-        events = 0
-        burst = self.switch_pending
-        if burst is not None and burst.no_swap:
-            self._switch_served(burst)
-        burst = self.flag_arrived
-        if burst is not None and (burst.profile is None or burst.served != cycle):
-            events |= 1 << IRQ_BURST_LATE
-            self.burst_counts.append("late_bursts")
-        for name in self.burst_counts:
-            self.monitor.add(name, 1)
-        self.burst_counts = []
-
-        # save
-        save = self.save
-        if save is not None and cycle == save["last"]:
-            profile = self.profiles[save["profile"]]
-            bank = save["bank"]
-            profile.table = bank.entries.copy()
-            profile.mode, profile.memory = bank.mode, bank.memory
-            profile.mean, profile.dev = bank.mean, bank.dev
-            profile.valid = save["valid"]
-            self.save = None
-
-        if cycle == self.burst_drop_due:
-            self.burst_drop_due = None
-            self.next_profile = None
-            self.queue = None
-            self.replay = None
-            self.prefetch = None
-            self.switch_pending = None
         return events
 
     # -------------------------------------------------------------------------
