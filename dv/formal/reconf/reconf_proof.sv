@@ -54,6 +54,7 @@ module reconf_proof
 
   logic                    dec_valid;
   logic                    dec_squelch;
+  logic                    dec_burst;
   epoch_t                  dec_epoch;
   logic   [   SYMBOLS-1:0] dec_data;
   logic                    pready;
@@ -62,27 +63,31 @@ module reconf_proof
   logic                    irq;
 
   eru_top u_top (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_test_en    (i_test_en),
-      .i_adc_valid  (i_adc_valid),
-      .i_adc_los    (i_adc_los),
-      .i_adc_data   (i_adc_data),
-      .o_dec_valid  (dec_valid),
-      .o_dec_squelch(dec_squelch),
-      .o_dec_epoch  (dec_epoch),
-      .o_dec_data   (dec_data),
-      .i_psel       (i_psel),
-      .i_penable    (i_penable),
-      .i_pwrite     (i_pwrite),
-      .i_paddr      (i_paddr),
-      .i_pwdata     (i_pwdata),
-      .i_pstrb      (i_pstrb),
-      .i_pprot      (i_pprot),
-      .o_pready     (pready),
-      .o_prdata     (prdata),
-      .o_pslverr    (pslverr),
-      .o_irq        (irq)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_test_en           (i_test_en),
+      .i_adc_valid         (i_adc_valid),
+      .i_adc_los           (i_adc_los),
+      .i_adc_burst         (1'b0),
+      .i_adc_data          (i_adc_data),
+      .i_burst_next_valid  (1'b0),
+      .i_burst_next_profile('0),
+      .o_dec_valid         (dec_valid),
+      .o_dec_squelch       (dec_squelch),
+      .o_dec_burst         (dec_burst),
+      .o_dec_epoch         (dec_epoch),
+      .o_dec_data          (dec_data),
+      .i_psel              (i_psel),
+      .i_penable           (i_penable),
+      .i_pwrite            (i_pwrite),
+      .i_paddr             (i_paddr),
+      .i_pwdata            (i_pwdata),
+      .i_pstrb             (i_pstrb),
+      .i_pprot             (i_pprot),
+      .o_pready            (pready),
+      .o_prdata            (prdata),
+      .o_pslverr           (pslverr),
+      .o_irq               (irq)
   );
 
   // Nets of the top read by the properties
@@ -304,7 +309,7 @@ module reconf_proof
       end
       if (!status.busy) a_target_idle : assert (u_top.target_mode == u_top.table_info.active_mode);
       if (mode_operation) begin
-        if (age_r == AGE_W'(1)) a_mode_commit_cancelled : assert (!status.pend_commit);
+        if (age_r == AGE_W'(1)) a_mode_commit_cancelled : assert (!status.pend_commit || host_req.commit);
         if (age_r <= swap_age) a_mode_target : assert (u_top.target_mode == mode_target_r);
         if (age_r == swap_age)
           a_mode_swap : assert (table_ctrl.swap && table_ctrl.mode == mode_target_r);
@@ -357,7 +362,9 @@ module reconf_proof
     end
   end
 
-  // PEND_LOAD reads 1 while the load request waits and falls with the serve.
+  // A pending bit reads 1 from the cycle its request reaches the sequencer
+  // to its serve cycle, both included. PEND_LOAD follows the live request,
+  // so it reads 0 from the cycle after a RETRAIN withdraws it.
   logic load_waiting_r;
 
   always_ff @(posedge i_clk) load_waiting_r <= i_rst_n && load_request && !load_grant;
@@ -365,7 +372,15 @@ module reconf_proof
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       a_grant_on_request : assert (!load_grant || load_request);
-      a_pend_load : assert (status.pend_load == load_waiting_r);
+      a_pend_load : assert (status.pend_load == load_request);
+      if (load_waiting_r && !load_request) a_pend_load_withdrawn : assert (!status.pend_load);
+      if (host_req.commit) a_pend_commit_arrival : assert (status.pend_commit);
+      if (host_req.l_change) a_pend_l_change_arrival : assert (status.pend_l_change);
+      if (track_request && !status.staging) a_pend_track_arrival : assert (status.pend_track);
+      if (served[0]) a_pend_l_change_served : assert (status.pend_l_change);
+      if (served[1]) a_pend_commit_served : assert (status.pend_commit);
+      if (served[2]) a_pend_load_served : assert (status.pend_load);
+      if (served[3]) a_pend_track_served : assert (status.pend_track);
     end
   end
 

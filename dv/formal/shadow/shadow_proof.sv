@@ -35,6 +35,7 @@ module shadow_proof
 
   logic                    dec_valid;
   logic                    dec_squelch;
+  logic                    dec_burst;
   epoch_t                  dec_epoch;
   logic   [   SYMBOLS-1:0] dec_data;
   logic                    pready;
@@ -43,27 +44,31 @@ module shadow_proof
   logic                    irq;
 
   eru_top u_top (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_test_en    (i_test_en),
-      .i_adc_valid  (i_adc_valid),
-      .i_adc_los    (i_adc_los),
-      .i_adc_data   (i_adc_data),
-      .o_dec_valid  (dec_valid),
-      .o_dec_squelch(dec_squelch),
-      .o_dec_epoch  (dec_epoch),
-      .o_dec_data   (dec_data),
-      .i_psel       (i_psel),
-      .i_penable    (i_penable),
-      .i_pwrite     (i_pwrite),
-      .i_paddr      (i_paddr),
-      .i_pwdata     (i_pwdata),
-      .i_pstrb      (i_pstrb),
-      .i_pprot      (i_pprot),
-      .o_pready     (pready),
-      .o_prdata     (prdata),
-      .o_pslverr    (pslverr),
-      .o_irq        (irq)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_test_en           (i_test_en),
+      .i_adc_valid         (i_adc_valid),
+      .i_adc_los           (i_adc_los),
+      .i_adc_burst         (1'b0),
+      .i_adc_data          (i_adc_data),
+      .i_burst_next_valid  (1'b0),
+      .i_burst_next_profile('0),
+      .o_dec_valid         (dec_valid),
+      .o_dec_squelch       (dec_squelch),
+      .o_dec_burst         (dec_burst),
+      .o_dec_epoch         (dec_epoch),
+      .o_dec_data          (dec_data),
+      .i_psel              (i_psel),
+      .i_penable           (i_penable),
+      .i_pwrite            (i_pwrite),
+      .i_paddr             (i_paddr),
+      .i_pwdata            (i_pwdata),
+      .i_pstrb             (i_pstrb),
+      .i_pprot             (i_pprot),
+      .o_pready            (pready),
+      .o_prdata            (prdata),
+      .o_pslverr           (pslverr),
+      .o_irq               (irq)
   );
 
   // Nets of the top read by the properties
@@ -282,7 +287,9 @@ module shadow_proof
         a_staging_no_track : assert (!status.pend_track && !u_top.u_reconf.serve_track);
       if (host_writes_r) a_host_write_stages : assert (status.staging && !status.pend_track);
       if (staged_loss_r) begin
-        a_staging_lost : assert (status.staging_lost && !status.staging && !status.pend_commit);
+        a_staging_lost :
+        assert (status.staging_lost && !status.staging
+            && (!status.pend_commit || u_top.host_req.commit));
       end
     end
   end

@@ -31,6 +31,7 @@ module tb_reconf;
   localparam logic [31:0] BIT_L_CHANGE = 32'h0000_0200;
   localparam logic [31:0] BIT_STAGING_CLEAR = 32'h0000_1000;
   localparam logic [31:0] BIT_CONFIG_PAM4 = 32'h0100_0000;
+  localparam logic [31:0] IRQ_ALL = 32'((1 << IRQ_W) - 1);
 
   // Modes as the registers code them, and the PAM4 memory range
   localparam int NRZ = 0;
@@ -801,6 +802,9 @@ module tb_reconf;
     clear_logs();
     write_reg(ADDR_CTRL, BIT_COMMIT);
     serve = last_access + 1;
+    check(status.pend_commit && !status.busy, "PEND_COMMIT low in the serve cycle of its arrival");
+    @(negedge clk);
+    check(!status.pend_commit && status.busy, "PEND_COMMIT high after its serve");
     wait_idle();
     check_counts(1);
     check_operation(0, KIND_COMMIT, serve, (exp_epoch + 1) % 16, exp_l);
@@ -816,6 +820,10 @@ module tb_reconf;
     clear_logs();
     write_reg(ADDR_CTRL, BIT_L_CHANGE);
     serve = last_access + 1;
+    check(status.pend_l_change && !status.busy,
+          "PEND_L_CHANGE low in the serve cycle of its arrival");
+    @(negedge clk);
+    check(!status.pend_l_change && status.busy, "PEND_L_CHANGE high after its serve");
     wait_idle();
     check_counts(1);
     check_operation(0, KIND_L_CHANGE, serve, (exp_epoch + 1) % 16, l_to);
@@ -922,7 +930,7 @@ module tb_reconf;
     check(!exp_staging, "load_idle needs staging off");
     prepare_load();
     clear_logs();
-    request = cycle + 2;
+    request = cycle + 3;
     load_raise[request] = 1'b1;
     offers = '{
         request - 1,
@@ -934,11 +942,16 @@ module tb_reconf;
     };
     foreach (offers[i]) track_offer[offers[i]] = random_offer();
     transfer(1'b0, ADDR_STATUS, '0, 4'h0);
-    check(last_access == request - 1, "STATUS read before the load misplaced");
+    check(last_access == request - 2, "STATUS read before the load misplaced");
     check(last_rdata[15] == exp_acquired && !last_rdata[8] && !last_rdata[11],
           "ACQUIRED, BUSY or PEND_LOAD wrong before the load");
+
+    // served in its arrival cycle, so PEND_LOAD reads 1 there and BUSY 0
     transfer(1'b0, ADDR_STATUS, '0, 4'h0);
-    check(last_access == request + 1, "STATUS read after the load serve misplaced");
+    check(last_access == request, "STATUS read in the load serve cycle misplaced");
+    check(!last_rdata[8] && last_rdata[11], "BUSY or PEND_LOAD wrong in the load serve cycle");
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == request + 2, "STATUS read after the load serve misplaced");
     check(last_rdata[8] && last_rdata[15] == exp_acquired && !last_rdata[11],
           "BUSY, ACQUIRED or PEND_LOAD wrong after the load serve");
     check(last_rdata[3:0] == 4'(exp_epoch), "epoch changed before the load swap");
@@ -971,6 +984,11 @@ module tb_reconf;
     clear_logs();
     request = cycle + 1;
     track_pulse[request] = 1'b1;
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == request && !last_rdata[8] && last_rdata[12],
+          "BUSY or PEND_TRACK wrong in the serve cycle of the tracker request");
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_rdata[8] && !last_rdata[12], "BUSY or PEND_TRACK wrong after the tracker serve");
     wait_idle();
     check_counts(1);
     check_operation(0, KIND_TRACK, request, (exp_epoch + 1) % 16, exp_l);
@@ -1072,7 +1090,7 @@ module tb_reconf;
       data = $urandom & ~32'hFFFF | 32'($urandom_range(65535, 1));
       rw_check(ADDR_MON_CTRL, data, 32'hFFFF);
       check(cfg.mon_window == data[15:0], "MON_CTRL field");
-      rw_check(ADDR_IRQ_ENABLE, $urandom, 32'h1FF);
+      rw_check(ADDR_IRQ_ENABLE, $urandom, IRQ_ALL);
     end
 
     // range limits
@@ -1168,7 +1186,7 @@ module tb_reconf;
     expect_refused(1'b1, ADDR_L_NEXT, 32'(L_MIN), 4'h0);
     expect_reg(ADDR_L_NEXT, 32'(L_MAX));
     expect_refused(1'b1, ADDR_SHADOW_TABLE, 32'h0055_0055, 4'hE);
-    expect_refused(1'b1, ADDR_IRQ_ENABLE, 32'h1FF, 4'hB);
+    expect_refused(1'b1, ADDR_IRQ_ENABLE, IRQ_ALL, 4'hB);
     expect_reg(ADDR_IRQ_ENABLE, 32'h0);
     expect_refused(1'b1, ADDR_CTRL, BIT_COMMIT | 32'h1, 4'h3);
     expect_reg(ADDR_CTRL, 32'h0);
@@ -1229,7 +1247,7 @@ module tb_reconf;
     logic [31:0] value;
 
     // event, status and level
-    write_reg(ADDR_IRQ_ENABLE, 32'h1FF);
+    write_reg(ADDR_IRQ_ENABLE, IRQ_ALL);
     check(!irq, "interrupt with no event");
     tb_events = irq_t'(1 << IRQ_LOS);
     check(!irq, "interrupt in the event cycle");
@@ -1254,7 +1272,7 @@ module tb_reconf;
     expect_reg(ADDR_IRQ_STATUS, 32'h0);
 
     // an event in the cycle of its clearing write keeps the bit set
-    write_reg(ADDR_IRQ_ENABLE, 32'h1FF);
+    write_reg(ADDR_IRQ_ENABLE, IRQ_ALL);
     tb_events = irq_t'(1 << IRQ_MON_LOCK_LOSS);
     @(negedge clk);
     tb_events = '0;
@@ -1273,7 +1291,7 @@ module tb_reconf;
     // every event bit
     /*verilator unroll_disable*/
     for (int b = 0; b < IRQ_W; b++) begin
-      write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+      write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
       write_reg(ADDR_IRQ_ENABLE, 32'(1 << b));
       tb_events = irq_t'(1 << b);
       @(negedge clk);
@@ -1282,7 +1300,7 @@ module tb_reconf;
       read_reg(ADDR_IRQ_STATUS, value);
       check(value == 32'(1 << b), $sformatf("event %0d reads 0x%03h", b, value));
     end
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
     write_reg(ADDR_IRQ_ENABLE, 32'h0);
 
     // link status bits
@@ -1300,7 +1318,7 @@ module tb_reconf;
     int          epoch;
 
     // commit of the reset table, with BUSY and the done bit read at the edges
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
     write_reg(ADDR_IRQ_ENABLE, 32'(1 << IRQ_COMMIT_DONE));
     clear_logs();
     write_reg(ADDR_CTRL, BIT_COMMIT);
@@ -1323,7 +1341,7 @@ module tb_reconf;
     check_operation(0, KIND_COMMIT, serve, (exp_epoch + 1) % 16, exp_l);
     model_commit();
     check_tables();
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
     write_reg(ADDR_IRQ_ENABLE, 32'h0);
 
     // shadow write that waits for the unlock
@@ -1491,7 +1509,7 @@ module tb_reconf;
     write_shadow(4, random_entry());
     write_reg(ADDR_L_NEXT, 32'(exp_l));
     form_l_change(exp_l, expected);
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
     clear_logs();
     write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
     serve = last_access + 1;
@@ -1682,13 +1700,13 @@ module tb_reconf;
     logic        [31:0] data;
 
     // idle load and its done event
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
     load_idle();
     expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_TRAIN_DONE));
 
     // a request in the access cycle of the first staging write is served in
     // the next cycle and discards the staging
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
     prepare_load();
     clear_logs();
     request = cycle + 1;
@@ -1779,8 +1797,11 @@ module tb_reconf;
     model_commit();
     @(negedge clk);
     expect_reg(ADDR_STATUS, status_word() | 32'(1 << 11 | 1 << 8));
-    wait_until_end_of(request + 6);
+    wait_until_end_of(request + 2);
+    expect_reg(ADDR_STATUS, status_word() | 32'(1 << 11 | 1 << 8));
+    check(last_access == request + 4, "STATUS read before the withdrawal misplaced");
     expect_reg(ADDR_STATUS, status_word() | 32'(1 << 8));
+    check(last_access == request + 6, "STATUS read in the withdrawal cycle misplaced");
     wait_idle();
     check_counts(1);
     check(grant_cycles.size() == 0, "withdrawn load request granted");
@@ -1825,11 +1846,11 @@ module tb_reconf;
     int          epoch;
 
     // idle request and its done event
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
     track_idle();
     check_tables();
     expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_TRACK_COMMIT));
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
 
     // requests merge while pending, and one in the serve cycle stays pending
     clear_logs();
@@ -2166,7 +2187,7 @@ module tb_reconf;
 
     // host staging is lost to a mode change, which raises STAGING_LOST and
     // its interrupt at the end of the serve cycle
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
     write_shadow(2, random_entry());
     write_shadow(PATTERNS - 1, random_entry());
     expect_status();
@@ -2190,7 +2211,7 @@ module tb_reconf;
     check_tables();
     write_reg(ADDR_CTRL, BIT_STAGING_CLEAR);
     exp_staging_lost = 1'b0;
-    write_reg(ADDR_IRQ_STATUS, 32'h1FF);
+    write_reg(ADDR_IRQ_STATUS, IRQ_ALL);
     if (exp_mode != NRZ) mode_change_idle(NRZ, L_MAX);
     else if (exp_l != L_MAX) l_change_idle(L_MAX);
     check_tables();
@@ -2199,7 +2220,7 @@ module tb_reconf;
   task automatic test_reset_in_operation();
     int unsigned request;
     write_reg(ADDR_L_NEXT, 32'(L_MIN));
-    write_reg(ADDR_IRQ_ENABLE, 32'h1FF);
+    write_reg(ADDR_IRQ_ENABLE, IRQ_ALL);
     tb_events = irq_t'(1 << IRQ_LOS);
     @(negedge clk);
     tb_events = '0;
