@@ -470,6 +470,146 @@ def simulate(n_symbols, config, seed):
 
 
 # =============================================================================
+# Burst source
+# =============================================================================
+
+WORD_SYMBOLS           = 128
+DARK_POWER             = 0.0      # optical power of the guard, no light
+
+
+@dataclasses.dataclass
+class Transmitter:
+    """One upstream transmitter as the receiver sees it. Gain scales the
+    signal about its own mean after the nominal AGC, and offset moves it, in
+    ADC codes. memory is the L of its profile, in the mode's own symbols."""
+
+    length_km: float = 0.0
+    mode: str = "nrz"
+    memory: int = 5
+    gain_db: float = 0.0
+    offset: float = 0.0
+    snr_db: float | None = None
+
+
+@dataclasses.dataclass
+class BurstStream:
+    """Words of a burst sequence under continuous input, word 0 first."""
+
+    codes: np.ndarray          # (words, 2 symbols) ADC codes
+    los: np.ndarray            # (words,) LOS flag
+    burst: np.ndarray          # (words,) burst flag, the first word of a burst
+    transmitter: np.ndarray    # (words,) transmitter index, -1 in the guard
+    bits: np.ndarray           # (words, symbols) transmitted bits, 0 in the guard
+    preamble: np.ndarray       # (words,) word of a preamble
+    starts: list               # first word of each burst
+    sources: list              # transmitter of each burst
+
+    def announcements(self, lead):
+        """(word index, transmitter) of each burst's announcement, lead words
+        before its flagged word but never before the word after the previous
+        flagged word, where it would name the previous burst. With one word
+        a cycle the index is the cycle offset from word 0, and may be
+        negative."""
+        result = []
+        previous = None
+        for start, source in zip(self.starts, self.sources):
+            index = start - lead if previous is None else max(start - lead, previous + 1)
+            result.append((index, source))
+            previous = start
+        return result
+
+
+def burst_samples(n_symbols, transmitter, seed):
+    """Bits, ADC codes and the receiver transform of one burst. The nominal
+    AGC takes the burst to a mean absolute deviation of 32 codes about
+    mid-scale, then the transmitter's residual gain and offset apply."""
+    config = ChannelConfig(length_km=transmitter.length_km, snr_db=transmitter.snr_db,
+                           mode=transmitter.mode)
+    bits, analog = simulate_analog(n_symbols, config, seed)
+    centre = analog.mean()
+    scale = AGC_MEAN_ABS_DEVIATION / np.abs(analog - centre).mean()
+    gain = 10.0 ** (transmitter.gain_db / 20.0)
+    value = ADC_MID + gain * scale * (analog - centre) + transmitter.offset
+    codes = np.clip(np.floor(value + 0.5), 0, ADC_MAX).astype(np.uint8)
+    noise = 0.0 if transmitter.snr_db is None else scale * noise_sigma(transmitter.snr_db)
+    return bits, codes, (centre, scale, noise)
+
+
+def guard_samples(n_samples, transform, rng):
+    """Codes of a dark receiver: zero power through the last burst's
+    transform plus its noise."""
+    centre, scale, noise = transform
+    level = ADC_MID + scale * (DARK_POWER - centre)
+    value = level + noise * rng.standard_normal(n_samples)
+    return np.clip(np.floor(value + 0.5), 0, ADC_MAX).astype(np.uint8)
+
+
+def burst_stream(transmitters, schedule, guard_words=4, preamble_words=4, seed=1,
+                 word_symbols=WORD_SYMBOLS, lead_guard=True):
+    """A burst sequence: schedule is a list of (transmitter index, burst
+    length in words). Every burst is PRBS31 from its own seeded state, and
+    its first preamble_words words are flagged as preamble. guard_words (an
+    int or one per burst) dark words flagged LOS precede each burst when
+    lead_guard is set, and always follow the last one."""
+    words_per_burst = [length for _, length in schedule]
+    if min(words_per_burst, default=1) < 1:
+        raise ValueError("a burst needs at least one word")
+    guards = list(guard_words) if np.ndim(guard_words) else [guard_words] * len(schedule)
+    if len(guards) != len(schedule):
+        raise ValueError("one guard length per burst")
+    seeds = np.random.SeedSequence(seed).spawn(len(schedule) + 1)
+    guard_rng = np.random.default_rng(seeds[-1])
+    samples = 2 * word_symbols
+
+    code_parts, bit_parts, los, flag, source, preamble = [], [], [], [], [], []
+    starts, sources = [], []
+    records = []
+    for index, (which, length) in enumerate(schedule):
+        burst_seed = int(seeds[index].generate_state(1)[0])
+        records.append((which, length) + burst_samples(length * word_symbols,
+                                                       transmitters[which], burst_seed))
+
+    # the first guard takes the first burst's receiver setting
+    position = 0
+    transform = records[0][4] if records else None
+    for index, (which, length, bits, codes, burst_transform) in enumerate(records):
+        guard = guards[index] if (lead_guard or index) else 0
+        if guard:
+            code_parts.append(guard_samples(guard * samples, transform, guard_rng))
+            bit_parts.append(np.zeros(guard * word_symbols, dtype=np.uint8))
+            los += [True] * guard
+            flag += [False] * guard
+            source += [-1] * guard
+            preamble += [False] * guard
+            position += guard
+        starts.append(position)
+        sources.append(which)
+        code_parts.append(codes)
+        bit_parts.append(bits)
+        los += [False] * length
+        flag += [True] + [False] * (length - 1)
+        source += [which] * length
+        preamble += [k < preamble_words for k in range(length)]
+        position += length
+        transform = burst_transform
+    if records:
+        tail = guards[-1]
+        code_parts.append(guard_samples(tail * samples, transform, guard_rng))
+        bit_parts.append(np.zeros(tail * word_symbols, dtype=np.uint8))
+        los += [True] * tail
+        flag += [False] * tail
+        source += [-1] * tail
+        preamble += [False] * tail
+
+    codes = np.concatenate(code_parts) if code_parts else np.zeros(0, dtype=np.uint8)
+    bits = np.concatenate(bit_parts) if bit_parts else np.zeros(0, dtype=np.uint8)
+    return BurstStream(codes.reshape(-1, samples), np.array(los, dtype=bool),
+                       np.array(flag, dtype=bool), np.array(source, dtype=np.int64),
+                       bits.reshape(-1, word_symbols), np.array(preamble, dtype=bool),
+                       starts, sources)
+
+
+# =============================================================================
 # Sample files
 # =============================================================================
 
