@@ -1217,7 +1217,6 @@ class BurstMode:
         self.profile_info_latch = self.profile_info_read
         self.burst_fit = (GAIN_ONE, 0)
         self.fit_request = None
-        self.fit_status_due = {}
         self.load_wanted = False
 
         self.current_burst = Burst()
@@ -1230,12 +1229,10 @@ class BurstMode:
         self.replay = None
         self.prefetch = None
         self.switch_pending = None
-        self.switch_arrival = None
         self.save = None
         self.measure = None
         self.measure_due = {}
         self.burst_drop_due = None
-        self.burst_events = 0
         self.burst_counts = []
 
     def _profile_pending(self):

@@ -137,9 +137,10 @@ def test_same_seed_same_stream():
 
 
 def test_stream_drives_the_model_with_every_switch_in_time():
-    # bursts BURST_SPACING words apart, the later ones announced in the word
-    # after the previous flagged word
-    length = m.BURST_SPACING
+    # bursts at least BURST_SPACING words apart, and past the drain of the
+    # switch before, the later ones announced in the word after the previous
+    # flagged word
+    length = max(m.BURST_SPACING, m.COMMIT_BOUND)
     stream = channel.burst_stream(TRANSMITTERS, [(0, length), (1, length), (2, length)],
                                   guard_words=4, seed=7, word_symbols=m.SYMBOLS)
     enable = 1 << m.CTRL_ENABLE

@@ -211,7 +211,7 @@ def test_burst_register_reset_values_and_refusals():
     values = [transfer.read_data for transfer in reads]
     assert values[0] >> m.CONFIG_PROFILES == m.PROFILES
     assert values[1] == 16 << 8
-    assert values[2:] == [0, 256, 5 << 8, profile_info(0, 0, m.L_MAX, 0, m.RESET_DEV),
+    assert values[2:] == [0, 256, m.L_MAX << 8, profile_info(0, 0, m.L_MAX, 0, m.RESET_DEV),
                           96 << 16, 0, 0]
     assert refused.error and not accepted.error and not written.error is False
     assert readback.read_data == 4 | 64 << 8
@@ -254,8 +254,8 @@ def test_switch_exact_cycle_under_continuous_input():
     assert [d.epoch(c) for c in (arrival, arrival + 1)] == [0, 1]
     assert d.burst_status(arrival) & 0x7F == 0
     assert d.burst_status(arrival + 1) & 0x7F == 3 | 1 << m.BURST_STATUS_ACTIVE_HELD
-    assert d.status(arrival + 1) & BUSY and d.status(arrival + 41) & BUSY
-    assert not d.status(arrival + 42) & BUSY
+    assert d.status(arrival + 1) & BUSY and d.status(arrival + m.D_DRAIN + 1) & BUSY
+    assert not d.status(arrival + m.COMMIT_BOUND) & BUSY
 
     # an invalid profile leaves ACQUIRED clear, so the burst is squelched by
     # the acquire cause only, and words before the first flag have no profile
@@ -296,6 +296,7 @@ def test_same_profile_served_without_swap():
     d.announce(3)
     d.idle(m.BURST_LEAD)
     first = d.stream(10, flat(20), flags=(0,))
+    d.idle(m.COMMIT_BOUND)
     d.announce(3)
     d.idle(m.BURST_LEAD)
     second = d.stream(10, flat(20), flags=(0,))
@@ -310,7 +311,7 @@ def test_same_profile_served_without_swap():
 
 
 def test_late_prefetch_squelches_until_the_switch():
-    lead = 20
+    lead = m.PREFETCH_LAT // 2
     d, announce, flag, words = switched(lead=lead, before=0, after=30)
     arrival = flag + m.FLAG_ARRIVAL
     served = announce + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
@@ -372,7 +373,7 @@ def test_announcement_in_the_flag_cycle_is_for_the_next_burst():
 def test_later_flag_replaces_a_pending_switch():
     d = started()
     announce = d.announce(1)
-    d.idle(10)
+    d.idle(m.PREFETCH_LAT // 4)
     flag = d.stream(3, flat(20), flags=(0,))
     d.announce(2)
     d.stream(3, flat(20), flags=())
@@ -392,7 +393,7 @@ def test_later_flag_replaces_a_pending_switch():
 
 def test_flag_during_a_drain_is_late_and_served_after_the_copy():
     d = started()
-    d.announce(4)
+    d.announce(0)
     d.idle(m.BURST_LEAD)
     d.stream(2, flat(20), flags=())
     commit = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | COMMIT)
@@ -412,11 +413,11 @@ def test_flag_during_a_drain_is_late_and_served_after_the_copy():
 
 def test_flag_cancels_an_l_change_before_its_swap():
     d = started()
-    d.announce(4)
-    d.idle(m.BURST_LEAD - 30)
-    d.write(d.now + 2, m.ADDR_L_NEXT, 3)
-    change = d.write(d.now + 5, m.ADDR_CTRL, ENABLE | L_CHANGE)
-    d.idle(30)
+    start = d.announce(0)
+    d.write(d.now + 2, m.ADDR_L_NEXT, 2)
+    d.until(start + m.BURST_LEAD - m.L_CHANGE_WRITES // 2 - 3)
+    change = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | L_CHANGE)
+    d.until(start + m.BURST_LEAD)
     flag = d.stream(10, flat(20), flags=(0,))
     d.idle(160)
     serve = change.complete_cycle + 1
@@ -432,7 +433,7 @@ def test_flag_cancels_an_l_change_before_its_swap():
 
 def test_flag_cancels_pending_commit_and_l_change():
     d = started()
-    d.announce(4)
+    d.announce(0)
     d.idle(m.BURST_LEAD)
     d.stream(2, flat(20), flags=())
     commit = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | COMMIT)
@@ -452,7 +453,7 @@ def test_flag_cancels_pending_commit_and_l_change():
 
 def test_flag_discards_host_staging():
     d = started()
-    d.announce(4)
+    d.announce(0)
     d.idle(m.BURST_LEAD - 10)
     d.write(d.now + 2, m.ADDR_SHADOW_TABLE, table_data((50, -50)))
     d.idle(10)
@@ -480,9 +481,10 @@ def test_save_and_reload_across_bursts():
     d.idle(50)
     d.announce(2)
     d.idle(m.BURST_LEAD)
-    second = d.stream(20, flat(20), flags=(0,))
+    second = d.stream(4, flat(20), flags=(0,))
     switch = second + m.FLAG_ARRIVAL
     d.announce(1)
+    d.stream(16, flat(20), flags=())
     d.idle(m.BURST_LEAD + 10)
     third = d.stream(20, flat(20), flags=(0,))
     table = d.read(d.now + 2, m.ADDR_ACTIVE_TABLE)
@@ -510,15 +512,18 @@ def test_save_and_reload_across_bursts():
 
 
 def test_switch_spacing_with_queued_announcements_and_save():
+    # the reduced build's spacing is shorter than the drain of the switch
+    # before, so its switches wait for that drain
+    spacing = max(m.BURST_SPACING, m.COMMIT_BOUND)
     d = started(BURST_ON | SAVE_ON)
     d.announce(1)
     d.idle(m.BURST_LEAD)
     d.stream(4, flat(20), flags=(0,))
     d.announce(2)
-    d.stream(m.BURST_SPACING - 4, flat(20), flags=())
+    d.stream(spacing - 4, flat(20), flags=())
     d.announce(3)
-    d.stream(m.BURST_SPACING, flat(20), flags=(0,))
-    third = d.stream(m.BURST_SPACING, flat(20), flags=(0,))
+    d.stream(spacing, flat(20), flags=(0,))
+    third = d.stream(spacing, flat(20), flags=(0,))
     d.idle(60)
     late = [c for c in range(len(d.trace[m.ADDR_IRQ_STATUS])) if d.irq(c) & LATE]
     assert not late
@@ -526,6 +531,7 @@ def test_switch_spacing_with_queued_announcements_and_save():
     assert d.burst_status(third + m.FLAG_ARRIVAL + 1) & 0x3F == 3
 
 
+@FULL
 def test_switch_one_cycle_short_of_spacing_is_late():
     d = started(BURST_ON | SAVE_ON)
     d.announce(1)
@@ -630,10 +636,10 @@ def test_profile_save_refused_while_staging_lost():
 
 def test_flag_during_a_host_profile_operation_is_late():
     d = started()
-    d.announce(5)
-    d.idle(m.BURST_LEAD - 20)
+    start = d.announce(2)
+    d.until(start + m.BURST_LEAD - m.PROFILE_LOAD_LAST // 2)
     load = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_LOAD))
-    d.idle(20)
+    d.until(start + m.BURST_LEAD)
     flag = d.stream(90, flat(20), flags=(0,))
     d.idle(60)
     last = load.complete_cycle + 1 + m.PROFILE_LOAD_LAST
@@ -696,7 +702,7 @@ def test_enable_cleared_drops_the_prefetch_and_the_announcement():
 def test_enable_cleared_with_a_switch_pending():
     d = started()
     d.announce(1)
-    d.idle(10)
+    d.idle(m.PREFETCH_LAT // 4)
     flag = d.stream(4, flat(20), flags=(0,))
     clear = d.write(d.now + 2, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
     d.stream(50, flat(20), flags=())
@@ -763,11 +769,11 @@ def test_level_fit_in_traffic(high, low, gain, fitted):
 def test_level_measurement_skips_los_words_and_waits_for_the_switch():
     d = started(BURST_ON | LEVEL_ON, level_words=4)
     d.announce(2)
-    d.idle(20)
-    flag = d.stream(60, split(40, -8), flags=(0,), los=(1, 2))
+    d.idle(1)
+    flag = d.stream(60, split(40, -8), flags=(0,), los=(1,))
     d.idle(80)
-    done = flag + 5 + m.LEVEL_DELAY
-    served = flag - 20 + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
+    done = flag + 4 + m.LEVEL_DELAY
+    served = flag - 1 + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
     assert done < served
     assert not d.status(served - 1) & PEND_FIT
     assert not d.status(served) & PEND_FIT and d.status(served + 1) & PEND_FIT
@@ -779,7 +785,7 @@ def test_flag_drops_a_fit_before_its_swap():
     d = started(BURST_ON | LEVEL_ON, level_words=4)
     d.announce(2)
     d.idle(m.BURST_LEAD)
-    flag = d.stream(100, split(40, -8), flags=(0,))
+    flag = d.stream(m.COMMIT_BOUND + m.FIT_SWAP // 2, split(40, -8), flags=(0,))
     second = d.stream(10, split(40, -8), flags=(0,))
     d.idle(80)
     t = flag + m.FLAG_ARRIVAL + m.COMMIT_BOUND
@@ -863,14 +869,14 @@ def test_trainer_pause_keeps_sums_and_lock_count():
 
 def test_words_of_another_profile_pause_the_run():
     # the run starts while profile 3 is active and takes the last words of
-    # its burst, then every later word is of profile 5 or LOS-flagged
+    # its burst, then every later word is of profile 2 or LOS-flagged
     d = started()
     d.write(d.now + 2, m.ADDR_TRAIN_TIMEOUT, 60)
     d.announce(3)
     d.idle(m.BURST_LEAD)
-    d.stream(30, flat(20), flags=(0,))
-    d.announce(5)
-    d.stream(m.BURST_LEAD - 30 - 3, flat(20), flags=())
+    d.stream(m.LATENCY, flat(20), flags=(0,))
+    d.announce(2)
+    d.stream(m.BURST_LEAD - 3, flat(20), flags=())
     retrain = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | RETRAIN)
     d.stream(3, flat(20), flags=())
     second = d.stream(100, flat(20), flags=(0,), los=tuple(range(60, 100)))
@@ -904,7 +910,7 @@ def test_load_request_presented_only_while_the_run_profile_is_active():
     d = started()
     d.idle(2)
     d.model.trainer.state = m.TRAIN_LOAD
-    d.model.trainer.profile = 7
+    d.model.trainer.profile = 2
     d.model.load_wanted = True
     d.idle(4)
     clear = d.write(d.now + 2, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
@@ -921,12 +927,12 @@ def test_trainer_suspends_the_tracker_only_on_its_own_profile():
     d = started()
     d.idle(2)
     d.model.trainer.state = m.TRAIN_LOCK
-    d.model.trainer.profile = 7
+    d.model.trainer.profile = 2
     assert not d.model._trainer_suspends()
     d.model.trainer.profile = None
     assert d.model._trainer_suspends()
     d.model.burst_enable = 0
-    d.model.trainer.profile = 7
+    d.model.trainer.profile = 2
     assert d.model._trainer_suspends()
 
 
