@@ -991,3 +991,95 @@ def test_monitor_reseeds_at_a_flag_without_a_lock_loss():
     d.idle(60)
     words = by_accept(d.model.finish())
     assert not words[flag].squelch and words[flag].burst
+
+
+def test_lead_covers_a_host_load_just_before_the_announcement():
+    # the LOAD is served the cycle before the announcement arrives and holds
+    # the RAM port through its last row read, so the prefetch completes in
+    # time for a flag accepted BURST_LEAD cycles after the announcement
+    d = started()
+    announce = d.now + 3
+    load = d.write(announce, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_LOAD))
+    d.announce(2, announce)
+    d.until(announce + m.BURST_LEAD)
+    flag = d.stream(10, flat(20), flags=(0,))
+    d.idle(80)
+    h = load.complete_cycle + 1
+    arrival = flag + m.FLAG_ARRIVAL
+    assert h == announce + m.ANNOUNCE_DELAY - 1
+    assert d.burst_status(h + 2 * m.PROFILE_ROWS) & 1 << m.BURST_STATUS_PREFETCH_HELD
+    # one cycle to spare: p = h + 2 PROFILE_ROWS, complete PREFETCH_LAT later
+    complete = h + 2 * m.PROFILE_ROWS + m.PREFETCH_LAT
+    assert complete == arrival - 1
+    assert d.burst_status(complete) & 1 << m.BURST_STATUS_PREFETCH_DONE
+    assert not d.burst_status(complete - 1) & 1 << m.BURST_STATUS_PREFETCH_DONE
+    assert not d.irq(arrival + 1) & LATE and d.epoch(arrival + 1) == 1
+
+
+def test_switch_abandons_a_level_fit_before_its_swap():
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.stream(m.COMMIT_BOUND, split(40, -8), flags=(0,))
+    d.announce(1)
+    d.stream(m.FIT_SWAP // 2, split(40, -8), flags=())
+    second = d.stream(10, split(40, -8), flags=(0,))
+    d.idle(m.FIT_BOUND + 40)
+    t = flag + m.FLAG_ARRIVAL + m.COMMIT_BOUND
+    arrival = second + m.FLAG_ARRIVAL
+    assert d.status(t + 1) & BUSY and t < arrival < t + m.FIT_SWAP
+    assert d.epoch(arrival) == 1 and d.epoch(arrival + 1) == 2
+    assert d.burst_status(arrival + 1) & 0x3F == 1
+    assert not d.irq(arrival + 1) & LATE
+    assert not any(d.irq(c) & 1 << m.IRQ_FIT_DONE for c in range(t, arrival + m.COMMIT_BOUND))
+    # the second burst's own fit follows its switch
+    assert d.status(arrival + m.COMMIT_BOUND) & PEND_FIT
+
+
+def test_level_off_gives_no_fit():
+    d = started(BURST_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.stream(60, split(40, -8), flags=(0,))
+    d.idle(40)
+    assert not any(d.status(c) & PEND_FIT for c in range(flag, d.now))
+    assert d.epoch(d.now - 1) == 1
+
+
+def test_announcement_while_a_switch_is_pending_is_queued():
+    d = started()
+    announce = d.announce(1)
+    d.idle(1)
+    flag = d.stream(4, flat(20), flags=(0,))
+    second = d.announce(3)
+    d.stream(40, flat(20), flags=())
+    d.idle(60)
+    arrival = flag + m.FLAG_ARRIVAL
+    served = announce + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
+    queued = 1 << m.BURST_STATUS_QUEUED
+    assert arrival < second + m.ANNOUNCE_DELAY < served
+    assert not d.burst_status(second + 1) & queued and d.burst_status(second + 2) & queued
+    assert d.burst_status(served) & queued and not d.burst_status(served + 1) & queued
+    assert d.burst_status(served) >> m.BURST_STATUS_PREFETCH & 0x3F == 1
+    assert d.burst_status(served + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 3
+    assert d.burst_status(served + 1) & 0x3F == 1
+
+
+def test_save_off_leaves_the_profile_alone():
+    d = started(BURST_ON)
+    d.write(d.now + 2, m.ADDR_PROFILE_CMD, 1)
+    d.announce(1)
+    d.idle(m.BURST_LEAD)
+    d.stream(20, flat(20), flags=(0,))
+    d.idle(30)
+    d.write(d.now + 2, m.ADDR_SHADOW_TABLE, table_data((100, -100)))
+    d.write(d.now + 5, m.ADDR_CTRL, ENABLE | COMMIT)
+    d.idle(50)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    second = d.stream(4, flat(20), flags=(0,))
+    d.idle(m.SAVE_LAT + 10)
+    switch = second + m.FLAG_ARRIVAL
+    assert d.status(switch) & ACQUIRED
+    assert d.at(m.ADDR_PROFILE_INFO, d.now - 1) == profile_info(0, 0, m.L_MAX, m.RESET_MEAN, m.RESET_DEV)
+    assert d.model.profiles[1].table is None
