@@ -1312,6 +1312,13 @@ class BurstMode:
             prefetch.bank.profile = prefetch.profile
             prefetch.valid = stored.valid
 
+        # A fit waiting for its switch is pending from the switch's serve
+        # cycle, which is known here because nothing before the serve changes.
+        burst = self.switch_pending
+        if burst is not None and burst.level is not None and burst.level_on and self._switch_ready():
+            self.fit_request = burst.level
+            self.pending["fit"] = True
+
         # the trainer presents its load only while its run profile is active
         self.pending["load"] = self.load_wanted and not self._load_gated()
 

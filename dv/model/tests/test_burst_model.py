@@ -775,8 +775,7 @@ def test_level_measurement_skips_los_words_and_waits_for_the_switch():
     done = flag + 4 + m.LEVEL_DELAY
     served = flag - 1 + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
     assert done < served
-    assert not d.status(served - 1) & PEND_FIT
-    assert not d.status(served) & PEND_FIT and d.status(served + 1) & PEND_FIT
+    assert not d.status(served - 1) & PEND_FIT and d.status(served) & PEND_FIT
     t = served + m.COMMIT_BOUND
     assert d.status(t) & PEND_FIT and not d.status(t + 1) & PEND_FIT
 
