@@ -13,6 +13,8 @@ SWAP          = m.L_CHANGE_WRITES       # swap of a mode change, from its serve
 LIVE_WORDS    = 60
 RACE_TRAIN    = 32                      # tap symbols of a race training run
 RACE_INTERVAL = 16
+RACE_TIMEOUT  = 96                      # words, so that a run that cannot lock leaves the tracker soon
+RACE_ACTION   = 0.04                    # chance of a host action in a cycle with the bus free
 
 # =============================================================================
 # Helpers
@@ -532,6 +534,14 @@ def race_pairs():
     return pairs + [(PAM4, memory) for memory in range(m.PAM4_L_MIN, m.PAM4_L_MAX + 1)]
 
 
+def race_lock():
+    """TRAIN_LOCK of the reset values at full size, scaled with the word at
+    the reduced build, whose 32-symbol words could never show the reset
+    MIN_ONES in a group of four."""
+    scale = m.SYMBOLS / 128
+    return 4 | int(128 * scale) << 8 | int(128 * scale) << 16
+
+
 def race_case(folder, name, seed, cycles, memory):
     """Mode changes, L changes, training loads, host commits, host staging
     and tracker updates at random times in traffic with gaps, starting in
@@ -546,40 +556,49 @@ def race_case(folder, name, seed, cycles, memory):
     case.watch = True
     modes.bring_up_pam4(case, memory)
     case.write(m.ADDR_TRAIN_COUNT, RACE_TRAIN)
+    case.write(m.ADDR_TRAIN_TIMEOUT, RACE_TIMEOUT)
+    case.write(m.ADDR_TRAIN_LOCK, race_lock())
     case.write(m.ADDR_TRACK_CTRL, g.track_ctrl(5, RACE_INTERVAL))
     case.write(m.ADDR_IRQ_ENABLE, m.IRQ_MASK)
     case.tracking = 1
     case.pulse()
     pairs = race_pairs()
     counts = dict.fromkeys(("mode", "l", "retrain", "commit", "staging", "clear", "track"), 0)
+    served = {}
     end = case.now + cycles
     while case.now < end:
+        operation = case.model.operation
+        if operation is not None:
+            kind = "mode change" if operation.mode_change else operation.kind
+            served.setdefault(operation.serve, kind)
         mode = modes.active_mode(case)
         if case.line is not lines[mode]:
             case.line = lines[mode]
-        if case.queue or case.scheduled or case.model.apb_busy or rng.random() < 0.9:
+        if case.queue or case.scheduled or case.model.apb_busy or rng.random() >= RACE_ACTION:
             traffic.step(case)
             continue
         draw = rng.random()
-        if draw < 0.12:
+        if draw < 0.10:
             target = pairs[rng.integers(len(pairs))]
             if target[0] == mode:
                 target = (1 - mode, m.PAM4_L_MAX if mode == NRZ else int(rng.integers(m.L_MIN, m.L_MAX + 1)))
             case.write(m.ADDR_L_NEXT, modes.l_next(*target))
-            case.pulse(l_change=1, retrain=int(rng.random() < 0.2))
+            case.pulse(l_change=1, retrain=int(rng.random() < 0.1))
+            if rng.random() < 0.5:
+                case.pulse(commit=1)
             counts["mode"] += 1
-        elif draw < 0.2:
+        elif draw < 0.18:
             choices = [pair for pair in pairs if pair[0] == mode]
             case.write(m.ADDR_L_NEXT, modes.l_next(*choices[rng.integers(len(choices))]))
             case.pulse(l_change=1)
             counts["l"] += 1
-        elif draw < 0.32:
+        elif draw < 0.21:
             case.pulse(retrain=1)
             counts["retrain"] += 1
-        elif draw < 0.42:
+        elif draw < 0.36:
             case.pulse(commit=1)
             counts["commit"] += 1
-        elif draw < 0.58:
+        elif draw < 0.54:
             table = case.active_table()
             for pattern in rng.choice(m.PATTERNS, size=int(rng.integers(1, 4)), replace=False):
                 entry = np.clip(table[pattern] + rng.integers(-4, 5, size=2), m.REP_MIN, m.REP_MAX)
@@ -587,11 +606,11 @@ def race_case(folder, name, seed, cycles, memory):
             if rng.random() < 0.6:
                 case.pulse(commit=1)
             counts["staging"] += 1
-        elif draw < 0.66:
+        elif draw < 0.62:
             case.pulse(staging_clear=1)
             counts["clear"] += 1
-        elif draw < 0.74:
-            case.tracking = 1 - case.tracking
+        elif draw < 0.68:
+            case.tracking = int(rng.random() < 0.75)
             case.pulse()
             counts["track"] += 1
         else:
@@ -614,9 +633,11 @@ def race_case(folder, name, seed, cycles, memory):
     epochs = sum(1 for before, after in zip(words, words[1:]) if before.epoch != after.epoch)
     modes_seen = {word.bank.mode for word in case.model.words if word.bank is not None}
     case.check(modes_seen == {NRZ, PAM4}, "race ran in one mode only")
+    kinds = [list(served.values()).count(kind) for kind in ("mode change", "l_change", "load", "commit", "track")]
     case.check(epochs >= 10, f"only {epochs} epoch changes in the output")
-    case.summary.append(", ".join(f"{count} {kind}" for kind, count in counts.items())
-                        + f", {epochs} epoch changes")
+    case.check(all(kinds), f"served operations by kind {kinds}, one kind never served")
+    case.summary.append("served: {} mode changes, {} L changes, {} loads, {} commits, {} tracker commits"
+                        .format(*kinds))
     return words, case
 
 
@@ -635,4 +656,4 @@ BUILDERS = [l_next_in_serve_case, l_next_after_serve_case, track_pending_at_mode
             pam4_phase1_case]
 BUILDERS += [lambda folder, position=position: modes.pam4_hold_tap_case(folder, position, memory=1)
              for position in (1, 2)]
-BUILDERS += [lambda folder: race_case(folder, "probe_race_pam4", 5200, 3000, 2)]
+BUILDERS += [lambda folder: race_case(folder, "probe_race_pam4", 5210, 4000, 2)]
