@@ -497,10 +497,7 @@ def main(argv=None):
                         help="drift periods in bit periods")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=41)
-    parser.add_argument("--no-sweep", action="store_true", help="only the reset SHIFT and INTERVAL")
-    parser.add_argument("--sweep", action="store_true",
-                        help="run the SHIFT and INTERVAL sweep in PAM4 as well, which runs the reset values alone "
-                             "by default")
+    parser.add_argument("--no-sweep", action="store_true", help="only the judged SHIFT and INTERVAL")
     parser.add_argument("--shift", type=int, default=SHIFT, help="SHIFT that is reported and judged")
     parser.add_argument("--interval", type=int, default=INTERVAL, help="INTERVAL that is reported and judged")
     parser.add_argument("--no-held", action="store_true", help="skip the held channel")
@@ -513,7 +510,7 @@ def main(argv=None):
     periods = [int(text) for text in args.periods.split(",")]
     judged = (args.shift, args.interval)
     settings = [judged]
-    if not args.no_sweep and (args.sweep or not code.pam4):
+    if not args.no_sweep:
         settings += [(shift, interval) for shift in SWEEP_SHIFTS for interval in SWEEP_INTERVALS
                      if (shift, interval) != judged]
     with multiprocessing.Pool(max(1, args.jobs)) as pool:
