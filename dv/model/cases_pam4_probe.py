@@ -10,7 +10,7 @@ import cases_pam4_modes as modes
 
 NRZ, PAM4     = modes.NRZ, modes.PAM4
 SWAP          = m.L_CHANGE_WRITES       # swap of a mode change, from its serve
-LIVE_WORDS    = 60
+LIVE_CYCLES   = 60
 RACE_TRAIN    = 32                      # tap symbols of a race training run
 RACE_INTERVAL = 16
 RACE_TIMEOUT  = 96                      # words, so that a run that cannot lock leaves the tracker soon
@@ -56,8 +56,8 @@ def check_resized(case, start, mode, memory, memory_next, what):
                and (case.active_table() == expected).all(), f"{what}: L change table or L wrong")
 
 
-def live(case, traffic, words=LIVE_WORDS):
-    traffic.cycles(case, words)
+def live(case, traffic, cycles=LIVE_CYCLES):
+    traffic.cycles(case, cycles)
     case.read(m.ADDR_STATUS)
     case.read(m.ADDR_ACTIVE_INFO)
     traffic.while_apb(case)
@@ -464,7 +464,7 @@ def mode_into_nrz_case(folder, memory, seed):
     _, dark = modes.mode_swap(case, traffic, serve, NRZ, memory, nrz)
     modes.read_both_tables(case, traffic)
     acquire(case, traffic)
-    live(case, traffic, 2 * LIVE_WORDS)
+    live(case, traffic, 2 * LIVE_CYCLES)
     return modes.finish(case, folder, {dark})
 
 
