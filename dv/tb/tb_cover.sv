@@ -5,11 +5,20 @@
 module tb_cover
   import eru_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_psel,
-    input logic i_penable,
-    input logic i_pwrite
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_psel,
+    input logic                  i_penable,
+    input logic                  i_pwrite,
+    input logic [APB_ADDR_W-1:0] i_paddr,
+    input logic [APB_DATA_W-1:0] i_pwdata,
+    input logic                  i_pready,
+    input logic [APB_DATA_W-1:0] i_prdata,
+    input logic                  i_pslverr,
+    input logic                  i_adc_valid,
+    input logic                  i_adc_burst,
+    input logic                  i_burst_next_valid,
+    input profile_t              i_burst_next_profile
 );
 
   localparam logic [1:0] PHASE_IDLE = 2'd0;
@@ -266,5 +275,123 @@ module tb_cover
   cover property (@(posedge i_clk) after_reset && i_psel && !i_penable && !i_pwrite);
   c_apb_write_after_reset :
   cover property (@(posedge i_clk) after_reset && i_psel && !i_penable && i_pwrite);
+
+  // ===========================================================================
+  // Burst mode
+  // ===========================================================================
+
+  localparam int KIND_COMMIT = 0;
+  localparam int KIND_L_CHANGE = 1;
+  localparam int KIND_MODE_CHANGE = 2;
+  localparam int KIND_LOAD = 3;
+  localparam int KIND_SWITCH = 4;
+  localparam int KIND_PROFILE = 5;
+  localparam int KIND_FIT = 6;
+
+  logic            flag_arrival;
+  profile_tag_t    flag_profile;
+  logic            serve_switch;
+  logic            save;
+  profile_status_t profile_status;
+  profile_op_t     profile_op;
+  logic            apb_done;
+  logic            apb_write_done;
+  logic            apb_read_done;
+  logic            announce;
+  logic            flag_accept;
+  int              kind_r;
+  int              since_announce_r;
+  profile_t        announced_r;
+
+  assign flag_arrival   = tb_top.u_dut.u_profile.i_flag;
+  assign flag_profile   = tb_top.u_dut.u_profile.o_burst_profile;
+  assign serve_switch   = tb_top.u_dut.u_profile.i_switch;
+  assign save           = tb_top.u_dut.u_profile.i_save;
+  assign profile_status = tb_top.u_dut.u_profile.o_status;
+  assign profile_op     = tb_top.u_dut.u_profile.i_cmd.op;
+
+  assign apb_done       = live && i_psel && i_penable && i_pready && !i_pslverr;
+  assign apb_write_done = apb_done && i_pwrite;
+  assign apb_read_done  = apb_done && !i_pwrite;
+  assign announce       = live && i_burst_next_valid;
+  assign flag_accept    = live && i_adc_valid && i_adc_burst;
+
+  // Kind of the operation that the sequencer runs, taken in its serve
+  // cycle. The level fit has no serve signal here, so an operation that no
+  // other serve explains is taken for a fit.
+  always @(posedge i_clk) begin
+    if (!i_rst_n) kind_r <= KIND_COMMIT;
+    else if (serve_switch) kind_r <= KIND_SWITCH;
+    else if (phase == PHASE_IDLE) begin
+      if (serve_l_change) kind_r <= mode_change ? KIND_MODE_CHANGE : KIND_L_CHANGE;
+      else if (serve_load) kind_r <= KIND_LOAD;
+      else if (serve_commit || serve_track) kind_r <= KIND_COMMIT;
+      else if (profile_op != PROFILE_NONE) kind_r <= KIND_PROFILE;
+      else kind_r <= KIND_FIT;
+    end
+  end
+
+  // Announcements taken at the ports since the last flagged word
+  always @(posedge i_clk) begin
+    if (!i_rst_n || flag_accept) since_announce_r <= -1;
+    else if (announce) since_announce_r <= 0;
+    else if (since_announce_r >= 0) since_announce_r <= since_announce_r + 1;
+    if (announce) announced_r <= i_burst_next_profile;
+  end
+
+  // switches
+  c_burst_switch_in_time :
+  cover property (@(posedge i_clk) live && serve_switch && flag_arrival);
+  c_burst_switch_late :
+  cover property (@(posedge i_clk) live && serve_switch && !flag_arrival);
+  c_burst_no_profile :
+  cover property (@(posedge i_clk) live && flag_arrival && !flag_profile.valid);
+  c_burst_flag_in_drain :
+  cover property (@(posedge i_clk) live && flag_arrival && flag_profile.valid
+      && phase == PHASE_DRAIN);
+  c_burst_save :
+  cover property (@(posedge i_clk) live && serve_switch && save);
+
+  // a switch that abandons an operation before its swap
+  c_burst_abandon_l_change :
+  cover property (@(posedge i_clk) live && serve_switch && phase != PHASE_IDLE
+      && phase != PHASE_DRAIN && kind_r == KIND_L_CHANGE);
+  c_burst_abandon_mode_change :
+  cover property (@(posedge i_clk) live && serve_switch && phase != PHASE_IDLE
+      && phase != PHASE_DRAIN && kind_r == KIND_MODE_CHANGE);
+  c_burst_abandon_load :
+  cover property (@(posedge i_clk) live && serve_switch && phase != PHASE_IDLE
+      && phase != PHASE_DRAIN && kind_r == KIND_LOAD);
+  c_burst_abandon_fit :
+  cover property (@(posedge i_clk) live && flag_arrival && phase != PHASE_IDLE
+      && phase != PHASE_DRAIN && kind_r == KIND_FIT);
+
+  // announcements and prefetch
+  c_prefetch_restart :
+  cover property (@(posedge i_clk) announce && since_announce_r >= 0
+      && since_announce_r < PREFETCH_LAT && i_burst_next_profile != announced_r);
+  c_announce_queued :
+  cover property (@(posedge i_clk) live && profile_status.queued);
+  c_announce_with_flag :
+  cover property (@(posedge i_clk) announce && flag_accept);
+
+  // level fit gain at each end of its range, read from BURST_FIT
+  c_fit_gain_min :
+  cover property (@(posedge i_clk) apb_read_done && i_paddr == ADDR_BURST_FIT
+      && i_prdata[BURST_FIT_GAIN_LSB+:GAIN_W] == GAIN_W'(GAIN_MIN));
+  c_fit_gain_max :
+  cover property (@(posedge i_clk) apb_read_done && i_paddr == ADDR_BURST_FIT
+      && i_prdata[BURST_FIT_GAIN_LSB+:GAIN_W] == GAIN_W'(GAIN_MAX));
+
+  // host profile operations taken at the bus
+  c_profile_load :
+  cover property (@(posedge i_clk) apb_write_done && i_paddr == ADDR_PROFILE_CMD
+      && i_pwdata[PROFILE_CMD_OP_LSB+:2] == 2'(PROFILE_LOAD));
+  c_profile_save :
+  cover property (@(posedge i_clk) apb_write_done && i_paddr == ADDR_PROFILE_CMD
+      && i_pwdata[PROFILE_CMD_OP_LSB+:2] == 2'(PROFILE_SAVE));
+  c_profile_set :
+  cover property (@(posedge i_clk) apb_write_done && i_paddr == ADDR_PROFILE_CMD
+      && i_pwdata[PROFILE_CMD_OP_LSB+:2] == 2'(PROFILE_SET));
 
 endmodule

@@ -70,11 +70,20 @@ module tb_top;
   );
 
   tb_cover u_cover (
-      .i_clk    (clk),
-      .i_rst_n  (bus.rst_n),
-      .i_psel   (bus.psel),
-      .i_penable(bus.penable),
-      .i_pwrite (bus.pwrite)
+      .i_clk               (clk),
+      .i_rst_n             (bus.rst_n),
+      .i_psel              (bus.psel),
+      .i_penable           (bus.penable),
+      .i_pwrite            (bus.pwrite),
+      .i_paddr             (bus.paddr),
+      .i_pwdata            (bus.pwdata),
+      .i_pready            (bus.pready),
+      .i_prdata            (bus.prdata),
+      .i_pslverr           (bus.pslverr),
+      .i_adc_valid         (bus.adc_valid),
+      .i_adc_burst         (bus.adc_burst),
+      .i_burst_next_valid  (bus.burst_next_valid),
+      .i_burst_next_profile(bus.burst_next_profile)
   );
 
   // ===========================================================================
