@@ -10,52 +10,66 @@ module eru_table
     input  logic               i_test_en,
     input  table_write_t       i_write,
     input  table_ctrl_t        i_ctrl,
-    // verilator lint_off UNUSEDSIGNAL
     input  table_t             i_prefetch,
-    // verilator lint_on UNUSEDSIGNAL
     output table_t       [1:0] o_banks,
     output epoch_t       [1:0] o_epochs,
     output table_info_t        o_info
 );
 
   // ===========================================================================
-  // Reset table
+  // Reset table and references
   // ===========================================================================
 
   localparam table_t RESET_TABLE = reset_table(MODE_NRZ, l_t'(L_MAX));
+  localparam level_t RESET_LEVEL = reset_level(MODE_NRZ, l_t'(L_MAX));
 
   // ===========================================================================
-  // Bank pointer, epochs, modes and memory lengths
+  // Bank pointer and bank information
   // ===========================================================================
 
-  logic              active_r;
-  logic              active_nxt;
-  logic              shadow;
-  epoch_t      [1:0] epoch_r;
-  epoch_t      [1:0] epoch_nxt;
-  mode_t       [1:0] mode_r;
-  mode_t       [1:0] mode_nxt;
-  l_t          [1:0] l_r;
-  l_t          [1:0] l_nxt;
-  table_info_t       info_r;
-  table_info_t       info_nxt;
+  logic               active_r;
+  logic               active_nxt;
+  logic               shadow;
+  epoch_t       [1:0] epoch_r;
+  epoch_t       [1:0] epoch_nxt;
+  mode_t        [1:0] mode_r;
+  mode_t        [1:0] mode_nxt;
+  l_t           [1:0] l_r;
+  l_t           [1:0] l_nxt;
+  profile_tag_t [1:0] profile_r;
+  profile_tag_t [1:0] profile_nxt;
+  level_t       [1:0] level_r;
+  level_t       [1:0] level_nxt;
+  table_info_t        info_r;
+  table_info_t        info_nxt;
 
   assign shadow = !active_r;
 
   always_comb begin
-    active_nxt = active_r;
-    epoch_nxt  = epoch_r;
-    mode_nxt   = mode_r;
-    l_nxt      = l_r;
+    active_nxt  = active_r;
+    epoch_nxt   = epoch_r;
+    mode_nxt    = mode_r;
+    l_nxt       = l_r;
+    profile_nxt = profile_r;
+    level_nxt   = level_r;
     if (i_ctrl.swap) begin
-      active_nxt        = shadow;
-      epoch_nxt[shadow] = i_ctrl.epoch;
-      mode_nxt[shadow]  = i_ctrl.mode;
-      l_nxt[shadow]     = i_ctrl.l;
+      active_nxt          = shadow;
+      epoch_nxt[shadow]   = i_ctrl.epoch;
+      mode_nxt[shadow]    = i_ctrl.mode;
+      l_nxt[shadow]       = i_ctrl.l;
+      profile_nxt[shadow] = i_ctrl.profile;
+      level_nxt[shadow]   = i_ctrl.level;
     end else if (i_ctrl.copy) begin
-      epoch_nxt[shadow] = epoch_r[active_r];
-      mode_nxt[shadow]  = mode_r[active_r];
-      l_nxt[shadow]     = l_r[active_r];
+      epoch_nxt[shadow]   = epoch_r[active_r];
+      mode_nxt[shadow]    = mode_r[active_r];
+      l_nxt[shadow]       = l_r[active_r];
+      profile_nxt[shadow] = profile_r[active_r];
+      level_nxt[shadow]   = level_r[active_r];
+    end else if (i_ctrl.shadow_meta) begin
+      mode_nxt[shadow]    = i_ctrl.mode;
+      l_nxt[shadow]       = i_ctrl.l;
+      profile_nxt[shadow] = i_ctrl.profile;
+      level_nxt[shadow]   = i_ctrl.level;
     end
   end
 
@@ -70,10 +84,10 @@ module eru_table
     info_nxt.shadow_epoch   = epoch_nxt[!active_nxt];
     info_nxt.shadow_mode    = mode_nxt[!active_nxt];
     info_nxt.shadow_l       = l_nxt[!active_nxt];
-    info_nxt.active_profile = '0;
-    info_nxt.active_level   = reset_level(MODE_NRZ, l_t'(L_MAX));
-    info_nxt.shadow_profile = '0;
-    info_nxt.shadow_level   = reset_level(MODE_NRZ, l_t'(L_MAX));
+    info_nxt.active_profile = profile_nxt[active_nxt];
+    info_nxt.active_level   = level_nxt[active_nxt];
+    info_nxt.shadow_profile = profile_nxt[!active_nxt];
+    info_nxt.shadow_level   = level_nxt[!active_nxt];
   end
 
   always_ff @(posedge i_clk) begin
@@ -82,6 +96,8 @@ module eru_table
       epoch_r <= '0;
       mode_r <= {2{MODE_NRZ}};
       l_r <= {2{l_t'(L_MAX)}};
+      profile_r <= '0;
+      level_r <= {2{RESET_LEVEL}};
       info_r <= '{
           bank: 1'b0,
           active_epoch: '0,
@@ -91,16 +107,18 @@ module eru_table
           shadow_mode: MODE_NRZ,
           shadow_l: l_t'(L_MAX),
           active_profile: '0,
-          active_level: reset_level(MODE_NRZ, l_t'(L_MAX)),
+          active_level: RESET_LEVEL,
           shadow_profile: '0,
-          shadow_level: reset_level(MODE_NRZ, l_t'(L_MAX))
+          shadow_level: RESET_LEVEL
       };
     end else begin
-      active_r <= active_nxt;
-      epoch_r  <= epoch_nxt;
-      mode_r   <= mode_nxt;
-      l_r      <= l_nxt;
-      info_r   <= info_nxt;
+      active_r  <= active_nxt;
+      epoch_r   <= epoch_nxt;
+      mode_r    <= mode_nxt;
+      l_r       <= l_nxt;
+      profile_r <= profile_nxt;
+      level_r   <= level_nxt;
+      info_r    <= info_nxt;
     end
   end
 
@@ -109,17 +127,21 @@ module eru_table
   // ===========================================================================
 
   // A write in the swap cycle still lands in the bank that was the shadow
-  // before the swap, because both use the pointer of the current cycle.
+  // before the swap, because both use the pointer of the current cycle. A
+  // prefetch load in that cycle replaces the whole bank, port write
+  // included.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     logic   bank_clk;
     logic   bank_enable;
     logic   copy_in;
+    logic   prefetch_in;
     logic   write_in;
     table_t entries_r;
 
     assign copy_in     = i_ctrl.copy && (shadow == 1'(bank));
+    assign prefetch_in = i_ctrl.swap && i_ctrl.prefetch && (shadow == 1'(bank));
     assign write_in    = i_write.valid && (shadow == 1'(bank));
-    assign bank_enable = !i_rst_n || copy_in || write_in;
+    assign bank_enable = !i_rst_n || copy_in || prefetch_in || write_in;
 
     eru_clock_gate u_gate (
         .i_clk    (i_clk),
@@ -131,6 +153,7 @@ module eru_table
     always_ff @(posedge bank_clk) begin
       if (!i_rst_n) entries_r <= RESET_TABLE;
       else if (copy_in) entries_r <= o_banks[1-bank];
+      else if (prefetch_in) entries_r <= i_prefetch;
       else if (write_in) entries_r[i_write.pattern] <= i_write.entry;
     end
 
@@ -163,12 +186,14 @@ module eru_table
         epoch_r[active_r],
         mode_r[active_r],
         l_r[active_r],
-        profile_tag_t'('0),
-        reset_level(
-      MODE_NRZ, l_t'(L_MAX)
-  ), epoch_r[shadow], mode_r[shadow], l_r[shadow], profile_tag_t'('0), reset_level(
-      MODE_NRZ, l_t'(L_MAX)
-  )});
+        profile_r[active_r],
+        level_r[active_r],
+        epoch_r[shadow],
+        mode_r[shadow],
+        l_r[shadow],
+        profile_r[shadow],
+        level_r[shadow]
+      });
 
   a_swap_copy_exclusive :
   assert property (disable iff (!i_rst_n) !(i_ctrl.swap && i_ctrl.copy));
@@ -176,14 +201,35 @@ module eru_table
   a_write_copy_exclusive :
   assert property (disable iff (!i_rst_n) !(i_write.valid && i_ctrl.copy));
 
+  // verilog_format: off
   a_control_known :
-  assert property (disable iff (!i_rst_n) !$isunknown({i_write.valid, i_ctrl.swap, i_ctrl.copy}));
+  assert property (disable iff (!i_rst_n)
+      !$isunknown({i_write.valid, i_ctrl.swap, i_ctrl.prefetch, i_ctrl.copy, i_ctrl.shadow_meta}));
+
+  a_shadow_meta_alone :
+  assert property (disable iff (!i_rst_n) i_ctrl.shadow_meta |-> !i_ctrl.swap && !i_ctrl.copy);
+
+  a_shadow_meta :
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.shadow_meta |=>
+          {mode_r[!active_r], l_r[!active_r], profile_r[!active_r], level_r[!active_r]} ==
+              $past({i_ctrl.mode, i_ctrl.l, i_ctrl.profile, i_ctrl.level}) &&
+          epoch_r == $past(epoch_r) && active_r == $past(active_r));
+
+  a_prefetch_with_swap :
+  assert property (disable iff (!i_rst_n) i_ctrl.prefetch |-> i_ctrl.swap);
+
+  a_prefetch_known :
+  assert property (disable iff (!i_rst_n) i_ctrl.prefetch |-> !$isunknown(i_prefetch));
 
   a_write_known :
   assert property (disable iff (!i_rst_n) i_write.valid |-> !$isunknown(i_write));
 
   a_swap_l_range :
   assert property (disable iff (!i_rst_n) i_ctrl.swap |-> l_allowed(i_ctrl.mode, i_ctrl.l));
+
+  a_shadow_meta_l_range :
+  assert property (disable iff (!i_rst_n) i_ctrl.shadow_meta |-> l_allowed(i_ctrl.mode, i_ctrl.l));
 
   a_swap_toggles :
   assert property (disable iff (!i_rst_n) i_ctrl.swap |=> active_r != $past(active_r));
@@ -192,18 +238,26 @@ module eru_table
   assert property (disable iff (!i_rst_n) i_ctrl.swap |=> epoch_r[active_r] == $past(i_ctrl.epoch));
 
   a_swap_mode :
-  assert property (disable iff (!i_rst_n) i_ctrl.swap |=> mode_r[active_r] == $past(
-      i_ctrl.mode
-  ) && l_r[active_r] == $past(
-      i_ctrl.l
-  ));
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.swap |=> mode_r[active_r] == $past(i_ctrl.mode) && l_r[active_r] == $past(i_ctrl.l));
+
+  a_swap_profile :
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.swap |=> profile_r[active_r] == $past(i_ctrl.profile) &&
+                      level_r[active_r] == $past(i_ctrl.level));
+
+  a_prefetch_entries :
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.swap && i_ctrl.prefetch |=> o_banks[active_r] == $past(i_prefetch));
 
   a_copy_entries :
   assert property (disable iff (!i_rst_n) i_ctrl.copy |=> o_banks[0] == o_banks[1]);
 
   a_copy_info :
   assert property (disable iff (!i_rst_n)
-      i_ctrl.copy |=> {epoch_r[0], mode_r[0], l_r[0]} == {epoch_r[1], mode_r[1], l_r[1]});
+      i_ctrl.copy |=> {epoch_r[0], mode_r[0], l_r[0], profile_r[0], level_r[0]} ==
+                      {epoch_r[1], mode_r[1], l_r[1], profile_r[1], level_r[1]});
+  // verilog_format: on
 
 `endif
 

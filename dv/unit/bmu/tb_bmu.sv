@@ -18,6 +18,7 @@ module tb_bmu;
   localparam int SAMPLE_MAX = 63;
   localparam int ENTRY_MIN = -256;
   localparam int ENTRY_MAX = 255;
+  localparam int DEV_LIMIT = 511;
   localparam int EPOCHS = 16;
   localparam int RESET_BASE = -192;
   localparam int RESET_STEP = 128;
@@ -36,6 +37,7 @@ module tb_bmu;
   word_tag_t                                                            tag;
   table_write_t                                                         table_write;
   table_ctrl_t                                                          table_ctrl;
+  table_t                                                               prefetch;
   table_t          [       1:0]                                         banks;
   table_info_t                                                          table_info;
   bm4_t            [BLOCKS-1:0][DIRECTIONS-1:0][STEPS-1:0][WINDOWS-1:0] bm;
@@ -50,6 +52,7 @@ module tb_bmu;
       .i_tag        (tag),
       .i_table_write(table_write),
       .i_table_ctrl (table_ctrl),
+      .i_prefetch   (prefetch),
       .o_banks      (banks),
       .o_table_info (table_info),
       .o_bm         (bm),
@@ -130,6 +133,9 @@ module tb_bmu;
   int model_epoch[2];
   mode_t model_mode[2];
   int model_l[2];
+  profile_tag_t model_profile[2];
+  int model_mean[2];
+  int model_dev[2];
   int model_active;
   int last_load[2];  // last cycle in which a word in flight loads the bank
 
@@ -144,11 +150,37 @@ module tb_bmu;
         end
       end
     end
-    model_epoch  = '{0, 0};
-    model_mode   = '{MODE_NRZ, MODE_NRZ};
-    model_l      = '{L_MAX, L_MAX};
-    model_active = 0;
-    last_load    = '{-1, -1};
+    model_epoch   = '{0, 0};
+    model_mode    = '{MODE_NRZ, MODE_NRZ};
+    model_l       = '{L_MAX, L_MAX};
+    model_profile = '{'0, '0};
+    model_active  = 0;
+    reset_references();
+    last_load = '{-1, -1};
+  endfunction
+
+  // Level references of the reset table: the mean of every entry, rounded
+  // down, and the mean absolute deviation about it, rounded down
+  function automatic void reset_references();
+    int count;
+    int sum;
+    int mean;
+    int deviation;
+    count = PATTERNS * PHASES;
+    sum   = 0;
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int phase = 0; phase < PHASES; phase++) sum += model_entry[0][pattern][phase];
+    end
+    mean = (sum >= 0) ? sum / count : -((count - 1 - sum) / count);
+    deviation = 0;
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        deviation += (model_entry[0][pattern][phase] >= mean) ?
+            model_entry[0][pattern][phase] - mean : mean - model_entry[0][pattern][phase];
+      end
+    end
+    model_mean = '{mean, mean};
+    model_dev  = '{deviation / count, deviation / count};
   endfunction
 
   // ===========================================================================
@@ -192,6 +224,8 @@ module tb_bmu;
     int swap_percent;
     int copy_percent;
     int bad_epoch_percent;
+    int prefetch_percent;  // of the swaps
+    int meta_percent;  // shadow metadata without a swap
     bit test_enable;
     bit reset_inside;
     int reset_cycles;  // reset at the start of the segment
@@ -219,6 +253,11 @@ module tb_bmu;
   longint swaps;
   longint swaps_in_flight;
   longint swap_writes;
+  longint prefetches;
+  longint prefetch_writes;
+  longint prefetch_in_flight;
+  longint profile_swaps;
+  longint metas;
   longint copies;
   longint writes;
   longint bad_epochs;
@@ -272,16 +311,25 @@ module tb_bmu;
         || int'(table_info.active_l) != model_l[model_active]
         || int'(table_info.shadow_epoch) != model_epoch[1-model_active]
         || table_info.shadow_mode != model_mode[1-model_active]
-        || int'(table_info.shadow_l) != model_l[1-model_active])
+        || int'(table_info.shadow_l) != model_l[1-model_active]
+        || table_info.active_profile != model_profile[model_active]
+        || int'(table_info.active_level.mean) != model_mean[model_active]
+        || int'(table_info.active_level.dev) != model_dev[model_active]
+        || table_info.shadow_profile != model_profile[1-model_active]
+        || int'(table_info.shadow_level.mean) != model_mean[1-model_active]
+        || int'(table_info.shadow_level.dev) != model_dev[1-model_active])
       $fatal(
           1,
-          "cycle %0d: table information %p, expected bank %0d epochs %p modes %p lengths %p",
+          "cycle %0d: table information %p, expected bank %0d epochs %p modes %p lengths %p profiles %p means %p deviations %p",
           cycle,
           table_info,
           model_active,
           model_epoch,
           model_mode,
-          model_l
+          model_l,
+          model_profile,
+          model_mean,
+          model_dev
       );
 
     // word tag
@@ -394,7 +442,13 @@ module tb_bmu;
     int shadow;
     bit do_write;
     bit do_swap;
+    bit do_prefetch;
+    bit do_meta;
     bit do_copy;
+    int prefetch_entry[PATTERNS][PHASES];
+    profile_tag_t swap_profile;
+    int swap_mean;
+    int swap_dev;
     pattern_t write_pattern;
     int write_entry[PHASES];
     int swap_epoch;
@@ -416,7 +470,10 @@ module tb_bmu;
         blocks[item/BLOCK_SPAN][item%BLOCK_SPAN] = symbol_samples_t'(next_random());
       end
       table_write = table_write_t'(next_random_wide());
-      table_ctrl  = table_ctrl_t'(next_random());
+      table_ctrl  = table_ctrl_t'(next_random_wide());
+      for (int item = 0; item < PATTERNS * PHASES; item++) begin
+        prefetch[item/PHASES][item%PHASES] = rep_t'(next_random());
+      end
       model_reset();
       clear_history();
       last_valid = 1'b0;
@@ -499,19 +556,36 @@ module tb_bmu;
     do_write = chance(segment.write_percent) && cycle >= last_load[shadow];
     do_swap = chance(segment.swap_percent) && cycle >= last_load[shadow];
     do_copy = !do_write && !do_swap && chance(segment.copy_percent) && cycle >= last_load[shadow];
+    do_prefetch = do_swap && chance(segment.prefetch_percent);
+    do_meta = !do_swap && !do_copy && chance(segment.meta_percent) && cycle >= last_load[shadow];
     write_pattern = pattern_t'(pick(0, PATTERNS - 1));
     for (phase = 0; phase < PHASES; phase++) write_entry[phase] = random_entry();
     swap_epoch = chance(80) ? (model_epoch[model_active] + 1) % EPOCHS : pick(0, EPOCHS - 1);
     swap_mode = chance(50) ? MODE_PAM4 : MODE_NRZ;
     swap_l = random_l(swap_mode);
+    swap_profile = profile_tag_t'(next_random());
+    swap_mean = pick(ENTRY_MIN, ENTRY_MAX);
+    swap_dev = chance(10) ? DEV_LIMIT : pick(0, DEV_LIMIT);
+
+    // prefetch bank, new in every cycle so that a swap without its load
+    // would be seen
+    for (int item = 0; item < PATTERNS * PHASES; item++) begin
+      prefetch_entry[item/PHASES][item%PHASES] = random_entry();
+      prefetch[item/PHASES][item%PHASES] = rep_t'(prefetch_entry[item/PHASES][item%PHASES]);
+    end
 
     table_write = table_write_t'(next_random());
     table_write.valid = do_write;
     table_write.src = write_src_t'(pick(0, 3));
     table_write.pattern = write_pattern;
     for (phase = 0; phase < PHASES; phase++) table_write.entry[phase] = rep_t'(write_entry[phase]);
-    table_ctrl = table_ctrl_t'(next_random());
+    table_ctrl = table_ctrl_t'(next_random_wide());
     table_ctrl.swap = do_swap;
+    table_ctrl.prefetch = do_prefetch;
+    table_ctrl.shadow_meta = do_meta;
+    table_ctrl.profile = swap_profile;
+    table_ctrl.level.mean = rep_t'(swap_mean);
+    table_ctrl.level.dev = dev_t'(swap_dev);
     table_ctrl.copy = do_copy;
     table_ctrl.epoch = epoch_t'(swap_epoch);
     table_ctrl.mode = swap_mode;
@@ -526,13 +600,26 @@ module tb_bmu;
       end
       writes++;
     end
+    if (do_prefetch) begin
+      // the whole bank is loaded, over a write of the same cycle
+      if (cycle < last_load[model_active]) prefetch_in_flight++;
+      if (do_write) prefetch_writes++;
+      for (int item = 0; item < PATTERNS * PHASES; item++) begin
+        model_entry[shadow][item/PHASES][item%PHASES] = prefetch_entry[item/PHASES][item%PHASES];
+      end
+      prefetches++;
+    end
     if (do_swap) begin
       if (cycle < last_load[model_active]) swaps_in_flight++;
-      if (do_write) swap_writes++;
+      if (do_write && !do_prefetch) swap_writes++;
       if (model_mode[model_active] != swap_mode) mode_swaps++;
+      if (swap_profile != model_profile[model_active]) profile_swaps++;
       model_epoch[shadow] = swap_epoch;
       model_mode[shadow] = swap_mode;
       model_l[shadow] = swap_l;
+      model_profile[shadow] = swap_profile;
+      model_mean[shadow] = swap_mean;
+      model_dev[shadow] = swap_dev;
       model_active = shadow;
       swaps++;
     end
@@ -541,7 +628,18 @@ module tb_bmu;
       model_epoch[shadow] = model_epoch[model_active];
       model_mode[shadow] = model_mode[model_active];
       model_l[shadow] = model_l[model_active];
+      model_profile[shadow] = model_profile[model_active];
+      model_mean[shadow] = model_mean[model_active];
+      model_dev[shadow] = model_dev[model_active];
       copies++;
+    end
+    if (do_meta) begin
+      model_mode[shadow] = swap_mode;
+      model_l[shadow] = swap_l;
+      model_profile[shadow] = swap_profile;
+      model_mean[shadow] = swap_mean;
+      model_dev[shadow] = swap_dev;
+      metas++;
     end
   endtask
 
@@ -553,7 +651,8 @@ module tb_bmu;
 
   function automatic segment_t make_segment(
       int cycles, int valid_percent, int l_mode, int sample_mode, int entry_mode, int write_percent,
-      int swap_percent, int copy_percent, int bad_epoch_percent, bit test_enable, bit reset_inside);
+      int swap_percent, int copy_percent, int bad_epoch_percent, int prefetch_percent,
+      int meta_percent, bit test_enable, bit reset_inside);
     segment_t result;
     result.cycles            = cycles;
     result.valid_percent     = valid_percent;
@@ -564,6 +663,8 @@ module tb_bmu;
     result.swap_percent      = swap_percent;
     result.copy_percent      = copy_percent;
     result.bad_epoch_percent = bad_epoch_percent;
+    result.prefetch_percent  = prefetch_percent;
+    result.meta_percent      = meta_percent;
     result.test_enable       = test_enable;
     result.reset_inside      = reset_inside;
     result.reset_cycles      = 0;
@@ -590,20 +691,20 @@ module tb_bmu;
     repeat (4) void'(next_random());
 
     // reset table with back-to-back words, then a mix of traffic and swaps
-    plan.push_back(make_segment(120, 100, 0, 0, 0, 0, 0, 0, 0, 0, 0));
-    plan.push_back(make_segment(400, 100, 0, 0, 0, 60, 0, 0, 0, 0, 0));
-    plan.push_back(make_segment(600, 100, 1, 0, 0, 50, 8, 2, 10, 0, 0));
-    plan.push_back(make_segment(400, 100, 2, 0, 2, 50, 10, 0, 0, 0, 0));
-    plan.push_back(make_segment(400, 40, 1, 2, 2, 70, 20, 5, 10, 0, 0));
-    plan.push_back(make_segment(300, 100, 1, 1, 1, 80, 10, 0, 0, 0, 0));
-    plan.push_back(make_segment(300, 15, 2, 0, 0, 30, 30, 10, 0, 0, 0));
-    plan.push_back(make_segment(300, 100, 1, 2, 0, 50, 10, 5, 0, 1, 0));
-    plan.push_back(make_segment(300, 70, 1, 0, 2, 50, 10, 5, 0, 0, 1));
-    plan.push_back(make_segment(300, 100, 0, 2, 2, 90, 50, 0, 0, 0, 0));
+    plan.push_back(make_segment(120, 100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0));
+    plan.push_back(make_segment(400, 100, 0, 0, 0, 60, 0, 0, 0, 0, 0, 0, 0));
+    plan.push_back(make_segment(600, 100, 1, 0, 0, 50, 8, 2, 10, 30, 0, 0, 0));
+    plan.push_back(make_segment(400, 100, 2, 0, 2, 50, 10, 0, 0, 0, 0, 0, 0));
+    plan.push_back(make_segment(400, 40, 1, 2, 2, 70, 20, 5, 10, 50, 5, 0, 0));
+    plan.push_back(make_segment(300, 100, 1, 1, 1, 80, 10, 0, 0, 0, 0, 0, 0));
+    plan.push_back(make_segment(300, 15, 2, 0, 0, 30, 30, 10, 0, 50, 10, 0, 0));
+    plan.push_back(make_segment(300, 100, 1, 2, 0, 50, 10, 5, 0, 0, 0, 1, 0));
+    plan.push_back(make_segment(300, 70, 1, 0, 2, 50, 10, 5, 0, 0, 0, 0, 1));
+    plan.push_back(make_segment(300, 100, 0, 2, 2, 90, 50, 0, 0, 30, 0, 0, 0));
     // NRZ and PAM4 words alternating, back to back and with gaps
-    plan.push_back(make_segment(400, 100, 3, 0, 2, 50, 10, 0, 0, 0, 0));
-    plan.push_back(make_segment(300, 50, 3, 2, 0, 40, 10, 5, 5, 0, 0));
-    plan.push_back(make_segment(200, 100, 3, 1, 1, 30, 5, 0, 0, 1, 0));
+    plan.push_back(make_segment(400, 100, 3, 0, 2, 50, 10, 0, 0, 0, 0, 0, 0));
+    plan.push_back(make_segment(300, 50, 3, 2, 0, 40, 10, 5, 5, 40, 5, 0, 0));
+    plan.push_back(make_segment(200, 100, 3, 1, 1, 30, 5, 0, 0, 0, 0, 1, 0));
     for (int index = 0; index < 8; index++) begin
       segment.cycles            = pick(100, 400);
       segment.valid_percent     = pick(10, 100);
@@ -614,12 +715,14 @@ module tb_bmu;
       segment.swap_percent      = pick(0, 30);
       segment.copy_percent      = pick(0, 10);
       segment.bad_epoch_percent = pick(0, 20);
+      segment.prefetch_percent  = pick(0, 60);
+      segment.meta_percent      = pick(0, 10);
       segment.test_enable       = chance(20);
       segment.reset_inside      = chance(30);
       segment.reset_cycles      = 0;
       plan.push_back(segment);
     end
-    plan.push_back(make_segment(RING, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0));
+    plan.push_back(make_segment(RING, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0));
     plan[0].reset_cycles = 4;
 
     // One iteration per cycle. Outputs are checked and inputs driven at the
@@ -675,6 +778,10 @@ module tb_bmu;
     if (mode_swaps == 0) $fatal(1, "no swap to a bank of the other mode");
     if (saturated_checks == 0) $fatal(1, "no saturated symbol metric checked");
     if (swaps_in_flight == 0) $fatal(1, "no swap with words in flight");
+    if (prefetch_in_flight == 0) $fatal(1, "no prefetch load with words in flight");
+    if (prefetch_writes == 0) $fatal(1, "no write in the cycle of a prefetch load");
+    if (profile_swaps == 0) $fatal(1, "no swap to another profile tag");
+    if (metas == 0) $fatal(1, "no shadow metadata update");
     if (swap_writes == 0) $fatal(1, "no write in a swap cycle");
     if (copies == 0) $fatal(1, "no copy");
     if (bad_epochs == 0) $fatal(1, "no word with a foreign epoch");
@@ -683,10 +790,10 @@ module tb_bmu;
     if (last_load_writes == 0) $fatal(1, "no write in the cycle of a last bank load");
 
     $display(
-        "PASS tb_bmu seed=%0d cycles=%0d words=%0d steps=%0d windows=%0d saturated=%0d swaps=%0d in_flight=%0d swap_writes=%0d copies=%0d writes=%0d last_load_writes=%0d resets=%0d pam4_windows=%0d pam4_after_nrz=%0d nrz_after_pam4=%0d mode_swaps=%0d",
+        "PASS tb_bmu seed=%0d cycles=%0d words=%0d steps=%0d windows=%0d saturated=%0d swaps=%0d in_flight=%0d swap_writes=%0d copies=%0d writes=%0d last_load_writes=%0d resets=%0d pam4_windows=%0d pam4_after_nrz=%0d nrz_after_pam4=%0d mode_swaps=%0d prefetches=%0d prefetch_writes=%0d profile_swaps=%0d metas=%0d",
         seed, cycle, words, step_checks, window_checks, saturated_checks, swaps, swaps_in_flight,
         swap_writes, copies, writes, last_load_writes, resets, pam4_windows, pam4_after_nrz,
-        nrz_after_pam4, mode_swaps);
+        nrz_after_pam4, mode_swaps, prefetches, prefetch_writes, profile_swaps, metas);
     $finish;
   end
 
