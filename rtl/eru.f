@@ -19,5 +19,6 @@ rtl/eru_mon.sv
 rtl/eru_ram_model.sv
 rtl/eru_ram.sv
 rtl/eru_profile.sv
+rtl/eru_level_fit.sv
 rtl/eru_reconf.sv
 rtl/eru_top.sv

@@ -1,0 +1,3 @@
+rtl/eru_pkg.sv
+rtl/eru_level_fit.sv
+dv/unit/level_fit/tb_level_fit.sv

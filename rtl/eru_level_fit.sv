@@ -1,0 +1,289 @@
+// =============================================================================
+// eru_level_fit.sv : gain divide and table rewrite of the level fit
+// =============================================================================
+
+module eru_level_fit
+  import eru_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_start,
+    input  logic         i_abandon,
+    input  level_t       i_level,
+    input  level_t       i_active_level,
+    input  table_t       i_bank,
+    output table_write_t o_write,
+    output gain_t        o_gain,
+    output logic         o_last
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  // Pipeline stages from the entry read to the write register
+  localparam int STAGES = 5;
+  localparam int READ_FIRST = FIT_FIRST_WRITE - STAGES;
+  localparam int READ_LAST = READ_FIRST + PATTERNS - 1;
+
+  // Divide: the quotient is formed in GAIN_W bits, and a quotient of
+  // 2^GAIN_W or more, which a >= 4 a_ref gives, saturates instead.
+  localparam int QUOTIENT_W = GAIN_W;
+  localparam int DIVIDEND_W = DEV_W + 8;
+  localparam int PARTIAL_W = DEV_W + 1;
+  localparam int DIVIDE_LAST = QUOTIENT_W;
+  localparam int CLAMP = DIVIDE_LAST + 1;
+
+  localparam int COUNT_W = $clog2(FIT_SWAP + 1);
+
+  // Fixed-point widths of the entry update
+  localparam int OFFSET_W = REP_W + 1;
+  localparam int PRODUCT_W = GAIN_W + OFFSET_W + 1;
+  localparam int SUM_W = PRODUCT_W - 8 + 1;
+
+  localparam int ENTRY_MIN = -(2 ** (REP_W - 1));
+  localparam int ENTRY_MAX = 2 ** (REP_W - 1) - 1;
+
+  // The multiply of the first pattern reads the gain two cycles after its
+  // read.
+  if (CLAMP + 1 > READ_FIRST + 2) begin : g_divide_too_long
+    $error("eru_level_fit: the gain is not ready for the first multiply");
+  end
+
+  // ===========================================================================
+  // Run control
+  // ===========================================================================
+
+  logic                   busy_r;
+  logic     [COUNT_W-1:0] count_r;
+  logic                   read_on;
+  pattern_t               read_pattern_r;
+
+  // count_r is k in cycle t + k.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (i_start) begin
+      busy_r  <= 1'b1;
+      count_r <= COUNT_W'(1);
+    end else if (i_abandon || (busy_r && count_r == COUNT_W'(FIT_SWAP))) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (busy_r) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  assign read_on = busy_r && count_r >= COUNT_W'(READ_FIRST) && count_r <= COUNT_W'(READ_LAST);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) read_pattern_r <= '0;
+    else if (read_on) read_pattern_r <= read_pattern_r + 1'b1;
+  end
+
+  // ===========================================================================
+  // Operands
+  // ===========================================================================
+
+  level_t level_r;
+  level_t reference_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      level_r     <= i_level;
+      reference_r <= i_active_level;
+    end
+  end
+
+  // ===========================================================================
+  // Gain divide
+  // ===========================================================================
+
+  // Restoring divide of 256 a by a_ref, one quotient bit a cycle from cycle
+  // t + 1. The partial remainder starts with the dividend bits above the
+  // quotient and stays below a_ref unless the quotient overflows.
+  logic  [     DEV_W-1:0] partial_r;
+  logic  [QUOTIENT_W-1:0] low_r;
+  logic  [QUOTIENT_W-1:0] quotient_r;
+  logic  [ PARTIAL_W-1:0] partial_next;
+  logic  [ PARTIAL_W-1:0] trial;
+  logic                   trial_fits;
+  logic                   dividing;
+  logic                   overflow;
+  gain_t                  gain_nxt;
+  gain_t                  gain_r;
+  logic  [DIVIDEND_W-1:0] dividend;
+
+  assign dividend     = {i_level.dev, 8'b0};
+  assign dividing     = busy_r && count_r <= COUNT_W'(DIVIDE_LAST);
+  assign partial_next = {partial_r, low_r[QUOTIENT_W-1]};
+  assign trial        = partial_next - PARTIAL_W'(reference_r.dev);
+  assign trial_fits   = partial_next >= PARTIAL_W'(reference_r.dev);
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      partial_r  <= DEV_W'(dividend[DIVIDEND_W-1:QUOTIENT_W]);
+      low_r      <= dividend[QUOTIENT_W-1:0];
+      quotient_r <= '0;
+    end else if (dividing) begin
+      partial_r  <= DEV_W'(trial_fits ? trial : partial_next);
+      low_r      <= low_r << 1;
+      quotient_r <= {quotient_r[QUOTIENT_W-2:0], trial_fits};
+    end
+  end
+
+  // Clamp
+  assign overflow = {2'b00, level_r.dev} >= {reference_r.dev, 2'b00};
+
+  always_comb begin
+    if (overflow || quotient_r > QUOTIENT_W'(GAIN_MAX)) gain_nxt = gain_t'(GAIN_MAX);
+    else if (quotient_r < QUOTIENT_W'(GAIN_MIN)) gain_nxt = gain_t'(GAIN_MIN);
+    else gain_nxt = gain_t'(quotient_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (busy_r && count_r == COUNT_W'(CLAMP)) gain_r <= gain_nxt;
+  end
+
+  // ===========================================================================
+  // Entry pipeline
+  // ===========================================================================
+
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic     [STAGES-2:0] valid_r;
+  pattern_t [STAGES-2:0] pattern_r;
+  entry_t                entry_r;
+  offset_t  [PHASES-1:0] offset_r;
+  product_t [PHASES-1:0] product_r;
+  sum_t     [PHASES-1:0] sum_r;
+  entry_t                saturated;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abandon) valid_r <= '0;
+    else valid_r <= {valid_r[STAGES-3:0], read_on};
+  end
+
+  always_ff @(posedge i_clk) begin
+    pattern_r <= {pattern_r[STAGES-3:0], read_pattern_r};
+  end
+
+  // Read
+  always_ff @(posedge i_clk) begin
+    if (read_on) entry_r <= i_bank[read_pattern_r];
+  end
+
+  // Subtract, multiply, round and add
+  always_ff @(posedge i_clk) begin
+    for (int phase = 0; phase < PHASES; phase++) begin
+      offset_r[phase] <= OFFSET_W'(entry_r[phase]) - OFFSET_W'(reference_r.mean);
+      product_r[phase] <= $signed({1'b0, gain_r}) * offset_r[phase];
+      sum_r[phase] <= SUM_W'((product_r[phase] + PRODUCT_W'(128)) >>> 8) + SUM_W'(level_r.mean);
+    end
+  end
+
+  // Saturate
+  always_comb begin
+    for (int phase = 0; phase < PHASES; phase++) begin
+      if (sum_r[phase] < SUM_W'(ENTRY_MIN)) saturated[phase] = rep_t'(ENTRY_MIN);
+      else if (sum_r[phase] > SUM_W'(ENTRY_MAX)) saturated[phase] = rep_t'(ENTRY_MAX);
+      else saturated[phase] = rep_t'(sum_r[phase]);
+    end
+  end
+
+  // ===========================================================================
+  // Write and gain outputs
+  // ===========================================================================
+
+  logic     write_valid_r;
+  pattern_t write_pattern_r;
+  entry_t   write_entry_r;
+  gain_t    gain_out_r;
+  logic     write_nxt;
+
+  assign write_nxt = valid_r[STAGES-2] && !i_abandon;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) write_valid_r <= 1'b0;
+    else write_valid_r <= write_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_pattern_r <= pattern_r[STAGES-2];
+    write_entry_r   <= saturated;
+  end
+
+  // The gain leaves with the first write, so that a fit abandoned before it
+  // leaves the last gain in place.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) gain_out_r <= gain_t'(GAIN_ONE);
+    else if (write_nxt && pattern_r[STAGES-2] == '0) gain_out_r <= gain_r;
+  end
+
+  always_comb begin
+    o_write.valid   = write_valid_r;
+    o_write.src     = SRC_SEQUENCER;
+    o_write.pattern = write_pattern_r;
+    o_write.entry   = write_entry_r;
+  end
+
+  assign o_gain = gain_out_r;
+  assign o_last = write_valid_r && write_pattern_r == pattern_t'(PATTERNS - 1);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The proof front end takes no implication or delay, so these run in the
+  // simulators only.
+`ifndef FORMAL
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_control_known :
+  assert property (disable iff (!i_rst_n) !$isunknown({i_start, i_abandon}));
+
+  a_start_idle :
+  assert property (disable iff (!i_rst_n) i_start |-> !busy_r && !i_abandon);
+
+  a_operands_known :
+  assert property (disable iff (!i_rst_n) i_start |-> !$isunknown({i_level, i_active_level}));
+
+  // verilog_format: off
+  a_write_first :
+  assert property (disable iff (!i_rst_n)
+      i_start ##1 !i_abandon [* FIT_FIRST_WRITE - 1] |=>
+          o_write.valid && o_write.pattern == '0);
+
+  a_write_order :
+  assert property (disable iff (!i_rst_n)
+      o_write.valid && o_write.pattern != pattern_t'(PATTERNS - 1) && !i_abandon |=>
+          o_write.valid && o_write.pattern == $past(o_write.pattern) + 1'b1);
+
+  a_write_cycle :
+  assert property (disable iff (!i_rst_n)
+      o_write.valid |-> busy_r && count_r == COUNT_W'(FIT_FIRST_WRITE) + COUNT_W'(o_write.pattern));
+
+  a_write_known :
+  assert property (disable iff (!i_rst_n)
+      o_write.valid |-> !$isunknown(o_write) && o_write.src == SRC_SEQUENCER);
+
+  a_no_write_after_abandon :
+  assert property (disable iff (!i_rst_n) i_abandon |=> !o_write.valid [* FIT_FIRST_WRITE]);
+
+  a_last :
+  assert property (disable iff (!i_rst_n)
+      o_last |-> o_write.valid && busy_r && count_r == COUNT_W'(FIT_SWAP));
+
+  a_gain_range :
+  assert property (disable iff (!i_rst_n)
+      o_gain >= gain_t'(GAIN_MIN) && o_gain <= gain_t'(GAIN_MAX));
+  // verilog_format: on
+
+`endif
+
+endmodule
