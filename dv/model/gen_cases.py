@@ -64,10 +64,21 @@ def transfer_text(transfer):
     return f"R:{transfer.address:03x}:{data}:{int(transfer.error)}"
 
 
+def burst_text(cycle):
+    """The burst flag and the announced profile, left out when both are
+    absent so that files without burst mode keep five fields a line."""
+    flag = int(getattr(cycle, "burst", 0))
+    announced = getattr(cycle, "next_valid", 0)
+    if not flag and not announced:
+        return ""
+    profile = f"{getattr(cycle, 'next_profile', 0):02x}" if announced else "-"
+    return f" {flag} {profile}"
+
+
 def cycle_text(cycle):
     data = "-" if cycle.codes is None else codes_to_hex(cycle.codes)
     apb = "-" if cycle.apb is None else transfer_text(cycle.apb)
-    return f"{cycle.rst_n} {cycle.valid} {cycle.los} {data} {apb}"
+    return f"{cycle.rst_n} {cycle.valid} {cycle.los} {data} {apb}{burst_text(cycle)}"
 
 
 def write_stim(path, cycles, comments):
@@ -92,8 +103,9 @@ def write_stim(path, cycles, comments):
 def write_exp(path, words, name):
     lines = [f"# {name}: {len(words)} words"]
     for word in words:
+        burst = " 1" if getattr(word, "burst", False) else ""
         lines.append(f"{word.cycle} {word.accept_cycle} {int(word.squelch)} "
-                     f"{word.epoch:x} {word.data:0{WORD_DIGITS}x}")
+                     f"{word.epoch:x} {word.data:0{WORD_DIGITS}x}{burst}")
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -123,7 +135,7 @@ def read_stim(path):
         if fields[0] == "I" and len(fields) == 2:
             cycles.extend(m.Cycle() for _ in range(int(fields[1])))
             continue
-        if len(fields) != 5 or any(f not in "01" for f in fields[:3]):
+        if len(fields) not in (5, 7) or any(f not in "01" for f in fields[:3]):
             raise ValueError(f"{path}:{number}: bad line")
         codes = None
         if fields[3] != "-":
@@ -131,19 +143,33 @@ def read_stim(path):
                 raise ValueError(f"{path}:{number}: data is not {DATA_DIGITS} digits")
             codes = hex_to_codes(fields[3])
         apb = None if fields[4] == "-" else parse_transfer(fields[4])
-        cycles.append(m.Cycle(int(fields[0]), int(fields[1]), int(fields[2]), codes, apb))
+        cycle = m.Cycle(int(fields[0]), int(fields[1]), int(fields[2]), codes, apb)
+        if len(fields) == 7:
+            if fields[5] not in "01":
+                raise ValueError(f"{path}:{number}: bad burst flag")
+            cycle.burst = int(fields[5])
+            cycle.next_valid = int(fields[6] != "-")
+            cycle.next_profile = 0 if fields[6] == "-" else int(fields[6], 16)
+        cycles.append(cycle)
     raise ValueError(f"{path}: no E line")
 
 
-def read_exp(path):
+def read_exp(path, burst=False):
+    """Expected words as tuples; burst=True adds the o_dec_burst bit."""
     words = []
     for line in pathlib.Path(path).read_text().splitlines():
         if not line or line.startswith("#"):
             continue
-        cycle, accept, squelch, epoch, data = line.split(" ")
-        if len(data) != WORD_DIGITS or squelch not in "01":
+        fields = line.split(" ")
+        if len(fields) == 5:
+            fields.append("0")
+        if len(fields) != 6:
             raise ValueError(f"{path}: bad line {line!r}")
-        words.append((int(cycle), int(accept), int(squelch), int(epoch, 16), int(data, 16)))
+        cycle, accept, squelch, epoch, data, flag = fields
+        if len(data) != WORD_DIGITS or squelch not in "01" or flag not in "01":
+            raise ValueError(f"{path}: bad line {line!r}")
+        word = (int(cycle), int(accept), int(squelch), int(epoch, 16), int(data, 16))
+        words.append(word + (int(flag),) if burst else word)
     return words
 
 
