@@ -68,10 +68,10 @@ def burst_text(cycle):
     """The burst flag and the announced profile, left out when both are
     absent so that files without burst mode keep five fields a line."""
     flag = int(getattr(cycle, "burst", 0))
-    announced = getattr(cycle, "next_valid", 0)
+    announced = getattr(cycle, "announce_valid", 0)
     if not flag and not announced:
         return ""
-    profile = f"{getattr(cycle, 'next_profile', 0):02x}" if announced else "-"
+    profile = f"{getattr(cycle, 'announce_profile', 0):02x}" if announced else "-"
     return f" {flag} {profile}"
 
 
@@ -148,8 +148,8 @@ def read_stim(path):
             if fields[5] not in "01":
                 raise ValueError(f"{path}:{number}: bad burst flag")
             cycle.burst = int(fields[5])
-            cycle.next_valid = int(fields[6] != "-")
-            cycle.next_profile = 0 if fields[6] == "-" else int(fields[6], 16)
+            cycle.announce_valid = int(fields[6] != "-")
+            cycle.announce_profile = 0 if fields[6] == "-" else int(fields[6], 16)
         cycles.append(cycle)
     raise ValueError(f"{path}: no E line")
 
