@@ -20,11 +20,12 @@ module eru_ram #(
 
   // Layout and synthesis define ERU_RAM_MACRO and take the ASAP7 macro,
   // which has 39 data bits. Simulation, lint and proofs take the model,
-  // which behaves as the macro does.
+  // which behaves as the macro does. A size that the macro does not fit,
+  // such as the reduced build's, is built from registers.
+`ifdef ERU_RAM_MACRO
   localparam int MACRO_ROWS = 2048;
   localparam int MACRO_WIDTH = 39;
 
-`ifdef ERU_RAM_MACRO
   if (ROWS == MACRO_ROWS && WIDTH <= MACRO_WIDTH) begin : g_macro
     logic [MACRO_WIDTH-1:0] read_word;
 

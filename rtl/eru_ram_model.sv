@@ -18,21 +18,17 @@ module eru_ram_model #(
   // Array
   // ===========================================================================
 
-  // One port, no write mask. A read returns the row after the clock edge
-  // and holds it until the next access. A write leaves the output unknown,
-  // as the macro does not define it, so no user may read it then.
+  // One port, no write mask. A read returns the row in the cycle after the
+  // read and only then. The macro defines its output after no other
+  // access, so the model makes it unknown after a write and after an idle
+  // cycle, and a user that relied on a held value fails.
   logic [WIDTH-1:0] rows_r  [ROWS];
   logic [WIDTH-1:0] rdata_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      if (i_write) begin
-        rows_r[i_addr] <= i_wdata;
-        rdata_r        <= 'x;
-      end else begin
-        rdata_r <= rows_r[i_addr];
-      end
-    end
+    if (i_enable && i_write) rows_r[i_addr] <= i_wdata;
+    if (i_enable && !i_write) rdata_r <= rows_r[i_addr];
+    else rdata_r <= 'x;
   end
 
   assign o_rdata = rdata_r;
