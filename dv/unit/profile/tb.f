@@ -1,0 +1,5 @@
+rtl/eru_pkg.sv
+rtl/eru_ram_model.sv
+rtl/eru_ram.sv
+rtl/eru_profile.sv
+dv/unit/profile/tb_profile.sv
