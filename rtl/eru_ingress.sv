@@ -36,32 +36,100 @@ module eru_ingress
   localparam logic signed [WIDE_W-1:0] SAMPLE_MIN = -WIDE_W'(2 ** (SAMPLE_W - 1));
 
   // ===========================================================================
-  // Clip thresholds
+  // Capture
   // ===========================================================================
 
-  // The clip decision is made on the centered code in the capture stage, so
-  // the second stage is left with the clip count alone. With offset o and
-  // clip level c, the sum exceeds +c when the polarized sample exceeds c - o,
-  // and it falls below -c when the polarized sample is below -c - o. Inverted
-  // polarity swaps and negates the two bounds, except for code 0, whose
-  // polarized value is the saturated +63 and which gets its own flags.
-  logic signed [LIMIT_W-1:0] clip_level;
-  logic signed [LIMIT_W-1:0] offset;
-  logic signed [LIMIT_W-1:0] above_bound;
-  logic signed [LIMIT_W-1:0] below_bound;
-  logic signed [LIMIT_W-1:0] upper_bound;
-  logic signed [LIMIT_W-1:0] lower_bound;
-  logic                      rail_above;
-  logic                      rail_below;
+  // Every setting drives one capture register, and the settings act from
+  // these registers in the next cycle, next to their loads across the word.
+  // Only the clip bounds are formed before the register, from the few bits
+  // they need, so that the port sees no fan-out over the samples.
+  logic                               accept;
+  logic                               enable_r;
+  logic                               started_r;
 
+  logic signed [         LIMIT_W-1:0] clip_level;
+  logic signed [         LIMIT_W-1:0] offset;
+  logic signed [         LIMIT_W-1:0] above_bound;
+  logic signed [         LIMIT_W-1:0] below_bound;
+
+  logic                               raw_valid_r;
+  logic                               raw_flush_r;
+  logic                               raw_los_r;
+  logic                               raw_start_r;
+  logic                               raw_flagged_r;
+  logic                               raw_burst_mode_r;
+  logic        [SAMPLES*SAMPLE_W-1:0] raw_codes_r;
+  logic                               raw_railed_r;
+  logic                               raw_polarity_r;
+  logic                               raw_phase_r;
+  sample_t                            raw_offset_r;
+  logic        [          CLIP_W-1:0] raw_clip_r;
+  logic                               raw_full_clip_r;
+  logic signed [         LIMIT_W-1:0] raw_upper_bound_r;
+  logic signed [         LIMIT_W-1:0] raw_lower_bound_r;
+  logic                               raw_rail_above_r;
+  logic                               raw_rail_below_r;
+  logic        [           RUN_W-1:0] raw_stuck_words_r;
+  logic        [       HOLDOFF_W-1:0] raw_holdoff_r;
+  logic        [   LEVEL_WORDS_W-1:0] raw_level_words_r;
+
+  assign accept      = i_adc_valid & i_cfg.enable;
+
+  // With offset o and clip level c, the sum exceeds +c when the polarized
+  // sample exceeds c - o, and it falls below -c when the polarized sample is
+  // below -c - o. Inverted polarity swaps and negates the two bounds, except
+  // for code 0, whose polarized value is the saturated +63 and which gets
+  // its own flags.
   assign clip_level  = LIMIT_W'($signed({1'b0, i_cfg.clip}));
   assign offset      = LIMIT_W'(i_cfg.offset);
   assign above_bound = clip_level - offset;
   assign below_bound = -clip_level - offset;
-  assign upper_bound = i_cfg.polarity ? -below_bound : above_bound;
-  assign lower_bound = i_cfg.polarity ? -above_bound : below_bound;
-  assign rail_above  = LIMIT_W'(SAMPLE_MAX) > above_bound;
-  assign rail_below  = LIMIT_W'(SAMPLE_MAX) < below_bound;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r         <= 1'b0;
+      started_r        <= 1'b0;
+      raw_valid_r      <= 1'b0;
+      raw_flush_r      <= 1'b0;
+      raw_los_r        <= 1'b0;
+      raw_start_r      <= 1'b0;
+      raw_flagged_r    <= 1'b0;
+      raw_burst_mode_r <= 1'b0;
+    end else begin
+      enable_r         <= i_cfg.enable;
+      started_r        <= i_cfg.enable & (started_r | i_adc_valid);
+      raw_valid_r      <= accept;
+      raw_flush_r      <= enable_r & ~i_cfg.enable;
+      raw_los_r        <= i_adc_los;
+      raw_start_r      <= ~started_r;
+      raw_flagged_r    <= i_adc_burst;
+      raw_burst_mode_r <= i_cfg.burst_enable;
+    end
+  end
+
+  // Settings are taken with the word, so a write in the accept cycle is seen
+  // only by the next word. The data registers load in every cycle and are
+  // read only behind raw_valid_r.
+  always_ff @(posedge i_clk) begin
+    raw_codes_r       <= i_adc_data;
+    raw_railed_r      <= (i_adc_data == '0) | (i_adc_data == '1);
+    raw_polarity_r    <= i_cfg.polarity;
+    raw_phase_r       <= i_cfg.phase;
+    raw_offset_r      <= i_cfg.offset;
+    raw_clip_r        <= i_cfg.clip;
+    raw_full_clip_r   <= i_cfg.clip == '1;
+    raw_upper_bound_r <= i_cfg.polarity ? -below_bound : above_bound;
+    raw_lower_bound_r <= i_cfg.polarity ? -above_bound : below_bound;
+    raw_rail_above_r  <= LIMIT_W'(SAMPLE_MAX) > above_bound;
+    raw_rail_below_r  <= LIMIT_W'(SAMPLE_MAX) < below_bound;
+    raw_stuck_words_r <= i_cfg.stuck_words;
+    raw_holdoff_r     <= i_cfg.los_holdoff;
+    raw_level_words_r <= i_cfg.level_words;
+  end
+
+  // ===========================================================================
+  // Clip decision
+  // ===========================================================================
 
   logic [SAMPLES-1:0] above;
   logic [SAMPLES-1:0] below;
@@ -72,84 +140,18 @@ module eru_ingress
     logic                       upper;
     logic                       lower;
 
-    assign code     = i_adc_data[i*SAMPLE_W+:SAMPLE_W];
+    assign code     = raw_codes_r[i*SAMPLE_W+:SAMPLE_W];
     assign centered = LIMIT_W'($signed({~code[SAMPLE_W-1], code[SAMPLE_W-2:0]}));
-    assign upper    = centered > upper_bound;
-    assign lower    = centered < lower_bound;
+    assign upper    = centered > raw_upper_bound_r;
+    assign lower    = centered < raw_lower_bound_r;
 
     always_comb begin
-      above[i] = i_cfg.polarity ? lower : upper;
-      below[i] = i_cfg.polarity ? upper : lower;
-      if (i_cfg.polarity && code == '0) begin
-        above[i] = rail_above;
-        below[i] = rail_below;
+      above[i] = raw_polarity_r ? lower : upper;
+      below[i] = raw_polarity_r ? upper : lower;
+      if (raw_polarity_r && code == '0) begin
+        above[i] = raw_rail_above_r;
+        below[i] = raw_rail_below_r;
       end
-    end
-  end
-
-  // ===========================================================================
-  // Capture
-  // ===========================================================================
-
-  logic                           accept;
-  logic                           enable_r;
-  logic                           started_r;
-
-  logic                           raw_valid_r;
-  logic                           raw_flush_r;
-  logic                           raw_los_r;
-  logic                           raw_start_r;
-  logic                           raw_flagged_r;
-  logic                           raw_burst_mode_r;
-  logic    [SAMPLES*SAMPLE_W-1:0] raw_codes_r;
-  logic    [         SAMPLES-1:0] raw_above_r;
-  logic    [         SAMPLES-1:0] raw_below_r;
-  logic                           raw_polarity_r;
-  logic                           raw_phase_r;
-  sample_t                        raw_offset_r;
-  logic    [          CLIP_W-1:0] raw_clip_r;
-  logic                           raw_full_clip_r;
-  logic    [           RUN_W-1:0] raw_stuck_words_r;
-  logic    [       HOLDOFF_W-1:0] raw_holdoff_r;
-
-  assign accept = i_adc_valid & i_cfg.enable;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enable_r    <= 1'b0;
-      started_r   <= 1'b0;
-      raw_valid_r <= 1'b0;
-      raw_flush_r <= 1'b0;
-      raw_los_r   <= 1'b0;
-      raw_start_r <= 1'b0;
-      raw_flagged_r <= 1'b0;
-      raw_burst_mode_r <= 1'b0;
-    end else begin
-      enable_r    <= i_cfg.enable;
-      started_r   <= i_cfg.enable & (started_r | i_adc_valid);
-      raw_valid_r <= accept;
-      raw_flush_r <= enable_r & ~i_cfg.enable;
-      raw_los_r   <= i_adc_los;
-      raw_start_r <= ~started_r;
-      raw_flagged_r <= i_adc_burst;
-      raw_burst_mode_r <= i_cfg.burst_enable;
-    end
-  end
-
-  // Settings are sampled with the word, so a write in the accept cycle is
-  // seen only by the next word.
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      raw_codes_r       <= i_adc_data;
-      raw_above_r       <= above;
-      raw_below_r       <= below;
-      raw_polarity_r    <= i_cfg.polarity;
-      raw_phase_r       <= i_cfg.phase;
-      raw_offset_r      <= i_cfg.offset;
-      raw_clip_r        <= i_cfg.clip;
-      raw_full_clip_r   <= i_cfg.clip == '1;
-      raw_stuck_words_r <= i_cfg.stuck_words;
-      raw_holdoff_r     <= i_cfg.los_holdoff;
     end
   end
 
@@ -161,7 +163,7 @@ module eru_ingress
   logic    [SAMPLES-1:0] clipped;
 
   // A sum above +63 at full clip level only saturates and is not a clip.
-  assign clipped = (raw_above_r & {SAMPLES{~raw_full_clip_r}}) | raw_below_r;
+  assign clipped = (above & {SAMPLES{~raw_full_clip_r}}) | below;
 
   for (genvar i = 0; i < SAMPLES; i++) begin : g_sample
     logic        [SAMPLE_W-1:0] code;
@@ -188,9 +190,9 @@ module eru_ingress
 
     always_comb begin
       corrected[i] = sum;
-      if (raw_above_r[i]) begin
+      if (above[i]) begin
         corrected[i] = level[SAMPLE_W-1:0];
-      end else if (raw_below_r[i]) begin
+      end else if (below[i]) begin
         corrected[i] = sample_t'(-level);
       end
     end
@@ -224,30 +226,33 @@ module eru_ingress
   logic [    RUN_W-1:0] run_nxt;
   logic [HOLDOFF_W-1:0] since_los_r;
   logic [HOLDOFF_W-1:0] since_los_nxt;
-  logic                 railed;
+  logic                 acting;
   logic                 stuck;
   logic                 holdoff;
   logic                 zero_word;
 
-  // railed and stuck
-  assign railed = (raw_codes_r == '0) | (raw_codes_r == '1);
+  // A burst flag acts in burst mode.
+  assign acting = raw_valid_r & raw_flagged_r & raw_burst_mode_r;
 
+  // railed and stuck, with an acting flag starting a new run
   always_comb begin
     run_nxt = '0;
-    if (railed) begin
+    if (raw_railed_r) begin
       run_nxt = (run_r == '1) ? run_r : run_r + 1'b1;
+      if (acting) run_nxt = RUN_W'(1);
     end
   end
 
   assign stuck = (raw_stuck_words_r != '0) & (run_nxt >= raw_stuck_words_r);
 
-  // LOS holdoff, counted in words since the last LOS-flagged word
+  // LOS holdoff, counted in words since the last LOS-flagged word. An acting
+  // flag ends it by jumping the count to its limit, which no holdoff reaches.
   always_comb begin
     holdoff       = 1'b0;
     since_los_nxt = '0;
     if (!raw_los_r) begin
-      holdoff       = since_los_r < raw_holdoff_r;
-      since_los_nxt = (since_los_r == '1) ? since_los_r : since_los_r + 1'b1;
+      holdoff       = ~acting & (since_los_r < raw_holdoff_r);
+      since_los_nxt = (since_los_r == '1 || acting) ? '1 : since_los_r + 1'b1;
     end
   end
 
@@ -277,6 +282,7 @@ module eru_ingress
   logic                           stuck_r;
   irq_t                           events_r;
   sample_t     [     SAMPLES-1:0] samples_r;
+  logic                           phase_r;
   logic        [CLIP_COUNT_W-1:0] clip_count_r;
 
   always_ff @(posedge i_clk) begin
@@ -313,6 +319,7 @@ module eru_ingress
   always_ff @(posedge i_clk) begin
     if (raw_valid_r) begin
       samples_r     <= mapped;
+      phase_r       <= raw_phase_r;
       clip_count_r  <= clip_count;
       last_sample_r <= zeroed[SAMPLES-1];
     end
@@ -326,7 +333,265 @@ module eru_ingress
   assign o_los        = los_r;
   assign o_stuck      = stuck_r;
   assign o_events     = events_r;
-  assign o_level      = '0;
+
+  // ===========================================================================
+  // Level measurement
+  // ===========================================================================
+
+  // The trees run beside the sample path, one stage behind it: the sum of a
+  // word is done when the word leaves, so the mean of the first counted word
+  // is ready for the deviation of the second. The first word itself is kept
+  // and its deviation is taken in the cycle after the last word's, which no
+  // counted word can need.
+  localparam int SAMPLES_LOG = $clog2(SAMPLES);
+  localparam int MEAN_GROUP = 4;
+  localparam int MEAN_PARTS = SAMPLES / MEAN_GROUP;
+  localparam int MEAN_PART_W = SAMPLE_W + $clog2(MEAN_GROUP);
+  localparam int WORD_SUM_W = SAMPLE_W + SAMPLES_LOG;
+  localparam int WORDS_LOG_W = $clog2($clog2(LEVEL_WORDS_MAX) + 1);
+  localparam int MEAN_ACC_W = WORD_SUM_W + $clog2(LEVEL_WORDS_MAX);
+  localparam int MEAN_SHIFT = SAMPLES_LOG - 2;
+  localparam int DEV_GROUP = 16;
+  localparam int DEV_PARTS = SAMPLES / DEV_GROUP;
+  localparam int DEV_PART_W = SAMPLE_W + $clog2(DEV_GROUP);
+  localparam int ABOVE_PART_W = $clog2(DEV_GROUP + 1);
+  localparam int ABOVE_W = SAMPLES_LOG + 1;
+  localparam int WORD_DEV_W = REP_W + SAMPLES_LOG;
+  localparam int WIDE_DEV_W = WORD_DEV_W + 2;
+  localparam int DEV_ACC_W = WORD_DEV_W + $clog2(LEVEL_WORDS_MAX);
+  localparam int DEV_SHIFT = SAMPLES_LOG;
+
+  // Counted words
+  logic                     clean;
+  logic                     counted;
+  logic                     first;
+  logic                     last;
+  logic                     measuring_r;
+  logic [LEVEL_WORDS_W-1:0] counted_r;
+  logic [LEVEL_WORDS_W-1:0] counted_nxt;
+  logic [LEVEL_WORDS_W-1:0] words_r;
+  logic [LEVEL_WORDS_W-1:0] words;
+  logic [  WORDS_LOG_W-1:0] words_log;
+  logic [  WORDS_LOG_W-1:0] words_log_r;
+
+  assign clean       = ~raw_los_r & ~stuck;
+  assign counted     = raw_valid_r & raw_burst_mode_r & clean & (acting | measuring_r);
+  assign first       = counted & (acting | counted_r == '0);
+  assign counted_nxt = (acting ? '0 : counted_r) + LEVEL_WORDS_W'(counted);
+  assign words       = acting ? raw_level_words_r : words_r;
+  assign last        = counted & (counted_nxt == words);
+
+  always_comb begin
+    words_log = '0;
+    for (int bit_index = 0; bit_index < LEVEL_WORDS_W; bit_index++) begin
+      if (raw_level_words_r[bit_index]) words_log = WORDS_LOG_W'(bit_index);
+    end
+  end
+
+  // An acting flag starts a measurement and drops every word of the one
+  // before that is still in the trees, its result included.
+  logic l1_counted_r;
+  logic l1_first_r;
+  logic l1_last_r;
+  logic l2_counted_r;
+  logic l2_first_r;
+  logic l2_last_r;
+  logic l3_first_r;
+  logic l3_last_r;
+  logic l4_last_r;
+  logic dev_part_valid_r;
+  logic dev_word_valid_r;
+  logic replay;
+
+  assign replay = l2_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      measuring_r      <= 1'b0;
+      counted_r        <= '0;
+      l1_counted_r     <= 1'b0;
+      l1_first_r       <= 1'b0;
+      l1_last_r        <= 1'b0;
+      l2_counted_r     <= 1'b0;
+      l2_first_r       <= 1'b0;
+      l2_last_r        <= 1'b0;
+      l3_first_r       <= 1'b0;
+      l3_last_r        <= 1'b0;
+      l4_last_r        <= 1'b0;
+      dev_part_valid_r <= 1'b0;
+      dev_word_valid_r <= 1'b0;
+    end else begin
+      if (raw_valid_r) begin
+        measuring_r <= (acting | measuring_r) & ~last;
+        counted_r   <= counted_nxt;
+      end
+      l1_counted_r     <= counted;
+      l1_first_r       <= first;
+      l1_last_r        <= last;
+      l2_counted_r     <= l1_counted_r & ~acting;
+      l2_first_r       <= l1_first_r & ~acting;
+      l2_last_r        <= l1_last_r & ~acting;
+      l3_first_r       <= l2_first_r & ~acting;
+      l3_last_r        <= l2_last_r & ~acting;
+      l4_last_r        <= l3_last_r & ~acting;
+      dev_part_valid_r <= ((l1_counted_r & ~l1_first_r) | replay) & ~acting;
+      dev_word_valid_r <= dev_part_valid_r & ~acting;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acting) begin
+      words_r     <= raw_level_words_r;
+      words_log_r <= words_log;
+    end
+  end
+
+  // Mean tree, groups of the corrected samples in the word's own stage
+  logic signed [MEAN_PARTS-1:0][MEAN_PART_W-1:0] mean_part;
+  logic signed [MEAN_PARTS-1:0][MEAN_PART_W-1:0] mean_part_r;
+  logic signed [MEAN_PARTS-1:0][ WORD_SUM_W-1:0] word_partial;
+  logic signed [WORD_SUM_W-1:0]                  word_sum;
+  logic signed [WORD_SUM_W-1:0]                  word_sum_r;
+  logic signed [MEAN_ACC_W-1:0]                  mean_acc_r;
+  sample_t     [   SAMPLES-1:0]                  first_word_r;
+  rep_t                                          first_mean_r;
+  sample_t                                       threshold_r;
+  logic signed [     REP_W+1:0]                  threshold;
+
+  always_comb begin
+    for (int part = 0; part < MEAN_PARTS; part++) begin
+      mean_part[part] = '0;
+      for (int i = 0; i < MEAN_GROUP; i++) begin
+        mean_part[part] = mean_part[part] + MEAN_PART_W'($signed(corrected[part*MEAN_GROUP+i]));
+      end
+    end
+  end
+
+  // pairwise adder tree, summed in place
+  always_comb begin
+    for (int part = 0; part < MEAN_PARTS; part++) begin
+      word_partial[part] = WORD_SUM_W'($signed(mean_part_r[part]));
+    end
+    for (int stride = 1; stride < MEAN_PARTS; stride = 2 * stride) begin
+      for (int part = 0; part < MEAN_PARTS; part += 2 * stride) begin
+        word_partial[part] = word_partial[part] + word_partial[part+stride];
+      end
+    end
+    word_sum = word_partial[0];
+  end
+
+  // A sample lies at or above the first word's mean u when it is at least
+  // ceil(u / 4).
+  assign threshold = (REP_W + 2)'(word_sum >>> MEAN_SHIFT) + (REP_W + 2)'(3);
+
+  always_ff @(posedge i_clk) begin
+    mean_part_r <= mean_part;
+    word_sum_r  <= word_sum;
+    if (first) first_word_r <= corrected;
+    if (l1_first_r) begin
+      first_mean_r <= rep_t'(word_sum >>> MEAN_SHIFT);
+      threshold_r  <= sample_t'(threshold >>> 2);
+    end
+    if (l2_counted_r) mean_acc_r <= (l2_first_r ? '0 : mean_acc_r) + MEAN_ACC_W'(word_sum_r);
+  end
+
+  // Deviation tree. The word's own samples are sample 1 to 255 of the
+  // output register and, when mapped to the next phase, its last sample,
+  // which the output register has moved out. With P of the N samples at or
+  // above u, the sum of |4 s - u| is 4 times the sum of s signed by side,
+  // less u (2 P - N). A sample below u is negated in ones' complement, and
+  // N - P restores the missing ones, so no sample needs an adder of its own.
+  sample_t     [   SAMPLES-1:0]                   dev_samples;
+  logic signed [ DEV_PARTS-1:0][  DEV_PART_W-1:0] dev_part;
+  logic signed [ DEV_PARTS-1:0][  DEV_PART_W-1:0] dev_part_r;
+  logic        [ DEV_PARTS-1:0][ABOVE_PART_W-1:0] above_part;
+  logic        [ DEV_PARTS-1:0][ABOVE_PART_W-1:0] above_part_r;
+  logic signed [WIDE_DEV_W-1:0]                   signed_sum;
+  logic        [   ABOVE_W-1:0]                   above_count;
+  logic signed [   ABOVE_W+1:0]                   side_balance;
+  // verilator lint_off UNUSEDSIGNAL
+  // The deviation of a word is never negative and fits WORD_DEV_W bits.
+  logic signed [WIDE_DEV_W-1:0]                   word_dev;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [WORD_DEV_W-1:0]                   word_dev_r;
+  logic        [ DEV_ACC_W-1:0]                   dev_acc_r;
+
+  always_comb begin
+    dev_samples    = samples_r;
+    dev_samples[0] = phase_r ? last_sample_r : samples_r[0];
+    if (replay) dev_samples = first_word_r;
+  end
+
+  for (genvar part = 0; part < DEV_PARTS; part++) begin : g_dev_part
+    sample_t [DEV_GROUP-1:0] sided;
+    logic    [DEV_GROUP-1:0] above_mean;
+
+    always_comb begin
+      for (int i = 0; i < DEV_GROUP; i++) begin
+        above_mean[i] = $signed(dev_samples[part*DEV_GROUP+i]) >= threshold_r;
+        sided[i] = above_mean[i] ? dev_samples[part*DEV_GROUP+i] : ~dev_samples[part*DEV_GROUP+i];
+      end
+    end
+
+    always_comb begin
+      dev_part[part]   = '0;
+      above_part[part] = '0;
+      for (int i = 0; i < DEV_GROUP; i++) begin
+        dev_part[part]   = dev_part[part] + DEV_PART_W'($signed(sided[i]));
+        above_part[part] = above_part[part] + ABOVE_PART_W'(above_mean[i]);
+      end
+    end
+  end
+
+  always_comb begin
+    signed_sum  = WIDE_DEV_W'(SAMPLES);
+    above_count = '0;
+    for (int part = 0; part < DEV_PARTS; part++) begin
+      signed_sum  = signed_sum + WIDE_DEV_W'($signed(dev_part_r[part]));
+      above_count = above_count + ABOVE_W'(above_part_r[part]);
+    end
+    signed_sum   = signed_sum - WIDE_DEV_W'(above_count);
+    side_balance = $signed({1'b0, above_count, 1'b0}) - (ABOVE_W + 2)'(SAMPLES);
+    word_dev     = (signed_sum <<< 2) - WIDE_DEV_W'(first_mean_r) * WIDE_DEV_W'(side_balance);
+  end
+
+  always_ff @(posedge i_clk) begin
+    dev_part_r   <= dev_part;
+    above_part_r <= above_part;
+    word_dev_r   <= WORD_DEV_W'(word_dev);
+    if (l3_first_r) dev_acc_r <= '0;
+    else if (dev_word_valid_r) dev_acc_r <= dev_acc_r + DEV_ACC_W'(word_dev_r);
+  end
+
+  // Result, with the first word's deviation added as it leaves the tree
+  logic          [ DEV_ACC_W-1:0] dev_total;
+  // verilator lint_off UNUSEDSIGNAL
+  // The mean of the words fits a table entry, so the bits above are sign.
+  logic signed   [MEAN_ACC_W-1:0] mean_scaled;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [ DEV_ACC_W-1:0] dev_scaled;
+  level_result_t                  level_r;
+
+  assign dev_total   = dev_acc_r + DEV_ACC_W'(word_dev_r);
+  assign mean_scaled = mean_acc_r >>> (MEAN_SHIFT + int'(words_log_r));
+  assign dev_scaled  = dev_total >> (DEV_SHIFT + int'(words_log_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r.valid <= 1'b0;
+    end else begin
+      level_r.valid <= l4_last_r & ~acting;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (l4_last_r) begin
+      level_r.level.mean <= rep_t'(mean_scaled);
+      level_r.level.dev  <= (dev_scaled > DEV_ACC_W'(2 ** DEV_W - 1)) ? '1 : dev_t'(dev_scaled);
+    end
+  end
+
+  assign o_level = level_r;
 
   // ===========================================================================
   // Assertions
@@ -360,6 +625,72 @@ module eru_ingress
 
   a_accept_to_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##INGRESS_LAT o_valid);
+
+  // the flag and the burst mode travel with their word
+  a_flag_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> ##INGRESS_LAT o_flags.flagged == $past(
+      i_adc_burst, INGRESS_LAT
+  ) && o_flags.burst_mode == $past(
+      i_cfg.burst_enable, INGRESS_LAT
+  ));
+
+  a_holdoff_ends_at_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && burst_flag(
+      o_flags
+  ) |-> !o_flags.holdoff);
+
+  a_level_words_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> $onehot(
+      raw_level_words_r
+  ) && raw_level_words_r >= LEVEL_WORDS_W'(LEVEL_WORDS_MIN) &&
+      raw_level_words_r <= LEVEL_WORDS_W'(LEVEL_WORDS_MAX));
+
+  // The result follows the last of LEVEL_WORDS clean burst-mode words counted
+  // from an acting flag, with no flag among the words after it, counted here
+  // from the output flags.
+  logic [LEVEL_WORDS_W-1:0] check_count_r;
+  logic [LEVEL_WORDS_W-1:0] check_words_r;
+  logic                     check_open_r;
+  logic                     check_last;
+  logic                     check_clean;
+  logic                     out_acting;
+  logic [LEVEL_WORDS_W-1:0] out_words_r;
+
+  assign out_acting = o_valid && burst_flag(o_flags);
+  assign check_clean = o_valid && o_flags.burst_mode && !o_flags.los && !o_flags.stuck;
+  assign check_last = check_clean && (out_acting || check_open_r) &&
+      (out_acting ? LEVEL_WORDS_W'(1) : check_count_r + 1'b1) ==
+      (out_acting ? out_words_r : check_words_r);
+
+  always_ff @(posedge i_clk) out_words_r <= raw_level_words_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_open_r  <= 1'b0;
+      check_count_r <= '0;
+    end else if (out_acting) begin
+      check_open_r  <= !check_last;
+      check_count_r <= LEVEL_WORDS_W'(check_clean);
+      check_words_r <= out_words_r;
+    end else if (check_clean && check_open_r) begin
+      check_open_r  <= !check_last;
+      check_count_r <= check_count_r + 1'b1;
+    end
+  end
+
+  a_level_after_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level.valid |-> $past(
+      check_last, LEVEL_LAT - INGRESS_LAT
+  ));
+
+  a_level_dropped_by_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_last ##1 !out_acting [* LEVEL_LAT - INGRESS_LAT] |-> o_level.valid);
+
+  a_level_mean_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_level.valid |-> int'(o_level.level.mean) >= -256 && int'(o_level.level.mean) <= 252);
 
 `endif
 
