@@ -16,9 +16,7 @@ module eru_window
     input  table_info_t                                   i_table_info,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                          i_acquired,
-    // verilator lint_off UNUSEDSIGNAL
     input  profile_tag_t                                  i_burst_profile,
-    // verilator lint_on UNUSEDSIGNAL
     output symbol_samples_t [ BLOCKS-1:0][BLOCK_SPAN-1:0] o_blocks,
     output word_tag_t                                     o_tag
 );
@@ -38,6 +36,9 @@ module eru_window
   logic                          head_los_r;
   logic                          head_stuck_r;
   seq_t                          seq_r;
+  profile_tag_t                  burst_profile_r;
+  profile_tag_t                  word_profile_r;
+  profile_tag_t                  in_profile;
 
   logic                          release_normal;
   logic                          release_limit;
@@ -52,6 +53,27 @@ module eru_window
   assign release_limit  = held_r & ~i_valid & (age_r == AGE_W'(HOLD_MAX));
   assign release_flush  = held_r & i_flush;
   assign release_word   = release_normal | release_limit | release_flush;
+
+  // Profile of the burst each word belongs to. A flag latches its burst's
+  // profile in its arrival cycle. A word accepted outside burst mode ends the
+  // burst, so the words after ENABLE rises have no profile until a flag.
+  always_comb begin
+    in_profile = burst_profile_r;
+    if (burst_flag(i_flags)) in_profile = i_burst_profile;
+    if (!i_flags.burst_mode) in_profile = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_profile_r <= '0;
+    end else if (i_valid) begin
+      burst_profile_r <= in_profile;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) word_profile_r <= in_profile;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,13 +147,22 @@ module eru_window
   assign pam4_tap = seq_r[SYMBOL_W-2:0];
   assign tap_pos  = pam4 ? {pam4_tap, 1'b1} : seq_r[SYMBOL_W-1:0];
 
+  // In burst mode the neighbours' LOS and stuck flags are not looked at,
+  // and the bank must hold the word's burst profile.
+  logic burst_word;
+  logic profile_held;
+
+  assign burst_word   = word_flags_r.burst_mode;
+  assign profile_held = word_profile_r.valid & (word_profile_r == i_table_info.active_profile);
+
   always_comb begin
-    squelch.absent  = word_flags_r.start | ~tail_present;
-    squelch.los     = word_flags_r.los | head_los_r | (tail_present & i_flags.los);
-    squelch.stuck   = word_flags_r.stuck | head_stuck_r | (tail_present & i_flags.stuck);
+    squelch.absent = word_flags_r.start | ~tail_present;
+    squelch.los = word_flags_r.los | (~burst_word & (head_los_r | (tail_present & i_flags.los)));
+    squelch.stuck = word_flags_r.stuck |
+        (~burst_word & (head_stuck_r | (tail_present & i_flags.stuck)));
     squelch.holdoff = word_flags_r.holdoff;
     squelch.acquire = ~i_acquired;
-    squelch.profile = 1'b0;
+    squelch.profile = burst_word & ~profile_held;
   end
 
   always_comb begin
@@ -285,6 +316,44 @@ module eru_window
 
   a_idle_no_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_word |=> !o_tag.valid);
+
+  // burst flag, burst mode and profile squelch of the released word
+  profile_tag_t released_profile_r;
+  word_flags_t  released_flags_r;
+
+  always_ff @(posedge i_clk) begin
+    if (release_word) begin
+      released_profile_r <= word_profile_r;
+      released_flags_r   <= word_flags_r;
+    end
+  end
+
+  a_flag_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tag.valid |-> o_tag.flagged == released_flags_r.flagged
+      && o_tag.burst_mode == released_flags_r.burst_mode);
+
+  a_profile_squelch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tag.valid |-> o_tag.squelch.profile == (o_tag.burst_mode
+      && !(released_profile_r.valid && released_profile_r == o_tag.profile)));
+
+  a_burst_own_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tag.valid && o_tag.burst_mode |-> o_tag.squelch.los == released_flags_r.los
+      && o_tag.squelch.stuck == released_flags_r.stuck);
+
+  a_own_holdoff_and_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tag.valid |-> o_tag.squelch.holdoff == released_flags_r.holdoff
+      && (!released_flags_r.start || o_tag.squelch.absent));
+
+  a_flag_latches_profile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && burst_flag(
+      i_flags
+  ) |=> word_profile_r == $past(
+      i_burst_profile
+  ));
 
   a_limit_absent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
