@@ -155,6 +155,17 @@ module eru_egress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid |-> o_tap.tag.seq == expected_seq_r);
 
+  // the burst flag travels with its word
+  a_burst_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tag.valid |-> ##EGRESS_LAT o_dec_burst == $past(
+      i_tag.flagged, EGRESS_LAT
+  ));
+
+  a_burst_from_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_valid |-> o_dec_burst == o_tap.tag.flagged);
+
   a_epoch_from_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid |-> o_dec_epoch == o_tap.tag.epoch);
