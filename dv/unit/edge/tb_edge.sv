@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_edge.sv : ingress, window and egress smoke test
+// tb_edge.sv : ingress, window and egress testbench
 // =============================================================================
 
 module tb_edge;
@@ -18,7 +18,8 @@ module tb_edge;
     DATA_RANDOM,
     DATA_LOW,
     DATA_HIGH,
-    DATA_RAMP
+    DATA_RAMP,
+    DATA_LEVEL
   } data_kind_t;
 
   // Active mode of the table, held or switched every few cycles
@@ -54,6 +55,7 @@ module tb_edge;
   logic                                                      rst_n;
   logic                                                      adc_valid;
   logic                                                      adc_los;
+  logic                                                      adc_burst;
   logic            [SAMPLES*SAMPLE_W-1:0]                    adc_data;
   cfg_t                                                      cfg;
   table_info_t                                               table_info;
@@ -67,6 +69,8 @@ module tb_edge;
   logic                                                      ingress_los;
   logic                                                      ingress_stuck;
   irq_t                                                      ingress_events;
+  level_result_t                                             level;
+  profile_tag_t                                              burst_profile;
 
   symbol_samples_t [          BLOCKS-1:0][   BLOCK_SPAN-1:0] blocks;
   word_tag_t                                                 tag;
@@ -75,6 +79,7 @@ module tb_edge;
   word_tag_t                                                 egress_tag;
   logic                                                      dec_valid;
   logic                                                      dec_squelch;
+  logic                                                      dec_burst;
   epoch_t                                                    dec_epoch;
   logic            [         SYMBOLS-1:0]                    dec_data;
   tap_t                                                      tap;
@@ -84,6 +89,7 @@ module tb_edge;
       .i_rst_n     (rst_n),
       .i_adc_valid (adc_valid),
       .i_adc_los   (adc_los),
+      .i_adc_burst (adc_burst),
       .i_adc_data  (adc_data),
       .i_cfg       (cfg),
       .o_valid     (word_valid),
@@ -93,20 +99,22 @@ module tb_edge;
       .o_flush     (word_flush),
       .o_los       (ingress_los),
       .o_stuck     (ingress_stuck),
+      .o_level     (level),
       .o_events    (ingress_events)
   );
 
   eru_window u_window (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_valid     (word_valid),
-      .i_samples   (word_samples),
-      .i_flags     (word_flags),
-      .i_flush     (word_flush),
-      .i_table_info(table_info),
-      .i_acquired  (acquired),
-      .o_blocks    (blocks),
-      .o_tag       (tag)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_valid        (word_valid),
+      .i_samples      (word_samples),
+      .i_flags        (word_flags),
+      .i_flush        (word_flush),
+      .i_table_info   (table_info),
+      .i_acquired     (acquired),
+      .i_burst_profile(burst_profile),
+      .o_blocks       (blocks),
+      .o_tag          (tag)
   );
 
   eru_egress u_egress (
@@ -116,6 +124,7 @@ module tb_edge;
       .i_tag        (egress_tag),
       .o_dec_valid  (dec_valid),
       .o_dec_squelch(dec_squelch),
+      .o_dec_burst  (dec_burst),
       .o_dec_epoch  (dec_epoch),
       .o_dec_data   (dec_data),
       .o_tap        (tap)
@@ -141,33 +150,59 @@ module tb_edge;
   // Reference model of the ingress
   // ===========================================================================
 
-  int  word_cycle      [MAX_WORDS];
-  bit  word_start      [MAX_WORDS];
-  bit  word_los        [MAX_WORDS];
-  bit  word_stuck      [MAX_WORDS];
-  bit  word_holdoff    [MAX_WORDS];
-  bit  word_event_los  [MAX_WORDS];
-  bit  word_event_stuck[MAX_WORDS];
-  int  word_clips      [MAX_WORDS];
-  byte word_mapped     [MAX_WORDS] [SAMPLES];
-  int  word_count = 0;
+  int     word_cycle          [MAX_WORDS];
+  bit     word_start          [MAX_WORDS];
+  bit     word_los            [MAX_WORDS];
+  bit     word_stuck          [MAX_WORDS];
+  bit     word_holdoff        [MAX_WORDS];
+  bit     word_event_los      [MAX_WORDS];
+  bit     word_event_stuck    [MAX_WORDS];
+  int     word_clips          [MAX_WORDS];
+  byte    word_mapped         [MAX_WORDS] [SAMPLES];
+  bit     word_flagged        [MAX_WORDS];
+  bit     word_burst_mode     [MAX_WORDS];
+  int     word_profile_cycle  [MAX_WORDS];
+  int     word_count = 0;
 
-  int  reset_log       [        $];
-  int  disable_log     [        $];
+  int     reset_log           [        $];
+  int     disable_log         [        $];
 
-  bit  model_enable;
-  bit  model_started;
-  int  model_run;
-  int  model_since;
-  int  model_last;
-  bit  model_los;
-  bit  model_stuck;
+  bit     model_enable;
+  bit     model_started;
+  int     model_run;
+  int     model_since;
+  int     model_last;
+  bit     model_los;
+  bit     model_stuck;
+  int     model_profile_cycle;
+
+  // Level measurement of the burst, and the results still to come
+  bit     level_open;
+  int     level_count;
+  int     level_words;
+  int     level_first_mean;
+  longint level_sum;
+  longint level_deviation;
+  int     level_due           [        $];
+  int     level_mean          [        $];
+  int     level_dev           [        $];
+  int     level_checked = 0;
+  int     level_dropped = 0;
+  int     level_sizes = 0;
+  int     holdoff_ended = 0;
+  int     run_restarted = 0;
 
   function automatic bit reset_in(int first, int last);
     foreach (reset_log[i]) begin
       if (reset_log[i] >= first && reset_log[i] <= last) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic longint floor_div(longint value, longint divisor);
+    longint quotient = value / divisor;
+    if (value % divisor != 0 && (value < 0) != (divisor < 0)) quotient--;
+    return quotient;
   endfunction
 
   function automatic int correct_sample(int code, bit polarity, int offset, int level,
@@ -191,11 +226,13 @@ module tb_edge;
 
   // verilator lint_off UNUSEDSIGNAL
   // The model reads only the ingress fields of the configuration.
-  function automatic void model_accept(int t, bit los, logic [SAMPLES*SAMPLE_W-1:0] data,
+  function automatic void model_accept(int t, bit los, bit burst, logic [SAMPLES*SAMPLE_W-1:0] data,
                                        cfg_t settings);
     // verilator lint_on UNUSEDSIGNAL
     int n;
     int zeroed[SAMPLES];
+    int corrected[SAMPLES];
+    bit acting;
     bit all_low;
     bit all_high;
     bit clipped;
@@ -205,6 +242,15 @@ module tb_edge;
     word_start[n] = !model_started;
     word_los[n] = los;
     model_started = 1'b1;
+    acting = burst && settings.burst_enable;
+    word_flagged[n] = burst;
+    word_burst_mode[n] = settings.burst_enable;
+
+    // Burst profile, by the arrival cycle of the flag, and none outside burst
+    // mode until the next flag
+    if (!settings.burst_enable) model_profile_cycle = -1;
+    else if (acting) model_profile_cycle = t + INGRESS_LAT;
+    word_profile_cycle[n] = model_profile_cycle;
 
     // railed run and stuck flag
     all_low = 1'b1;
@@ -213,14 +259,24 @@ module tb_edge;
       if (int'(data[i*SAMPLE_W+:SAMPLE_W]) != 0) all_low = 1'b0;
       if (int'(data[i*SAMPLE_W+:SAMPLE_W]) != CODE_MAX) all_high = 1'b0;
     end
-    if (all_low || all_high) model_run = (model_run < RUN_MAX) ? model_run + 1 : RUN_MAX;
-    else model_run = 0;
+    if ((all_low || all_high) && acting) begin
+      if (model_run > 0) run_restarted++;
+      model_run = 1;
+    end else if (all_low || all_high) begin
+      model_run = (model_run < RUN_MAX) ? model_run + 1 : RUN_MAX;
+    end else begin
+      model_run = 0;
+    end
     word_stuck[n] = (settings.stuck_words != 0) && (model_run >= int'(settings.stuck_words));
 
     // holdoff
     if (los) begin
       word_holdoff[n] = 1'b0;
       model_since     = 0;
+    end else if (acting) begin
+      if (model_since < int'(settings.los_holdoff)) holdoff_ended++;
+      word_holdoff[n] = 1'b0;
+      model_since     = SINCE_MAX;
     end else begin
       word_holdoff[n] = model_since < int'(settings.los_holdoff);
       model_since     = (model_since < SINCE_MAX) ? model_since + 1 : SINCE_MAX;
@@ -243,7 +299,42 @@ module tb_edge;
           clipped
       );
       if (clipped) word_clips[n]++;
+      corrected[i] = zeroed[i];
       if (los || word_stuck[n]) zeroed[i] = 0;
+    end
+
+    // A flag that arrives no later than a result drops it, and starts the
+    // next measurement.
+    if (acting) begin
+      while (level_due.size() > 0 && level_due[level_due.size()-1] >= t + INGRESS_LAT) begin
+        void'(level_due.pop_back());
+        void'(level_mean.pop_back());
+        void'(level_dev.pop_back());
+        level_dropped++;
+      end
+      level_open      = 1'b1;
+      level_count     = 0;
+      level_words     = int'(settings.level_words);
+      level_sum       = 0;
+      level_deviation = 0;
+    end
+    if (level_open && settings.burst_enable && !los && !word_stuck[n]) begin
+      longint word_sum = 0;
+      foreach (corrected[i]) word_sum += longint'(corrected[i]);
+      if (level_count == 0) level_first_mean = int'(floor_div(4 * word_sum, longint'(SAMPLES)));
+      level_sum += word_sum;
+      foreach (corrected[i]) begin
+        int spread = 4 * corrected[i] - level_first_mean;
+        level_deviation += longint'((spread < 0) ? -spread : spread);
+      end
+      level_count++;
+      if (level_count == level_words) begin
+        longint deviation = floor_div(level_deviation, longint'(SAMPLES * level_words));
+        level_due.push_back(t + LEVEL_LAT);
+        level_mean.push_back(int'(floor_div(4 * level_sum, longint'(SAMPLES * level_words))));
+        level_dev.push_back((deviation > 511) ? 511 : int'(deviation));
+        level_open = 1'b0;
+      end
     end
     for (int i = 0; i < SAMPLES; i++) begin
       if (!settings.phase) word_mapped[n][i] = byte'(zeroed[i]);
@@ -281,16 +372,43 @@ module tb_edge;
     endcase
   endfunction
 
+  // Profiles of the active bank and of the flag arriving in a cycle, logged
+  // as driven
+  bit           profiles_match = 1'b0;
+  profile_tag_t active_profile_log    [WATCHDOG+2];
+  profile_tag_t burst_profile_log     [WATCHDOG+2];
+
+  function automatic profile_tag_t word_profile(int n);
+    return (word_profile_cycle[n] < 0) ? '0 : burst_profile_log[word_profile_cycle[n]];
+  endfunction
+
+  function automatic profile_tag_t active_profile_at(int t);
+    profile_tag_t tag;
+    tag.valid = profiles_match || (t % 41) >= 4;
+    tag.index = profiles_match ? profile_t'(1) : profile_t'((t / 29) % 3);
+    return tag;
+  endfunction
+
+  function automatic profile_tag_t burst_profile_at(int t);
+    profile_tag_t tag;
+    tag.valid = profiles_match || (t % 37) >= 5;
+    tag.index = profiles_match ? profile_t'(1) : profile_t'((t / 11) % 3);
+    return tag;
+  endfunction
+
   function automatic table_info_t info_at(int t);
     table_info_t info;
-    mode_log[t]       = mode_at(t);
-    info.bank         = bank_at(t);
-    info.active_epoch = epoch_at(t);
-    info.active_mode  = mode_log[t];
-    info.active_l     = l_at(t, mode_log[t]);
-    info.shadow_epoch = epoch_t'(3 * t);
-    info.shadow_mode  = mode_t'(t % 2);
-    info.shadow_l     = l_t'(L_MAX - t % 4);
+    mode_log[t]           = mode_at(t);
+    info.bank             = bank_at(t);
+    info.active_epoch     = epoch_at(t);
+    info.active_mode      = mode_log[t];
+    info.active_l         = l_at(t, mode_log[t]);
+    active_profile_log[t] = active_profile_at(t);
+    info.active_profile   = active_profile_log[t];
+    info.shadow_profile   = burst_profile_at(t + 1);
+    info.shadow_epoch     = epoch_t'(3 * t);
+    info.shadow_mode      = mode_t'(t % 2);
+    info.shadow_l         = l_t'(L_MAX - t % 4);
     return info;
   endfunction
 
@@ -327,6 +445,8 @@ module tb_edge;
       check(word_flags.los == word_los[n], $sformatf("word %0d LOS flag", n));
       check(word_flags.stuck == word_stuck[n], $sformatf("word %0d stuck flag", n));
       check(word_flags.holdoff == word_holdoff[n], $sformatf("word %0d holdoff flag", n));
+      check(word_flags.flagged == word_flagged[n] && word_flags.burst_mode == word_burst_mode[n],
+            $sformatf("word %0d burst flag and mode", n));
       check(int'(word_clip_count) == word_clips[n], $sformatf(
             "word %0d clip count %0d, expected %0d", n, word_clip_count, word_clips[n]));
       check(ingress_los == word_los[n] && ingress_stuck == word_stuck[n], $sformatf(
@@ -354,6 +474,33 @@ module tb_edge;
       check(ingress_events == '0, "ingress event without a word");
     end
     check(word_flush == flush_expected(cycle), $sformatf("flush marker is %b", word_flush));
+  endtask
+
+  // Level results, due LEVEL_LAT cycles after the last word's acceptance
+  task automatic check_level();
+    bit matched = 1'b0;
+    while (level_due.size() > 0 && level_due[0] <= cycle) begin
+      int due = level_due.pop_front();
+      int mean = level_mean.pop_front();
+      int deviation = level_dev.pop_front();
+      if (reset_in(due - LEVEL_LAT, due - 1)) continue;
+      if (due < cycle) begin
+        check(1'b0, $sformatf("level result due in cycle %0d missing", due));
+        continue;
+      end
+      matched = 1'b1;
+      level_checked++;
+      check(level.valid, "level result not valid");
+      check(int'(level.level.mean) == mean && int'(level.level.dev) == deviation, $sformatf(
+            "level mean %0d deviation %0d (%b), expected %0d and %0d",
+            level.level.mean,
+            level.level.dev,
+            level,
+            mean,
+            deviation
+            ));
+    end
+    if (!matched) check(!level.valid, "level result without a measurement");
   endtask
 
   // ===========================================================================
@@ -430,21 +577,26 @@ module tb_edge;
   int release_holdoff = 0;
   int release_limit = 0;
   int release_tap_unused = 0;
+  int release_profile = 0;
+  int release_burst_clean = 0;
+  int release_burst_edge = 0;
 
   task automatic check_releases();
-    int       k = 0;
-    int       seq = -1;
-    int       previous_release = 0;
-    int       release_cycle;
-    bit       tail;
-    bit       limit;
-    bit       previous_limit = 1'b0;
-    bit       tap_unused;
-    bit       head;
-    mode_t    mode;
-    int       tap_symbol;
-    int       tap_position;
-    squelch_t squelch;
+    int           k = 0;
+    int           seq = -1;
+    int           previous_release = 0;
+    int           release_cycle;
+    bit           tail;
+    bit           limit;
+    bit           previous_limit = 1'b0;
+    bit           tap_unused;
+    bit           head;
+    mode_t        mode;
+    int           tap_symbol;
+    int           tap_position;
+    squelch_t     squelch;
+    bit           burst_word;
+    profile_tag_t active_profile;
     for (int n = 0; n < word_count; n++) begin
       expected_release(n, release_cycle, tail, limit);
       if (reset_in(word_cycle[n], release_cycle - 1)) continue;
@@ -475,11 +627,16 @@ module tb_edge;
       end
       previous_limit = limit;
       head = !word_start[n];
+      burst_word = word_burst_mode[n];
+      active_profile = active_profile_log[release_cycle-1];
       squelch.absent = !head || !tail;
-      squelch.los = word_los[n] || (head && word_los[n-1]) || (tail && word_los[n+1]);
-      squelch.stuck = word_stuck[n] || (head && word_stuck[n-1]) || (tail && word_stuck[n+1]);
+      squelch.los = word_los[n] ||
+          (!burst_word && ((head && word_los[n-1]) || (tail && word_los[n+1])));
+      squelch.stuck = word_stuck[n] ||
+          (!burst_word && ((head && word_stuck[n-1]) || (tail && word_stuck[n+1])));
       squelch.holdoff = word_holdoff[n];
       squelch.acquire = !acquired_at(release_cycle - 1);
+      squelch.profile = burst_word && !(word_profile(n).valid && word_profile(n) == active_profile);
       if (k >= seen_cycle.size()) begin
         check(1'b0, $sformatf("word %0d never released", n));
         continue;
@@ -491,6 +648,10 @@ module tb_edge;
       if (squelch.stuck) release_stuck++;
       if (squelch.holdoff) release_holdoff++;
       if (limit) release_limit++;
+      if (squelch.profile) release_profile++;
+      if (burst_word && squelch == '0) release_burst_clean++;
+      if (burst_word && !squelch.los && ((head && word_los[n-1]) || (tail && word_los[n+1])))
+        release_burst_edge++;
       if (tap_unused && mode == MODE_NRZ) release_tap_unused++;
       check(seen_cycle[k] == release_cycle, $sformatf(
             "word %0d released in cycle %0d, expected %0d", n, seen_cycle[k], release_cycle));
@@ -499,6 +660,19 @@ module tb_edge;
       check(seen_tag[k].bank == bank_at(release_cycle - 1) && seen_tag[k].epoch == epoch_at(
             release_cycle - 1) && seen_tag[k].mode == mode && seen_tag[k].l == l_at(
             release_cycle - 1, mode), $sformatf("word %0d table stamp", n));
+      check(
+          seen_tag[k].flagged == word_flagged[n] && seen_tag[k].burst_mode == burst_word &&
+              seen_tag[k].profile == active_profile,
+          $sformatf(
+          "word %0d burst fields %b %b %b, expected %b %b %b",
+          n,
+          seen_tag[k].flagged,
+          seen_tag[k].burst_mode,
+          seen_tag[k].profile,
+          word_flagged[n],
+          burst_word,
+          active_profile
+          ));
       check(int'(seen_tag[k].seq) == seq % 256, $sformatf(
             "word %0d seq %0d, expected %0d", n, seen_tag[k].seq, seq % 256));
       check(int'(seen_tag[k].tap_pos) == tap_position, $sformatf(
@@ -555,10 +729,12 @@ module tb_edge;
   int                      egress_checked = 0;
   int                      egress_squelched = 0;
   int                      egress_pam4_early = 0;
+  int                      egress_flagged = 0;
 
   task automatic check_idle_egress();
-    check(!dec_valid && !dec_squelch && dec_epoch == '0 && dec_data == '0 && !tap.valid,
-          "decision port not idle");
+    check(
+        !dec_valid && !dec_squelch && !dec_burst && dec_epoch == '0 && dec_data == '0 && !tap.valid,
+        "decision port not idle");
   endtask
 
   task automatic check_egress();
@@ -588,6 +764,8 @@ module tb_edge;
       end
       check(dec_valid, "decision word missing");
       check(dec_squelch == squelched, "decision squelch");
+      check(dec_burst == word_tag.flagged, "decision burst flag");
+      if (dec_burst) egress_flagged++;
       check(dec_epoch == word_tag.epoch, "decision epoch");
       check(dec_data == (squelched ? '0 : bits), "decision data");
       check(tap.valid && tap.tag == word_tag, "tap tag");
@@ -609,12 +787,15 @@ module tb_edge;
   bit         stim_reset;
   bit         stim_valid;
   bit         stim_los;
+  bit         stim_burst;
   data_kind_t stim_kind;
   cfg_t       stim_cfg;
   bit         stim_egress_valid;
   int         egress_seq;
 
   int         ramp_start;
+  int         level_center;
+  int         level_spread;
 
   function automatic logic [SAMPLES*SAMPLE_W-1:0] make_data(data_kind_t kind);
     logic [SAMPLES*SAMPLE_W-1:0] data;
@@ -623,6 +804,10 @@ module tb_edge;
         DATA_LOW:  data[i*SAMPLE_W+:SAMPLE_W] = '0;
         DATA_HIGH: data[i*SAMPLE_W+:SAMPLE_W] = '1;
         DATA_RAMP: data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(ramp_start + i);
+        DATA_LEVEL: begin
+          int code = level_center + $urandom_range(0, 2 * level_spread) - level_spread;
+          data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'((code < 0) ? 0 : (code > CODE_MAX) ? CODE_MAX : code);
+        end
         default:   data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($urandom_range(0, CODE_MAX));
       endcase
     end
@@ -643,6 +828,10 @@ module tb_edge;
     word_tag.squelch.stuck   = $urandom_range(0, 19) == 0;
     word_tag.squelch.holdoff = $urandom_range(0, 19) == 0;
     word_tag.squelch.acquire = $urandom_range(0, 9) == 0;
+    word_tag.squelch.profile = $urandom_range(0, 9) == 0;
+    word_tag.flagged         = $urandom_range(0, 3) == 0;
+    word_tag.burst_mode      = $urandom_range(0, 1) == 0;
+    word_tag.profile         = profile_tag_t'($urandom);
     word_tag.tap_pos         = SYMBOL_W'($urandom_range(0, SYMBOLS - 1));
     if (word_tag.mode == MODE_PAM4) begin
       word_tag.l = l_t'($urandom_range(PAM4_L_MIN, PAM4_L_MAX));
@@ -669,19 +858,23 @@ module tb_edge;
       check_ingress();
       collect_release();
       check_egress();
+      check_level();
 
       data = make_data(stim_kind);
       if (stim_kind == DATA_RAMP) ramp_start = ramp_start + SAMPLES;
-      rst_n       = !stim_reset;
-      adc_valid   = stim_valid;
-      adc_los     = stim_los;
-      adc_data    = data;
-      cfg         = stim_cfg;
-      table_info  = info_at(cycle);
-      acquired    = acquired_at(cycle);
+      rst_n                    = !stim_reset;
+      adc_valid                = stim_valid;
+      adc_los                  = stim_los;
+      adc_burst                = stim_burst;
+      burst_profile            = burst_profile_at(cycle);
+      burst_profile_log[cycle] = burst_profile;
+      adc_data                 = data;
+      cfg                      = stim_cfg;
+      table_info               = info_at(cycle);
+      acquired                 = acquired_at(cycle);
 
-      egress_tag  = '0;
-      egress_bits = '0;
+      egress_tag               = '0;
+      egress_bits              = '0;
       if (stim_egress_valid) begin
         egress_tag = make_egress_tag();
         for (int block = 0; block < BLOCKS; block++) egress_bits[block] = $urandom;
@@ -695,17 +888,20 @@ module tb_edge;
 
       if (stim_reset) begin
         reset_log.push_back(cycle);
-        model_enable    = 1'b0;
-        model_started   = 1'b0;
-        model_run       = 0;
-        model_since     = SINCE_MAX;
-        model_los       = 1'b0;
-        model_stuck     = 1'b0;
-        egress_previous = '0;
+        model_enable        = 1'b0;
+        model_started       = 1'b0;
+        model_run           = 0;
+        model_since         = SINCE_MAX;
+        model_los           = 1'b0;
+        model_stuck         = 1'b0;
+        model_profile_cycle = -1;
+        level_open          = 1'b0;
+        egress_previous     = '0;
       end else begin
         if (model_enable && !stim_cfg.enable) disable_log.push_back(cycle - 1);
         if (!stim_cfg.enable) model_started = 1'b0;
-        if (stim_valid && stim_cfg.enable) model_accept(cycle, stim_los, data, stim_cfg);
+        if (stim_valid && stim_cfg.enable)
+          model_accept(cycle, stim_los, stim_burst, data, stim_cfg);
         model_enable = stim_cfg.enable;
       end
     end
@@ -715,17 +911,20 @@ module tb_edge;
     @(posedge clk);
   endtask
 
-  task automatic send_word(bit los = 1'b0, data_kind_t kind = DATA_RANDOM);
+  task automatic send_word(bit los = 1'b0, data_kind_t kind = DATA_RANDOM, bit burst = 1'b0);
     stim_valid = 1'b1;
     stim_los   = los;
+    stim_burst = burst;
     stim_kind  = kind;
     tick();
+    stim_burst = 1'b0;
   endtask
 
   task automatic send_idle(int count);
     repeat (count) begin
       stim_valid = 1'b0;
       stim_los   = 1'($urandom_range(0, 1));
+      stim_burst = 1'($urandom_range(0, 1));
       stim_kind  = DATA_RANDOM;
       tick();
     end
@@ -769,6 +968,7 @@ module tb_edge;
     stim_cfg.clip        = 6'd63;
     stim_cfg.stuck_words = 8'd8;
     stim_cfg.los_holdoff = 7'(HOLDOFF_WORDS);
+    stim_cfg.level_words = LEVEL_WORDS_W'(LEVEL_WORDS_RESET);
   endtask
 
   // ===========================================================================
@@ -776,21 +976,26 @@ module tb_edge;
   // ===========================================================================
 
   initial begin
-    model_enable      = 1'b0;
-    model_started     = 1'b0;
-    model_run         = 0;
-    model_since       = SINCE_MAX;
-    model_last        = 0;
-    model_los         = 1'b0;
-    model_stuck       = 1'b0;
-    egress_previous   = '0;
-    egress_seq        = 0;
-    ramp_start        = 0;
-    stim_valid        = 1'b0;
-    stim_los          = 1'b0;
-    stim_kind         = DATA_RANDOM;
-    stim_egress_valid = 1'b0;
-    stim_cfg          = '0;
+    model_enable        = 1'b0;
+    model_started       = 1'b0;
+    model_run           = 0;
+    model_since         = SINCE_MAX;
+    model_last          = 0;
+    model_los           = 1'b0;
+    model_stuck         = 1'b0;
+    egress_previous     = '0;
+    egress_seq          = 0;
+    ramp_start          = 0;
+    stim_valid          = 1'b0;
+    stim_los            = 1'b0;
+    stim_burst          = 1'b0;
+    stim_kind           = DATA_RANDOM;
+    model_profile_cycle = -1;
+    level_open          = 1'b0;
+    level_center        = CODE_MID;
+    level_spread        = 20;
+    stim_egress_valid   = 1'b0;
+    stim_cfg            = '0;
     default_settings();
 
     // reset, with a word presented and enabled in its first cycle
@@ -1000,6 +1205,95 @@ module tb_edge;
     stim_cfg.enable = 1'b1;
     repeat (6) send_word();
 
+    // Burst mode at every LEVEL_WORDS. Guard words carry LOS, and the flagged
+    // word ends the holdoff and starts a measurement.
+    restart();
+    profiles_match        = 1'b1;
+    stim_cfg.burst_enable = 1'b1;
+    for (int size = LEVEL_WORDS_MIN; size <= LEVEL_WORDS_MAX; size *= 2) begin
+      stim_cfg.level_words = LEVEL_WORDS_W'(size);
+      level_center         = $urandom_range(20, CODE_MAX - 20);
+      level_spread         = $urandom_range(0, 40);
+      randomize_settings();
+      repeat (3) send_word(1'b1);
+      send_word(1'b0, DATA_LEVEL, 1'b1);
+      repeat (size + 2) send_word(1'b0, DATA_LEVEL);
+      level_sizes++;
+    end
+    default_settings();
+
+    // A LOS-flagged flagged word and a stuck run inside the burst, neither
+    // counted
+    stim_cfg.level_words = LEVEL_WORDS_W'(8);
+    stim_cfg.stuck_words = 8'd2;
+    send_word(1'b1, DATA_LEVEL, 1'b1);
+    repeat (3) send_word(1'b0, DATA_LEVEL);
+    repeat (3) send_word(1'b0, DATA_HIGH);
+    repeat (8) send_word(1'b0, DATA_LEVEL);
+
+    // a flag starts a new railed run
+    stim_cfg.stuck_words = 8'd3;
+    repeat (2) send_word(1'b0, DATA_LOW);
+    send_word(1'b0, DATA_LOW, 1'b1);
+    repeat (2) send_word(1'b0, DATA_HIGH);
+    send_word(1'b0, DATA_LEVEL);
+    default_settings();
+
+    // The next flag accepted 1 to 6 cycles after the last counted word, so
+    // that it arrives before, with and after the result
+    stim_cfg.level_words = LEVEL_WORDS_W'(4);
+    for (int gap = 1; gap <= 6; gap++) begin
+      send_word(1'b0, DATA_LEVEL, 1'b1);
+      repeat (3) send_word(1'b0, DATA_LEVEL);
+      send_idle(gap - 1);
+      send_word(1'b0, DATA_LEVEL, 1'b1);
+      repeat (5) send_word(1'b0, DATA_LEVEL);
+      send_idle(8);
+    end
+
+    // Gaps, a hold-limit release and words outside burst mode inside a
+    // measurement. The words after burst mode returns have no profile.
+    stim_cfg.level_words = LEVEL_WORDS_W'(8);
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    send_idle(3);
+    repeat (2) send_word(1'b0, DATA_LEVEL);
+    stim_cfg.burst_enable = 1'b0;
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    send_word(1'b0, DATA_LEVEL);
+    stim_cfg.burst_enable = 1'b1;
+    repeat (3) send_word(1'b0, DATA_LEVEL);
+    send_idle(HOLD_MAX + 2);
+    repeat (4) send_word(1'b0, DATA_LEVEL);
+
+    // reset in mid-measurement, then a measurement from the first cycle after
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    repeat (2) send_word(1'b0, DATA_LEVEL);
+    stim_reset = 1'b1;
+    send_word(1'b0, DATA_LEVEL);
+    stim_reset = 1'b0;
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    repeat (9) send_word(1'b0, DATA_LEVEL);
+
+    // reset in the cycles before the result
+    for (int lead = 1; lead <= LEVEL_LAT; lead++) begin
+      send_word(1'b0, DATA_LEVEL, 1'b1);
+      repeat (7) send_word(1'b0, DATA_LEVEL);
+      send_idle(lead - 1);
+      stim_reset = 1'b1;
+      send_idle(1);
+      stim_reset = 1'b0;
+      send_idle(2);
+    end
+
+    // The longest measurement, with LOS words and profiles that differ
+    profiles_match       = 1'b0;
+    stim_cfg.level_words = LEVEL_WORDS_W'(LEVEL_WORDS_MAX);
+    level_spread         = 63;
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    repeat (LEVEL_WORDS_MAX + 8) send_word($urandom_range(0, 9) == 0, DATA_LEVEL);
+    level_spread = 20;
+    send_idle(HOLD_MAX + 6);
+
     // random traffic
     for (int i = 0; i < 800; i++) begin
       if (i == 400) begin
@@ -1014,13 +1308,18 @@ module tb_edge;
       end
       if ($urandom_range(0, 99) < 2) send_idle($urandom_range(HOLD_MAX - 2, HOLD_MAX + 6));
       if ($urandom_range(0, 99) < 15) randomize_settings();
+      if ($urandom_range(0, 99) < 3) stim_cfg.burst_enable = !stim_cfg.burst_enable;
+      if ($urandom_range(0, 99) < 5)
+        stim_cfg.level_words = LEVEL_WORDS_W'(4 << $urandom_range(0, 4));
       if ($urandom_range(0, 99) < 70) begin
-        send_word($urandom_range(0, 99) < 4, ($urandom_range(0, 99) < 3) ? DATA_LOW : DATA_RANDOM);
+        send_word($urandom_range(0, 99) < 4, ($urandom_range(0, 99) < 3) ? DATA_LOW : DATA_RANDOM,
+                  $urandom_range(0, 99) < 5);
       end else begin
         send_idle(1);
       end
     end
     default_settings();
+    stim_cfg.burst_enable = 1'b0;
     send_idle(HOLD_MAX + 8);
     check_releases();
 
@@ -1049,10 +1348,18 @@ module tb_edge;
              release_pam4, pam4_unused_at[0], pam4_unused_at[1], pam4_used_at_two);
     $display("tb_edge: %0d egress words (%0d squelched, %0d PAM4 taps reaching back), %0d checks",
              egress_checked, egress_squelched, egress_pam4_early, checks);
+    $display(
+        "tb_edge: %0d burst-mode words released clean, %0d of them beside LOS, %0d squelched by profile",
+        release_burst_clean, release_burst_edge, release_profile);
+    $display(
+        "tb_edge: %0d level results checked, %0d dropped by a flag, %0d holdoffs ended, %0d runs restarted, %0d flagged egress words",
+        level_checked, level_dropped, holdoff_ended, run_restarted, egress_flagged);
     $display("tb_edge: %0d errors", errors);
     if (errors != 0 || release_words == 0 || egress_checked == 0 || release_tap_unused < L_MAX ||
         release_pam4 == 0 || pam4_unused_at[0] == 0 || pam4_unused_at[1] == 0 ||
-        pam4_used_at_two == 0 || egress_pam4_early == 0)
+        pam4_used_at_two == 0 || egress_pam4_early == 0 || level_checked < level_sizes ||
+        level_dropped < 4 || release_profile == 0 || release_burst_clean == 0 ||
+        release_burst_edge == 0 || holdoff_ended == 0 || run_restarted == 0 || egress_flagged == 0)
       $fatal(1, "tb_edge: FAIL");
     $display("PASS tb_edge");
     $finish;
