@@ -136,4 +136,5 @@ def reduced_pam4_case(folder):
     return words, case
 
 
-BUILDERS = [reduced_pam4_case, probe.race_reduced_case]
+BUILDERS = [reduced_pam4_case]
+RACE = [probe.race_reduced_case]

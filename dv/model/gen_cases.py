@@ -2107,13 +2107,14 @@ def reduced_case(folder):
 # =============================================================================
 
 
-def generate(folder, reduced=False):
+def generate(folder, reduced=False, race=False):
     folder = pathlib.Path(folder)
     folder.mkdir(parents=True, exist_ok=True)
     if reduced != m.REDUCED:
         raise SystemExit("the model was imported at the other build's sizes")
     if reduced:
-        return write_cases(folder, [reduced_case] + importlib.import_module(REDUCED_MODULE).BUILDERS)
+        module = importlib.import_module(REDUCED_MODULE)
+        return write_cases(folder, module.RACE if race else [reduced_case] + module.BUILDERS)
     builders = []
     seed = 1000
     for length_km in LENGTHS:
@@ -2189,8 +2190,9 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Write top-level test cases.")
     parser.add_argument("folder", help="output folder")
     parser.add_argument("--reduced", action="store_true", help="reduced build's sizes and cases")
+    parser.add_argument("--race", action="store_true", help="with --reduced, the mode race stress alone")
     args = parser.parse_args(argv)
-    generate(args.folder, args.reduced)
+    generate(args.folder, args.reduced, args.race)
     return 0
 
 

@@ -4,6 +4,7 @@
 
 import os
 import pathlib
+import subprocess
 import sys
 
 import pytest
@@ -15,6 +16,7 @@ import eru_model as m  # noqa: E402
 import gen_cases as g  # noqa: E402
 
 RACE = "probe_race_pam4"
+MODEL = pathlib.Path(__file__).resolve().parents[1]
 
 
 @pytest.fixture(scope="module")
@@ -55,6 +57,23 @@ def test_race_changes_mode_both_ways_and_meets_staging_lost(generated):
     changes = [transfer for transfer in written if transfer.write and transfer.address == m.ADDR_CTRL
                and transfer.data >> m.CTRL_L_CHANGE & 1]
     assert len(changes) >= 10
+
+
+def test_reduced_race_is_generated_alone(tmp_path):
+    """The reduced race has its own option, so that the reduced case set of
+    make test-reduced and make gatesim stays as it is."""
+    environment = dict(os.environ, ERU_REDUCED="1")
+    result = subprocess.run([sys.executable, str(MODEL / "gen_cases.py"), "--reduced", "--race", str(tmp_path)],
+                            capture_output=True, text=True, env=environment, timeout=600)
+    assert result.returncode == 0, result.stdout + result.stderr
+    assert (tmp_path / "tests.txt").read_text().split() == ["reduced_race"]
+    # the data field has the reduced width, so only the APB field is parsed here
+    lines = (tmp_path / "reduced_race.stim").read_text().splitlines()
+    written = [g.parse_transfer(line.split()[4]) for line in lines
+               if line[:1] in "01" and line.split()[4] != "-"]
+    modes = {transfer.data >> m.L_NEXT_MODE & 3 for transfer in written
+             if transfer.write and transfer.address == m.ADDR_L_NEXT}
+    assert modes == {probe.NRZ, probe.PAM4}
 
 
 # =============================================================================
