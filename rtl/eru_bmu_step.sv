@@ -23,9 +23,7 @@ module eru_bmu_step
   // Group bounds
   // ===========================================================================
 
-  // Group 0 holds every pattern of width L_MIN + 1, and group g adds the
-  // patterns that width L_MIN + 1 + g needs on top of those of the width
-  // below. A group is on when the unit reads patterns of at least its width.
+  // Pattern groups, one a width
   function automatic int group_first(int group);
     return (group == 0) ? 0 : 2 ** (L_MIN + group);
   endfunction
@@ -38,9 +36,7 @@ module eru_bmu_step
     return valid && (width > l_t'(L_MIN + group));
   endfunction
 
-  // Widths of the patterns read by the older (low) symbol unit and by the
-  // newer (high) one, which also bounds the windows. They differ only for a
-  // PAM4 word, whose whole window is the pattern of the low unit.
+  // Pattern widths of the older and newer symbol
   function automatic l_t low_width(mode_t mode, l_t l);
     return pattern_width(mode, l);
   endfunction
@@ -154,11 +150,9 @@ module eru_bmu_step
     end
   end
 
-  // The newer symbol of a PAM4 step has no metric. Its registers load zero
-  // rather than stay gated, because a gated register would keep the metric
-  // of an earlier NRZ word, and so the pair sum needs no select. A PAM4 window
-  // reads newer patterns below 2^(2 PAM4_L_MAX + 1) only, so the groups above
-  // are built without the clear.
+  // A PAM4 step has no newer-symbol metric. Its registers load zero instead
+  // of holding an earlier NRZ word's metric, so the pair sum needs no select.
+  // Groups that no PAM4 window reads are built without the clear.
   logic high_clear;
 
   assign high_clear = metric_tag_r.mode == MODE_PAM4;
@@ -221,10 +215,8 @@ module eru_bmu_step
   // Radix-4 pair sum
   // ===========================================================================
 
-  // The pattern of the older symbol is the window modulo 2^P, so its metric
-  // is the only one that depends on the pattern width. It is chosen among
-  // reads at constant indexes, one for each width, so that no read can pass
-  // the end of the table.
+  // The older metric is chosen among reads at constant indexes, one a
+  // pattern width, so that no read passes the end of the table.
   bm4_t [BLOCKS-1:0][DIRECTIONS-1:0][WINDOWS-1:0] bm_nxt;
   bm_t                                            older_metric;
 
@@ -305,7 +297,7 @@ module eru_bmu_step
   assert property (disable iff (!i_rst_n)
       pair_tag_r.valid |-> pair_width_r == pattern_width(pair_tag_r.mode, pair_tag_r.l));
 
-  // Every newer-symbol metric that a PAM4 window reads is zero.
+  // PAM4 newer metrics zero
   for (genvar group = 0; group < GROUPS; group++) begin : g_high_assert
     localparam int FIRST = group_first(group);
     localparam int LAST = group_last(group);
