@@ -20,9 +20,10 @@ module eru_bmu
     output word_tag_t                                                            o_tag
 );
 
-  // Step j loads its bank at delay 2j and subtracts at delay 2j + 1.
+  // Step j loads its bank and its samples at delay 2j and subtracts at
+  // delay 2j + 1.
   localparam int LOAD_DELAY_MAX = 2 * (STEPS - 1);
-  localparam int SKEW_MAX = LOAD_DELAY_MAX + 1;
+  localparam int SKEW_MAX = LOAD_DELAY_MAX;
 
   // ===========================================================================
   // Tables
@@ -93,7 +94,8 @@ module eru_bmu
   // ===========================================================================
 
   // Every skew register at one depth shares a gate, which opens only when a
-  // word moves into that depth.
+  // word moves into that depth. The last register of each line sits in its
+  // step, so that the step's samples fan out from registers placed with it.
   logic [SKEW_MAX:1] skew_clk;
 
   for (genvar depth = 1; depth <= SKEW_MAX; depth++) begin : g_skew_gate
@@ -108,7 +110,7 @@ module eru_bmu
   step_tag_t [STEPS-1:0] step_tags;
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step
-    localparam int SKEW = 2 * step + 1;
+    localparam int SKEW = 2 * step;
 
     symbol_samples_t [BLOCKS-1:0][DIRECTIONS-1:0][1:0] step_samples;
     symbol_samples_t [BLOCKS-1:0][DIRECTIONS-1:0][1:0] skewed;
@@ -132,7 +134,11 @@ module eru_bmu
       end
     end
 
-    assign skewed = g_depth[SKEW].samples_r;
+    if (SKEW == 0) begin : g_unskewed
+      assign skewed = step_samples;
+    end else begin : g_skewed
+      assign skewed = g_depth[SKEW].samples_r;
+    end
 
     eru_bmu_step u_step (
         .i_clk    (i_clk),

@@ -101,6 +101,24 @@ module eru_bmu_step
   assign o_tag = out_tag_r;
 
   // ===========================================================================
+  // Sample register
+  // ===========================================================================
+
+  // The last stage of the skew line sits in the step, so that the samples
+  // fan out to the subtractors from registers placed with them.
+  symbol_samples_t [BLOCKS-1:0][DIRECTIONS-1:0][1:0] samples_r;
+  logic                                              sample_clk;
+
+  eru_clock_gate u_sample_gate (
+      .i_clk    (i_clk),
+      .i_enable (i_valid),
+      .i_test_en(i_test_en),
+      .o_gclk   (sample_clk)
+  );
+
+  always_ff @(posedge sample_clk) samples_r <= i_samples;
+
+  // ===========================================================================
   // Bank mux register
   // ===========================================================================
 
@@ -144,7 +162,7 @@ module eru_bmu_step
       for (int direction = 0; direction < DIRECTIONS; direction++) begin
         for (int row = 0; row < 2 * PATTERNS; row++) begin
           metric_nxt[block][direction][row>>PATTERN_W][row[PATTERN_W-1:0]] = symbol_metric(
-              i_samples[block][direction][row>>PATTERN_W], entries[row[PATTERN_W-1:0]]);
+              samples_r[block][direction][row>>PATTERN_W], entries[row[PATTERN_W-1:0]]);
         end
       end
     end
