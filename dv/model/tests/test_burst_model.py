@@ -11,6 +11,7 @@ import pytest
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
+import channel  # noqa: E402
 import eru_model as m  # noqa: E402
 from line_stimulus import Driver, ENABLE, COMMIT, L_CHANGE, SNAPSHOT, table_data, table_read  # noqa: E402
 
@@ -1082,3 +1083,75 @@ def test_save_off_leaves_the_profile_alone():
     assert d.status(switch) & ACQUIRED
     assert d.at(m.ADDR_PROFILE_INFO, d.now - 1) == profile_info(0, 0, m.L_MAX, m.RESET_MEAN, m.RESET_DEV)
     assert d.model.profiles[1].table is None
+
+
+# =============================================================================
+# Training a new transmitter over interleaved bursts
+# =============================================================================
+
+
+@FULL
+def test_training_a_new_transmitter_over_interleaved_bursts():
+    sources = [channel.Transmitter(length_km=12.0), channel.Transmitter(length_km=15.0, gain_db=-2.0)]
+    # A, B, A (its load meets the next flag), B, A (long enough to load), B, A
+    schedule = [(0, 100), (1, 70), (0, 100), (1, 70), (0, 1000), (1, 70), (0, 40)]
+    stream = channel.burst_stream(sources, schedule, guard_words=4, seed=21,
+                                  word_symbols=m.SYMBOLS)
+    profiles = {0: 1, 1: 2}
+    probes = PROBES + (m.ADDR_TRAIN_STATUS,)
+    d = BurstDriver(probes)
+    d.reset()
+    d.write(d.now + 2, m.ADDR_CTRL, ENABLE)
+    d.write(d.now + 5, m.ADDR_BURST_CTRL, BURST_ON | SAVE_ON | 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.write(d.now + 8, m.ADDR_TRAIN_COUNT, 60)
+    d.write(d.now + 11, m.ADDR_PROFILE_CMD, 1)
+    d.idle(14)
+    first = d.now + m.BURST_LEAD
+    for offset, source in stream.announcements(m.BURST_LEAD):
+        d.announce(profiles[source], first + offset)
+    d.until(first)
+    retrain = d.write(first + stream.starts[0] + 10, m.ADDR_CTRL, ENABLE | RETRAIN)
+    for index in range(len(stream.los)):
+        d.tick(1, int(stream.los[index]), stream.codes[index], burst=int(stream.burst[index]))
+    d.idle(80)
+    words = d.model.finish()
+
+    last = len(d.trace[m.ADDR_STATUS])
+    active = [d.burst_status(c) & 0x7F for c in range(last)]
+    status = [d.status(c) for c in range(last)]
+    train = [d.at(m.ADDR_TRAIN_STATUS, c) for c in range(last)]
+    assert d.burst_status(retrain.complete_cycle + 1) & 0x7F == 1 | 1 << m.BURST_STATUS_ACTIVE_HELD
+    assert not any(d.irq(c) & LATE for c in range(last))
+
+    # the load request is presented only while profile 1 is active
+    pending = [c for c in range(last) if status[c] & 1 << m.STATUS_PEND_LOAD]
+    assert pending and all(active[c] & 0x3F == 1 for c in pending)
+
+    # the first load meets the flag of the second B burst and is withdrawn
+    start_a2 = first + stream.starts[2]
+    start_b2 = first + stream.starts[3] + m.FLAG_ARRIVAL
+    served = [c for c in range(start_a2, start_b2) if status[c] & 1 << m.STATUS_PEND_LOAD
+              and not status[c + 1] & 1 << m.STATUS_PEND_LOAD]
+    assert served and status[start_b2 - 1] & BUSY
+    assert train[start_b2 + 1] & 3 == m.TRAIN_LOAD
+
+    # COUNT is kept from the first load request, through the gated wait, the
+    # withdrawal and the second serve
+    counts = [value >> m.TRAIN_STATUS_COUNT & 0x7FFFF for value in train]
+    loading = [c for c in range(last) if train[c] & 3 == m.TRAIN_LOAD]
+    assert loading and all(counts[c] == 60 for c in range(loading[0], last))
+    gated = [c for c in loading if active[c] & 0x3F == 2]
+    assert gated and not any(status[c] & 1 << m.STATUS_PEND_LOAD for c in gated)
+    assert not any(value & 1 << m.TRAIN_STATUS_FAILED for value in train)
+
+    # the load completes in the long A burst, and the switch to B saves it
+    assert train[-1] & 3 == m.TRAIN_IDLE and train[-1] & 1 << m.TRAIN_STATUS_DONE
+    save_end = first + stream.starts[5] + m.FLAG_ARRIVAL + m.SAVE_LAT
+    assert d.at(m.ADDR_PROFILE_INFO, save_end + 2) & 1
+    stored = d.model.profiles[1].table
+    assert stored is not None and not np.array_equal(stored, m.reset_table())
+
+    # the last A burst is decoded with its trained table, acquired
+    last_a = first + stream.starts[6]
+    by_cycle = by_accept(words)
+    assert not by_cycle[last_a + 5].squelch
