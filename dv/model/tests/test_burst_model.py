@@ -2,7 +2,9 @@
 # test_burst_model.py : burst-mode rules of the transaction model
 # =============================================================================
 
+import os
 import pathlib
+import subprocess
 import sys
 
 import numpy as np
@@ -1155,3 +1157,32 @@ def test_training_a_new_transmitter_over_interleaved_bursts():
     last_a = first + stream.starts[6]
     by_cycle = by_accept(words)
     assert not by_cycle[last_a + 5].squelch
+
+
+# =============================================================================
+# Sizes
+# =============================================================================
+
+SIZES = """
+import sys
+sys.path.insert(0, {model!r})
+import eru_model as m
+print(m.PROFILES, m.PROFILE_ROWS, m.PREFETCH_LAT, m.SAVE_LAT, m.PROFILE_LOAD_LAST + 1,
+      m.PROFILE_SAVE_LAST + 1, m.PROFILE_SET_LAST + 1, m.FIT_FIRST_WRITE, m.FIT_SWAP,
+      m.FIT_BOUND, m.BURST_LEAD, m.BURST_SPACING, m.CONFIG_VALUE >> m.CONFIG_PROFILES)
+"""
+
+
+@pytest.mark.parametrize("reduced, expected", [
+    # Section 15.11 and the host operation bounds of Section 15.9
+    ("0", [64, 32, 34, 32, 66, 33, 2, 16, 79, 121, 98, 67, 64]),
+    # Section 13: 4 profiles of 8 rows, a LOAD of 18 cycles and a SAVE of 9
+    ("1", [4, 8, 10, 8, 18, 9, 2, 16, 31, 69, 26, 19, 4]),
+])
+def test_burst_sizes_of_both_builds(reduced, expected):
+    model = str(pathlib.Path(m.__file__).resolve().parent)
+    environment = dict(os.environ, ERU_REDUCED=reduced)
+    result = subprocess.run([sys.executable, "-c", SIZES.format(model=model)], capture_output=True,
+                            text=True, env=environment, timeout=600)
+    assert result.returncode == 0, result.stderr
+    assert [int(value) for value in result.stdout.split()] == expected
