@@ -1104,9 +1104,7 @@ class Burst:
     """Words from one flag to the next. The profile is latched when the
     flag arrives; a burst without a flag never has one."""
 
-    flag_word: Word | None = None
     profile: int | None = None
-    arrived: bool = False
     no_swap: bool = False
     served: int | None = None
     level: tuple | None = None
@@ -1324,7 +1322,6 @@ class BurstMode:
 
     def _flag_arrival(self, burst):
         cycle = self.cycle
-        burst.arrived = True
         self.arrived_burst = burst
         self.flag_arrived = burst
         burst.profile = self.next_profile
@@ -1871,8 +1868,6 @@ class Model(BurstMode):
         word.burst_input = bool(cycle.burst)
         word.burst_mode = burst_mode
         word.flagged = flagged
-        if flagged:
-            self.current_burst.flag_word = word
         word.burst = self.current_burst
         word.tap_index = self.accepted_since_reset
         self.accepted_since_reset += 1
