@@ -162,6 +162,7 @@ module eru_profile
   logic         pending_flagged;
   logic         swapped;
   logic         start_request;
+  logic         start_arrival;
   profile_t     start_profile;
 
   always_comb begin
@@ -171,6 +172,7 @@ module eru_profile
     switch_profile_nxt = switch_profile_r;
     release_nxt        = 1'b0;
     start_request      = 1'b0;
+    start_arrival      = 1'b0;
     start_profile      = next_r.index;
     swapped            = 1'b0;
 
@@ -195,6 +197,7 @@ module eru_profile
       end else begin
         queued_nxt    = 1'b0;
         start_request = 1'b1;
+        start_arrival = 1'b1;
         start_profile = arrival_profile;
       end
     end
@@ -284,7 +287,9 @@ module eru_profile
 
   assign o_done = host_done;
 
-  // Profile and metadata of the operation, for the shadow after a LOAD
+  // Profile and metadata of the operation, for the shadow after a LOAD. The
+  // metadata is read in h + 1 from the registered index, which cuts the
+  // path from the request, and no write reaches it before the end of h + 1.
   profile_tag_t  op_profile_r;
   profile_meta_t op_meta_r;
 
@@ -292,9 +297,11 @@ module eru_profile
     if (!i_rst_n) begin
       op_profile_r <= '0;
       op_meta_r    <= RESET_META;
-    end else if (host_served) begin
-      op_profile_r <= '{valid: 1'b1, index: i_cmd.index};
-      op_meta_r    <= fetched_meta(meta_r[i_cmd.index]);
+    end else begin
+      if (host_served) op_profile_r <= '{valid: 1'b1, index: i_cmd.index};
+      if (host_busy_r && host_count_r == HOST_COUNT_W'(1)) begin
+        op_meta_r <= fetched_meta(meta_r[host_index_r]);
+      end
     end
   end
 
@@ -328,6 +335,7 @@ module eru_profile
   profile_t      writer_index_r;
   profile_meta_t writer_meta_r;
   row_t          writer_data_r;
+  logic          writer_last_r;
   logic          writer_last;
   logic          save_start;
   logic          host_save_start;
@@ -355,17 +363,20 @@ module eru_profile
   assign host_save_start = i_cmd.op == PROFILE_SAVE;
   assign writer_start = save_start || host_save_start;
   assign writer_start_bank = save_start ? i_table_info.bank : !i_table_info.bank;
-  assign writer_last = writer_r && writer_row_r == LAST_ROW;
+  assign writer_last = writer_last_r;
   assign writer_read_row = writer_start ? '0 : writer_row_r + 1'b1;
   assign writer_read_bank = writer_start ? writer_start_bank : writer_bank_r;
 
+  // The last row is known a cycle ahead, so the metadata write enables of
+  // every profile start at a flop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      writer_r <= 1'b0;
-    end else if (writer_start) begin
-      writer_r <= 1'b1;
-    end else if (writer_last) begin
-      writer_r <= 1'b0;
+      writer_r      <= 1'b0;
+      writer_last_r <= 1'b0;
+    end else begin
+      writer_last_r <= writer_r && writer_row_r == LAST_ROW - 1'b1;
+      if (writer_start) writer_r <= 1'b1;
+      else if (writer_last) writer_r <= 1'b0;
     end
     if (writer_start) begin
       writer_bank_r  <= writer_start_bank;
@@ -422,7 +433,9 @@ module eru_profile
   logic          port_free;
   logic          fetch_start;
   profile_t      fetch_start_index;
-  profile_meta_t fetch_start_meta;
+  logic          fetch_start_valid;
+  logic          fetch_first_r;
+  profile_meta_t target_meta;
   logic          restart;
   logic          abandon;
   logic          taken_r;
@@ -431,8 +444,6 @@ module eru_profile
   logic          read_valid_r;
   logic          read_last_r;
   row_index_t    read_row_r;
-  mode_t         read_mode_r;
-  l_t            read_l_r;
   logic          fill_valid_r;
   logic          fill_last_r;
   row_index_t    fill_row_r;
@@ -482,7 +493,13 @@ module eru_profile
     end
   end
 
-  assign fetch_start_meta = fetched_meta(meta_r[fetch_start_index]);
+  // Only the valid bit is read in the start cycle, for the RAM enable, and
+  // it is read for each registered candidate before a flag picks one. No
+  // metadata write can meet a prefetch, so the rest is read from the
+  // registered target in the cycles after.
+  assign target_meta = meta_r[target_r.index];
+  assign fetch_start_valid = !start_request ? target_meta.valid :
+      start_arrival ? meta_r[arrival_profile].valid : meta_r[next_r.index].valid;
 
   always_comb begin
     fetch_nxt = fetch_r && !fetch_last && !abandon;
@@ -503,11 +520,11 @@ module eru_profile
       fetch_wait_r <= fetch_wait_nxt;
       target_r     <= target_nxt;
       complete_r   <= complete_nxt;
-      if (fetch_start) fetch_meta_r <= fetch_start_meta;
+      if (fetch_first_r) fetch_meta_r <= fetched_meta(target_meta);
     end
     if (fetch_start) begin
       fetch_row_r   <= row_index_t'(1);
-      fetch_reset_r <= !fetch_start_meta.valid;
+      fetch_reset_r <= !fetch_start_valid;
     end else if (fetch_r) begin
       fetch_row_r <= fetch_row_r + 1'b1;
     end
@@ -516,15 +533,15 @@ module eru_profile
   // Read stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_valid_r <= 1'b0;
+      read_valid_r  <= 1'b0;
+      fetch_first_r <= 1'b0;
     end else begin
-      read_valid_r <= fetch_start || (fetch_r && !abandon);
+      read_valid_r  <= fetch_start || (fetch_r && !abandon);
+      fetch_first_r <= fetch_start;
     end
     if (fetch_start) begin
       read_last_r <= 1'b0;
       read_row_r  <= '0;
-      read_mode_r <= fetch_start_meta.mode;
-      read_l_r    <= fetch_start_meta.l;
     end else if (fetch_r) begin
       read_last_r <= fetch_last;
       read_row_r  <= fetch_row_r;
@@ -540,8 +557,10 @@ module eru_profile
     end
     if (read_valid_r) begin
       fill_last_r <= read_last_r;
-      fill_row_r  <= read_row_r;
-      fill_data_r <= fetch_reset_r ? reset_row(read_mode_r, read_l_r, read_row_r) : ram_rdata;
+      fill_row_r <= read_row_r;
+      fill_data_r <= fetch_reset_r ? reset_row(
+          target_meta.mode, target_meta.l, read_row_r
+      ) : ram_rdata;
     end
   end
 
@@ -635,7 +654,7 @@ module eru_profile
       ram_enable = 1'b1;
       ram_write  = 1'b1;
     end else if (fetch_start) begin
-      ram_enable = fetch_start_meta.valid;
+      ram_enable = fetch_start_valid;
       ram_addr   = {fetch_start_index, row_index_t'(0)};
     end else if (fetch_r) begin
       ram_enable = !fetch_reset_r;
