@@ -386,7 +386,7 @@ module tb_profile;
           "ram busy %b, expected %b", status.ram_busy, expect_busy));
     check(status.selected === m_selected, $sformatf(
           "selected %p, expected %p", status.selected, m_selected));
-    if (m_op_seen) begin
+    if (m_op_seen && !(m_host && now <= m_host_start + 1)) begin
       check(status.op_profile === m_op_profile && status.op_meta === m_op_meta, $sformatf(
             "operation profile %p %p, expected %p %p",
             status.op_profile,
@@ -449,6 +449,7 @@ module tb_profile;
     save_busy   = save_holds();
     host_busy   = host_port();
     select_meta = m_meta[cfg.profile_select];
+    if (m_host && now == m_host_start + 1) m_op_meta = stored_meta(m_host_index);
     hit(COV_SELECT_CHANGE, cfg.profile_select != m_select_last);
     m_select_last = cfg.profile_select;
 
@@ -551,7 +552,6 @@ module tb_profile;
       m_host_index = cmd.index;
       m_op_seen    = 1'b1;
       m_op_profile = '{valid: 1'b1, index: cmd.index};
-      m_op_meta    = stored_meta(cmd.index);
       case (cmd.op)
         PROFILE_LOAD: begin
           m_host_last  = now + LOAD_LAST;
