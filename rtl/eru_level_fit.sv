@@ -36,8 +36,11 @@ module eru_level_fit
 
   localparam int COUNT_W = $clog2(FIT_SWAP + 1);
 
-  // Fixed-point widths of the entry update
+  // Fixed-point widths of the entry update. The multiply forms two partial
+  // products, one for each half of the gain, and the next stage adds them.
   localparam int OFFSET_W = REP_W + 1;
+  localparam int HALF_W = GAIN_W / 2;
+  localparam int PARTIAL_PRODUCT_W = HALF_W + OFFSET_W + 1;
   localparam int PRODUCT_W = GAIN_W + OFFSET_W + 1;
   localparam int SUM_W = PRODUCT_W - 8 + 1;
 
@@ -151,16 +154,19 @@ module eru_level_fit
   // ===========================================================================
 
   typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic signed [PARTIAL_PRODUCT_W-1:0] partial_product_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  logic     [STAGES-2:0] valid_r;
-  pattern_t [STAGES-2:0] pattern_r;
-  entry_t                entry_r;
-  offset_t  [PHASES-1:0] offset_r;
-  product_t [PHASES-1:0] product_r;
-  sum_t     [PHASES-1:0] sum_r;
-  entry_t                saturated;
+  logic             [STAGES-2:0] valid_r;
+  pattern_t         [STAGES-2:0] pattern_r;
+  entry_t                        entry_r;
+  offset_t          [PHASES-1:0] offset_r;
+  partial_product_t [PHASES-1:0] low_product_r;
+  partial_product_t [PHASES-1:0] high_product_r;
+  product_t         [PHASES-1:0] product;
+  sum_t             [PHASES-1:0] sum_r;
+  entry_t                        saturated;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abandon) valid_r <= '0;
@@ -177,11 +183,19 @@ module eru_level_fit
   end
 
   // Subtract, multiply, round and add
+  always_comb begin
+    for (int phase = 0; phase < PHASES; phase++) begin
+      product[phase] = (PRODUCT_W'(high_product_r[phase]) <<< HALF_W) +
+          PRODUCT_W'(low_product_r[phase]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int phase = 0; phase < PHASES; phase++) begin
       offset_r[phase] <= OFFSET_W'(entry_r[phase]) - OFFSET_W'(reference_r.mean);
-      product_r[phase] <= $signed({1'b0, gain_r}) * offset_r[phase];
-      sum_r[phase] <= SUM_W'((product_r[phase] + PRODUCT_W'(128)) >>> 8) + SUM_W'(level_r.mean);
+      low_product_r[phase] <= $signed({1'b0, gain_r[HALF_W-1:0]}) * offset_r[phase];
+      high_product_r[phase] <= $signed({1'b0, gain_r[GAIN_W-1:HALF_W]}) * offset_r[phase];
+      sum_r[phase] <= SUM_W'((product[phase] + PRODUCT_W'(128)) >>> 8) + SUM_W'(level_r.mean);
     end
   end
 
