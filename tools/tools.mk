@@ -9,13 +9,20 @@ CHECK_RECORD  := $(PYTHON) tools/check_record.py
 FLOW_HOME     ?= /opt/orfs/flow
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
+# The profile RAM is the platform's one-port macro, read after the cells
+# because its file is in nanoseconds, and kept as a box with its own timing.
+# ERU_RAM_MACRO makes the RAM wrapper place it instead of the model.
+SYN_MACRO_LIBS    := $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
+SYN_MACRO_DEFINES := ERU_RAM_MACRO
+
 # Slow corner, RVT. The sequential file goes first because the first file
 # read sets the time unit.
 SYN_LIBS      := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-                 $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+                 $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                 $(SYN_MACRO_LIBS)
 
 # =============================================================================
 # Elaboration check
@@ -55,7 +62,7 @@ synth-unit-%:
 	@echo "synth $*"
 	@rc=0; (ulimit -v $(SYN_MEMORY_KB); $(SYN_TIME) -o $(SYN_DIR)/$*/time.txt $(GATESYN) \
 	    --run-record $(SYN_DIR)/$*/record.json tools/synth.tcl $* $(SYN_DIR)/$* $(SYN_SDC) \
-	    $(SYN_THREADS) -lib $(SYN_LIBS) -rtl $(SYN_SOURCES) \
+	    $(SYN_THREADS) -lib $(SYN_LIBS) -rtl $(SYN_SOURCES) -define $(SYN_MACRO_DEFINES) \
 	    > $(SYN_DIR)/$*/synth.log 2> $(SYN_DIR)/$*/messages.log) || rc=$$?; \
 	  if ! $(CHECK_RECORD) --rc $$rc --check netlist_written --slack-to $(SYN_DIR)/$*/summary.txt \
 	        $(SYN_DIR)/$*/record.json > $(SYN_DIR)/$*/check.txt; then \
@@ -79,7 +86,7 @@ synth-top-%:
 	@rc=0; (ulimit -v $(SYN_MEMORY_KB); $(SYN_TIME) -o $(SYN_DIR)/$*/time.txt $(GATESYN) \
 	    --run-record $(SYN_DIR)/$*/record.json tools/synth.tcl $(SYN_TOP_$*) $(SYN_DIR)/$* $(SYN_SDC) \
 	    $(SYN_TOP_THREADS) -lib $(SYN_LIBS) -rtl $(SYN_TOP_SOURCES) -keep $(SYN_KEEP_$*) \
-	    $(if $(SYN_DEFINES_$*),-define $(SYN_DEFINES_$*)) -cache $(SYN_DIR)/cache \
+	    -define $(SYN_MACRO_DEFINES) $(SYN_DEFINES_$*) -cache $(SYN_DIR)/cache \
 	    $(if $(SYN_BOUNDARIES_$*),-boundaries $(SYN_BOUNDARIES_$*)) \
 	    > $(SYN_DIR)/$*/synth.log 2> $(SYN_DIR)/$*/messages.log) || rc=$$?; \
 	  if ! $(CHECK_RECORD) --rc $$rc --check netlist_written --slack-to $(SYN_DIR)/$*/summary.txt --borders \
