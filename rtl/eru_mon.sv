@@ -17,9 +17,7 @@ module eru_mon
     input  table_t        [             1:0] i_banks,
     input  logic                             i_clip_valid,
     input  logic          [CLIP_COUNT_W-1:0] i_clip_count,
-    // verilator lint_off UNUSEDSIGNAL
     input  burst_events_t                    i_burst_events,
-    // verilator lint_on UNUSEDSIGNAL
     output mon_counters_t                    o_counters,
     output logic                             o_locked,
     output irq_t                             o_events
@@ -54,6 +52,7 @@ module eru_mon
   pattern_t                      tap_pattern;
 
   logic                          tap_valid_r;
+  logic                          tap_flagged_r;
   logic                          tap_squelch_r;
   logic                          tap_unused_r;
   logic            [SYMBOLS-1:0] tap_bits_r;
@@ -74,6 +73,7 @@ module eru_mon
 
   always_ff @(posedge i_clk) begin
     if (i_tap.valid) begin
+      tap_flagged_r <= i_tap.tag.flagged && i_tap.tag.burst_mode;
       tap_squelch_r <= |i_tap.tag.squelch;
       tap_unused_r  <= i_tap.tag.tap_unused;
       tap_bits_r    <= i_tap.decisions;
@@ -102,6 +102,7 @@ module eru_mon
   bm_t                                        word_metric;
 
   logic                                       check_valid_r;
+  logic                                       check_flagged_r;
   logic                                       check_squelch_r;
   logic                                       check_unused_r;
   logic                                       check_seed_ok_r;
@@ -117,11 +118,12 @@ module eru_mon
   // The word in the apply stage decides which history the word here is
   // checked against. Both candidates are registered, so the apply decision
   // stays out of the popcount path. A word that ends the seeded condition
-  // leaves a history that no later word uses.
+  // leaves a history that no later word uses, and a flagged word meets an
+  // unseeded checker.
   always_comb begin
     if (!check_valid_r) begin
       word_history = history_r;
-    end else if (seeded) begin
+    end else if (seeded && !check_flagged_r) begin
       word_history = check_next_history_r;
     end else begin
       word_history = check_seed_history_r;
@@ -172,6 +174,7 @@ module eru_mon
 
   always_ff @(posedge i_clk) begin
     if (tap_valid_r) begin
+      check_flagged_r      <= tap_flagged_r;
       check_squelch_r      <= tap_squelch_r;
       check_unused_r       <= tap_unused_r;
       check_seed_ok_r      <= |tap_bits_r[PRBS_W-1:0];
@@ -191,6 +194,7 @@ module eru_mon
   logic                     usable;
   logic                     squelched;
   logic                     locked;
+  logic [              1:0] state_in;
 
   logic [              1:0] state_r;
   logic [              1:0] state_nxt;
@@ -215,6 +219,10 @@ module eru_mon
   assign seeded           = state_r != STATE_UNSEEDED;
   assign locked           = state_r == STATE_LOCKED;
 
+  // A burst boundary unseeds the checker before its flagged word and ends a
+  // lock without a loss.
+  assign state_in         = (check_valid_r && check_flagged_r) ? STATE_UNSEEDED : state_r;
+
   assign group_words_sum  = {1'b0, group_words_r} + 1'b1;
   assign group_errors_sum = group_errors_r + GROUP_SUM_W'(check_errors_r);
   assign group_ones_sum   = group_ones_r + GROUP_SUM_W'(check_ones_r);
@@ -223,7 +231,7 @@ module eru_mon
   assign group_ones_met   = ONES_CMP_W'(group_ones_sum) >= ONES_CMP_W'(i_cfg.train_min_ones);
 
   always_comb begin
-    state_nxt        = state_r;
+    state_nxt        = state_in;
     group_words_nxt  = group_words_r;
     group_errors_nxt = group_errors_r;
     group_ones_nxt   = group_ones_r;
@@ -233,7 +241,7 @@ module eru_mon
     if (squelched) begin
       state_nxt = STATE_UNSEEDED;
     end else if (usable) begin
-      case (state_r)
+      case (state_in)
         STATE_UNSEEDED: begin
           if (check_seed_ok_r) begin
             state_nxt        = STATE_SEEDED;
@@ -409,10 +417,29 @@ module eru_mon
       .o_copy    (o_counters.squelched)
   );
 
-  assign o_counters.quality     = quality_r;
+  eru_mon_counter #(
+      .WIDTH (COUNTER_W),
+      .STEP_W(1)
+  ) u_bursts (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_snapshot(i_snapshot),
+      .i_step    (i_burst_events.burst),
+      .o_copy    (o_counters.bursts)
+  );
 
-  assign o_counters.bursts      = '0;
-  assign o_counters.late_bursts = '0;
+  eru_mon_counter #(
+      .WIDTH (COUNTER_W),
+      .STEP_W(1)
+  ) u_late_bursts (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_snapshot(i_snapshot),
+      .i_step    (i_burst_events.late),
+      .o_copy    (o_counters.late_bursts)
+  );
+
+  assign o_counters.quality = quality_r;
 
   // ===========================================================================
   // Assertions
@@ -432,7 +459,7 @@ module eru_mon
 
   a_lock_after_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !locked ##1 locked |-> $past(
-      state_r == STATE_SEEDED && usable && group_end
+      state_in == STATE_SEEDED && usable && group_end
   ));
 
   a_loss_unlocks :
@@ -451,6 +478,15 @@ module eru_mon
 
   a_window_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_words_r != '1);
+
+  a_flag_unseeds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r && check_flagged_r |-> !lock_loss && !checked
+      ##1 state_r != STATE_LOCKED);
+
+  a_late_is_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_burst_events.late |-> i_burst_events.burst);
 
   a_quality_between_windows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(usable && window_end) |=> $stable(

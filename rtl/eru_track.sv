@@ -15,10 +15,8 @@ module eru_track
     input  table_info_t        i_table_info,
     // verilator lint_on UNUSEDSIGNAL
     input  logic               i_train_hold,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic               i_reload,
     input  table_t       [1:0] i_banks,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic               i_staging,
     input  logic               i_serve,
     input  table_write_t       i_table_write,
@@ -82,14 +80,18 @@ module eru_track
   assign write_value   = apply ? updated : written;
 
   // The array is written one cycle after the port, so that the update adder
-  // does not drive the data pins of every row.
+  // does not drive the data pins of every row. A reload replaces the whole
+  // array and drops a write still in flight.
   logic           pending_r;
   pattern_t       pending_pattern_r;
   estimate_pair_t pending_value_r;
+  table_t         active_bank;
+
+  assign active_bank = i_banks[i_table_info.bank];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pending_r <= 1'b0;
-    else pending_r <= write_valid;
+    else pending_r <= write_valid && !i_reload;
   end
 
   always_ff @(posedge i_clk) begin
@@ -100,8 +102,17 @@ module eru_track
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) estimate_r <= RESET_ESTIMATES;
-    else if (pending_r) estimate_r[pending_pattern_r] <= pending_value_r;
+    if (!i_rst_n) begin
+      estimate_r <= RESET_ESTIMATES;
+    end else if (i_reload) begin
+      for (int p = 0; p < PATTERNS; p++) begin
+        for (int phase = 0; phase < PHASES; phase++) begin
+          estimate_r[p][phase] <= {active_bank[p][phase], TRACK_FRACTION_W'(0)};
+        end
+      end
+    end else if (pending_r) begin
+      estimate_r[pending_pattern_r] <= pending_value_r;
+    end
   end
 
   // ===========================================================================
@@ -124,11 +135,20 @@ module eru_track
 
   // Writes of this cycle and the one before are not yet in the array, so
   // they are forwarded into the stage register, the newer one first. This
-  // also chains consecutive updates of one pattern.
+  // also chains consecutive updates of one pattern. A word read in the
+  // reload cycle takes the reloaded value.
   always_comb begin
-    if (write_valid && write_pattern == pattern) estimate_nxt = write_value;
-    else if (pending_r && pending_pattern_r == pattern) estimate_nxt = pending_value_r;
-    else estimate_nxt = estimate_r[pattern];
+    if (i_reload) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        estimate_nxt[phase] = {active_bank[pattern][phase], TRACK_FRACTION_W'(0)};
+      end
+    end else if (write_valid && write_pattern == pattern) begin
+      estimate_nxt = write_value;
+    end else if (pending_r && pending_pattern_r == pattern) begin
+      estimate_nxt = pending_value_r;
+    end else begin
+      estimate_nxt = estimate_r[pattern];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -156,7 +176,8 @@ module eru_track
   logic   [PHASES-1:0][ERROR_W-1:0] step;
   entry_t                           entry;
 
-  assign tracking = candidate_r && epoch_r == i_table_info.active_epoch && !i_train_hold;
+  assign tracking = candidate_r && epoch_r == i_table_info.active_epoch && !i_train_hold
+      && !i_reload;
 
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
@@ -281,6 +302,24 @@ module eru_track
 
   a_no_update_in_serve :
   assert property (disable iff (!i_rst_n) !(apply && i_serve));
+
+  // burst switch reload
+  logic reloaded;
+
+  always_comb begin
+    reloaded = 1'b1;
+    for (int p = 0; p < PATTERNS; p++) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        if (estimate_r[p][phase] != {active_bank[p][phase], TRACK_FRACTION_W'(0)}) reloaded = 1'b0;
+      end
+    end
+  end
+
+  a_reload_takes_active :
+  assert property (disable iff (!i_rst_n) i_reload |=> reloaded && !pending_r);
+
+  a_reload_alone :
+  assert property (disable iff (!i_rst_n) i_reload |-> !other_write);
 `endif
 
 endmodule

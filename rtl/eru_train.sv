@@ -20,9 +20,7 @@ module eru_train
     output logic                o_load_request,
     input  logic                i_load_grant,
     input  logic                i_load_done,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                i_load_abandon,
-    // verilator lint_on UNUSEDSIGNAL
     output table_write_t        o_table_write,
     output train_status_t       o_status,
     output logic                o_track_hold,
@@ -73,6 +71,8 @@ module eru_train
   logic                                                                 retrain_pending_nxt;
   mode_t                                                                run_mode_r;
   mode_t                                                                run_mode_nxt;
+  profile_tag_t                                                         run_profile_r;
+  profile_tag_t                                                         run_profile_nxt;
 
   // PRBS checker
   logic                                                                 seeded_r;
@@ -99,7 +99,9 @@ module eru_train
   // A mode change needs no such wait, because the sequencer serves it
   // neither during a load nor beside a grant.
   logic                                                                 load_state;
+  logic                                                                 run_active;
   logic                                                                 grant;
+  logic                                                                 abandon;
   logic                                                                 mode_retrain;
   logic                                                                 retrain;
   logic                                                                 retrain_kept;
@@ -107,12 +109,14 @@ module eru_train
   logic                                                                 finish;
 
   assign load_state = state_r == TRAIN_LOAD;
+  assign run_active = !i_cfg.burst_enable || run_profile_r == i_table_info.active_profile;
   assign grant = load_state && !served_r && i_load_grant;
+  assign abandon = served_r && i_load_abandon;
   assign mode_retrain = i_mode_restart && state_r != TRAIN_IDLE;
   assign retrain = i_retrain || mode_retrain;
   assign retrain_kept = i_retrain && load_state && (served_r || i_load_grant);
   assign restart = (retrain && !retrain_kept)
-      || (i_load_done && served_r && (retrain_pending_r || i_retrain));
+      || ((i_load_done || abandon) && served_r && (retrain_pending_r || i_retrain));
   assign finish = i_load_done && served_r && !restart;
 
   // ===========================================================================
@@ -124,7 +128,9 @@ module eru_train
   // up to its own cycle.
   logic                           tap_valid_r;
   logic                           tap_valid_nxt;
+  logic                           tap_pause;
   logic                           tap_usable;
+  logic                           tap_pause_r;
   logic                           tap_usable_r;
   logic            [ SYMBOLS-1:0] tap_bits_r;
   logic            [SYMBOL_W-1:0] tap_position_r;
@@ -132,8 +138,12 @@ module eru_train
 
   assign tap_valid_nxt = i_tap.valid && !restart
       && (state_r == TRAIN_LOCK || state_r == TRAIN_ACCUMULATE);
+  // A burst-mode word outside the run's profile, or in the guard, pauses the
+  // run and is neither usable nor a reason to clear the sums.
+  assign tap_pause = i_tap.tag.burst_mode && (i_tap.tag.squelch.profile
+      || i_tap.tag.squelch.los || i_tap.tag.profile != run_profile_r);
   assign tap_usable = !(i_tap.tag.squelch.absent || i_tap.tag.squelch.los
-      || i_tap.tag.squelch.stuck) && i_tap.tag.mode == run_mode_r;
+      || i_tap.tag.squelch.stuck) && i_tap.tag.mode == run_mode_r && !tap_pause;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,6 +155,7 @@ module eru_train
 
   always_ff @(posedge i_clk) begin
     if (tap_valid_nxt) begin
+      tap_pause_r    <= tap_pause;
       tap_usable_r   <= tap_usable;
       tap_bits_r     <= i_tap.decisions;
       tap_position_r <= i_tap.tag.tap_pos;
@@ -157,6 +168,7 @@ module eru_train
   // ===========================================================================
 
   logic                               word_valid_r;
+  logic                               word_pause_r;
   logic                               word_usable_r;
   logic                               word_seedable_r;
   logic            [WORD_COUNT_W-1:0] word_errors_r;
@@ -230,6 +242,7 @@ module eru_train
 
   always_ff @(posedge i_clk) begin
     if (tap_valid_r) begin
+      word_pause_r        <= tap_pause_r;
       word_usable_r       <= tap_usable_r;
       word_seedable_r     <= tap_seedable;
       word_errors_r       <= errors;
@@ -247,6 +260,7 @@ module eru_train
 
   logic                     taken;
   logic                     locking;
+  logic                     paused;
   logic [        CHECK_W:0] group_words_next;
   logic [      GROUP_W-1:0] group_errors_next;
   logic [      GROUP_W-1:0] group_ones_next;
@@ -265,6 +279,7 @@ module eru_train
 
   assign taken = word_valid_r && (state_r == TRAIN_LOCK || state_r == TRAIN_ACCUMULATE);
   assign locking = taken && state_r == TRAIN_LOCK;
+  assign paused = taken && word_pause_r;
 
   assign group_words_next = {1'b0, group_words_r} + 1'b1;
   assign group_errors_next = group_errors_r + GROUP_W'(word_errors_r);
@@ -276,11 +291,12 @@ module eru_train
 
   assign lock = locking && seeded_r && word_usable_r && group_end && errors_ok && ones_ok;
   assign lock_words_next = {1'b0, lock_words_r} + 1'b1;
-  assign timeout = locking && !lock && lock_words_next >= {1'b0, i_cfg.train_timeout};
+  assign timeout = locking && !paused && !lock && lock_words_next >= {1'b0, i_cfg.train_timeout};
 
   assign accumulate = taken && state_r == TRAIN_ACCUMULATE && word_usable_r;
   assign group_failed = accumulate && group_end && !errors_ok;
-  assign drop = taken && state_r == TRAIN_ACCUMULATE && (!word_usable_r || group_failed);
+  assign drop = taken && state_r == TRAIN_ACCUMULATE
+      && ((!word_usable_r && !word_pause_r) || group_failed);
   assign count_next = count_r + 1'b1;
   assign count_full = accumulate && !group_failed && count_next >= i_cfg.train_count;
   assign clear = restart || drop;
@@ -297,6 +313,7 @@ module eru_train
     served_nxt          = served_r || grant;
     retrain_pending_nxt = retrain_pending_r || retrain_kept;
     run_mode_nxt        = run_mode_r;
+    run_profile_nxt     = run_profile_r;
     seeded_nxt          = seeded_r;
     group_words_nxt     = group_words_r;
     group_errors_nxt    = group_errors_r;
@@ -304,7 +321,7 @@ module eru_train
 
     // lock state
     if (locking) begin
-      lock_words_nxt = lock_words_next[TIMEOUT_W-1:0];
+      if (!word_pause_r) lock_words_nxt = lock_words_next[TIMEOUT_W-1:0];
       if (!word_usable_r) begin
         seeded_nxt = 1'b0;
       end else if (!seeded_r) begin
@@ -351,6 +368,15 @@ module eru_train
       end
     end
 
+    // pause
+    if (paused) begin
+      state_nxt        = TRAIN_LOCK;
+      seeded_nxt       = 1'b0;
+      group_words_nxt  = '0;
+      group_errors_nxt = '0;
+      group_ones_nxt   = '0;
+    end
+
     if (drop) begin
       state_nxt        = TRAIN_LOCK;
       count_nxt        = '0;
@@ -361,6 +387,8 @@ module eru_train
     end
 
     // load state
+    if (abandon) served_nxt = 1'b0;
+
     if (finish) begin
       state_nxt           = TRAIN_IDLE;
       done_nxt            = 1'b1;
@@ -377,6 +405,7 @@ module eru_train
       served_nxt          = 1'b0;
       retrain_pending_nxt = 1'b0;
       run_mode_nxt        = i_target_mode;
+      run_profile_nxt     = i_table_info.active_profile;
       seeded_nxt          = 1'b0;
       group_words_nxt     = '0;
       group_errors_nxt    = '0;
@@ -491,7 +520,7 @@ module eru_train
       merge_count_nxt = merge_read_count_r + (merge_add_first_r ? '0 : merge_count_r);
     end
 
-    if (restart) loading_nxt = 1'b0;
+    if (restart || abandon) loading_nxt = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -540,7 +569,7 @@ module eru_train
     active_entry_r <= i_banks[i_table_info.bank][divide_pattern_r];
   end
 
-  assign write_load = loading_r && position_r == POSITION_DIVIDE && slot_r != '0;
+  assign write_load = loading_r && !abandon && position_r == POSITION_DIVIDE && slot_r != '0;
 
   always_comb begin
     write_nxt = '0;
@@ -566,6 +595,7 @@ module eru_train
       served_r          <= 1'b0;
       retrain_pending_r <= 1'b0;
       run_mode_r        <= MODE_NRZ;
+      run_profile_r     <= '0;
       seeded_r          <= 1'b0;
       group_words_r     <= '0;
       group_errors_r    <= '0;
@@ -593,6 +623,7 @@ module eru_train
       served_r          <= served_nxt;
       retrain_pending_r <= retrain_pending_nxt;
       run_mode_r        <= run_mode_nxt;
+      run_profile_r     <= run_profile_nxt;
       seeded_r          <= seeded_nxt;
       group_words_r     <= group_words_nxt;
       group_errors_r    <= group_errors_nxt;
@@ -618,9 +649,9 @@ module eru_train
   // Outputs
   // ===========================================================================
 
-  assign o_load_request  = load_state && !served_r;
+  assign o_load_request  = load_state && !served_r && run_active;
   assign o_table_write   = write_r;
-  assign o_track_hold    = state_r != TRAIN_IDLE;
+  assign o_track_hold    = state_r != TRAIN_IDLE && run_active;
 
   assign o_status.state  = state_r;
   assign o_status.failed = failed_r;
@@ -724,8 +755,17 @@ module eru_train
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != TRAIN_LOCK |-> lock_words_r == '0);
 
-  a_no_sums_in_lock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == TRAIN_LOCK |-> count_r == '0);
+  a_count_held_in_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == TRAIN_LOCK && !restart |=> state_r != TRAIN_LOCK || $stable(
+      count_r
+  ));
+
+  a_lock_entered_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != TRAIN_LOCK ##1 state_r == TRAIN_LOCK && count_r != '0 |-> $past(
+      paused
+  ));
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -766,7 +806,7 @@ module eru_train
 
   a_load_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      served_r && !i_load_done |=> state_r == TRAIN_LOAD && served_r);
+      served_r && !i_load_done && !i_load_abandon |=> state_r == TRAIN_LOAD && served_r);
 
   a_load_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -802,7 +842,53 @@ module eru_train
 
   a_retrain_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retrain && (grant || served_r) && !i_load_done |=> retrain_pending_r);
+      i_retrain && (grant || served_r) && !i_load_done && !abandon |=> retrain_pending_r);
+
+  // burst mode
+  a_paused_run_keeps_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) paused && !restart |=> $stable(
+      sums_r
+  ) && $stable(
+      counts_r
+  ) && $stable(
+      count_r
+  ));
+
+  a_pause_not_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      paused && !restart |-> !timeout ##1 $stable(
+      lock_words_r
+  ));
+
+  a_pause_unseeds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      paused && !restart |=> state_r == TRAIN_LOCK && !seeded_r);
+
+  a_request_in_run_profile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_load_request && i_cfg.burst_enable |-> run_profile_r == i_table_info.active_profile);
+
+  a_abandon_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_abandon |-> served_r);
+
+  a_abandon_withdraws :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      abandon && !restart |=> state_r == TRAIN_LOAD && !served_r && !loading_r
+      && $stable(
+      sums_r
+  ) && $stable(
+      counts_r
+  ) && $stable(
+      count_r
+  ));
+
+  a_no_write_after_abandon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abandon |=> !o_table_write.valid);
+
+  a_restart_takes_profile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> run_profile_r == $past(
+      i_table_info.active_profile
+  ));
 `endif
 
 endmodule
