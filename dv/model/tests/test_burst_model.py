@@ -552,6 +552,54 @@ def test_switch_one_cycle_short_of_spacing_is_late():
     assert d.irq(third + m.FLAG_ARRIVAL + 1) & LATE
 
 
+def test_host_shadow_write_in_the_switch_cycle_is_overwritten():
+    d = started()
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.now
+    write = d.write(flag + m.FLAG_ARRIVAL, m.ADDR_SHADOW_TABLE + 8, table_data((77, -77)))
+    d.stream(6, flat(20), flags=(0,))
+    d.idle(m.COMMIT_BOUND + 4)
+    shadow = d.read(d.now + 2, m.ADDR_SHADOW_TABLE + 8)
+    d.idle(6)
+    arrival = flag + m.FLAG_ARRIVAL
+    assert write.complete_cycle == arrival and not write.error
+    assert d.epoch(arrival + 1) == 1
+    staging = 1 << m.STATUS_STAGING | 1 << m.STATUS_STAGING_LOST
+    assert not any(d.status(c) & staging for c in range(arrival, d.now))
+    assert shadow.read_data == table_read(m.reset_table()[2])
+
+
+def test_announcements_and_flags_are_ignored_with_burst_mode_off():
+    d = started(burst_ctrl=0)
+    d.announce(2)
+    d.idle(4)
+    d.write(d.now + 2, m.ADDR_BURST_CTRL, BURST_ON | 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.idle(m.BURST_LEAD)
+    flag = d.stream(6, flat(20), flags=(0,))
+    d.idle(50)
+    assert not d.burst_status(flag) & 1 << m.BURST_STATUS_ANNOUNCED
+    assert d.irq(flag + m.FLAG_ARRIVAL + 1) & LATE
+    assert all(d.epoch(c) == 0 for c in range(flag, d.now))
+
+
+def test_reset_in_mid_burst_clears_tags_and_profiles():
+    d = started(BURST_ON | SAVE_ON)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    d.stream(6, flat(20), flags=(0,))
+    d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(2, m.PROFILE_OP_SET, m.MODE_NRZ, 2))
+    d.idle(m.COMMIT_BOUND + 10)
+    assert d.model.profiles[2].memory == 2 and d.burst_status(d.now - 1) & 0x7F
+    d.tick(rst_n=0)
+    d.tick()
+    d.idle(2)
+    assert d.burst_status(d.now - 1) == 0
+    assert d.model.profiles[2].memory == m.L_MAX and not d.model.profiles[2].valid
+    assert d.at(m.ADDR_PROFILE_INFO, d.now - 1) == profile_info(0, 0, m.L_MAX, 0, m.RESET_DEV)
+    assert d.model.prefetch is None and d.model.switch_pending is None
+
+
 # =============================================================================
 # Host profile operations
 # =============================================================================
