@@ -691,7 +691,7 @@ module eru_profile
   profile_meta_t selected_r;
 
   assign ram_busy = (target_r.valid && !complete_r) || writer_r || host_busy_r
-      || (release_r && queued_r) || (arrival && !pending_flagged) || (i_flag && queued_r);
+      || (!drop && ((release_r && queued_r) || (arrival && !pending_flagged) || (i_flag && queued_r)));
 
   // A flag that takes a queued announcement restarts the prefetch, so the
   // bank no longer counts as complete for its switch.
