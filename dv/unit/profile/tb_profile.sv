@@ -73,6 +73,7 @@ module tb_profile;
     COV_RESET_LOAD,
     COV_RESET_PREFETCH,
     COV_FIRST_AFTER_RESET,
+    COV_HOST_AFTER_RESET,
     COV_SELECT_CHANGE,
     COV_COUNT
   } cover_t;
@@ -323,8 +324,8 @@ module tb_profile;
   // now.
   function automatic bit busy_now(bit flag_now);
     bit wants;
-    wants = (arrival_now() && !pending_after(flag_now)) || (flag_now && m_queued) ||
-        (m_release && m_queued);
+    wants = cfg.burst_enable && ((arrival_now() && !pending_after(flag_now)) ||
+                                 (flag_now && m_queued) || (m_release && m_queued));
     return save_holds() || host_holds() || (m_target.valid && !complete_now()) || wants;
   endfunction
 
@@ -656,6 +657,7 @@ module tb_profile;
     if (reset_seen) begin
       if (rst_n) model_check();
       hit(COV_FIRST_AFTER_RESET, rst_n && now == reset_end && (announce_valid || flag));
+      hit(COV_HOST_AFTER_RESET, rst_n && now <= reset_end + 1 && cmd.op != PROFILE_NONE);
       model_step();
     end else if (!rst_n) begin
       reset_seen = 1'b1;
