@@ -7,8 +7,7 @@ module eru_reconf
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
-    // Only L_NEXT, the commit and L change requests and the active bank's
-    // fields are used here.
+    // partly used
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_t                  i_cfg,
     input  host_req_t             i_host_req,
@@ -55,14 +54,15 @@ module eru_reconf
   // Constants
   // ===========================================================================
 
-  localparam int SPAN_MAX = L_MAX - L_MIN;  // largest collapse or expand step
-  localparam int FAN = 2 ** SPAN_MAX;  // entries averaged by the widest collapse
+  localparam int SPAN_MAX = L_MAX - L_MIN;
+  localparam int FAN = 2 ** SPAN_MAX;  // entries of the widest collapse
   localparam int PAIRS = FAN / 2;
   localparam int PAIR_W = REP_W + 1;
   localparam int SUM_W = REP_W + SPAN_MAX + 1;
   localparam int COPY_COUNT = D_DRAIN + 1;
-  localparam int COUNT_MAX = (LOAD_SWAP > PATTERNS) ? LOAD_SWAP : PATTERNS;
-  localparam int COUNT_W = $clog2(((COUNT_MAX > COPY_COUNT) ? COUNT_MAX : COPY_COUNT) + 1);
+  localparam int WRITE_MAX = (LOAD_SWAP > PATTERNS) ? LOAD_SWAP : PATTERNS;
+  localparam int COUNT_MAX = (WRITE_MAX > COPY_COUNT) ? WRITE_MAX : COPY_COUNT;
+  localparam int COUNT_W = $clog2(COUNT_MAX + 1);
   localparam int BOUND_MAX = (LOAD_BOUND > L_CHANGE_BOUND) ? LOAD_BOUND : L_CHANGE_BOUND;
 
   localparam logic [1:0] PHASE_IDLE = 2'd0;
@@ -75,31 +75,23 @@ module eru_reconf
   localparam logic [1:0] KIND_LOAD = 2'd2;
   localparam logic [1:0] KIND_TRACK = 2'd3;
 
-  // Reset tables of every mode and L, one entry per pattern, indexed by
-  // {mode, L, pattern}. Pairs that L_NEXT refuses hold zeros.
+  // Reset tables by mode and L, zero for refused pairs
   localparam int MODES = 2;
   localparam int L_CODES = 2 ** L_W;
-  localparam int ROM_INDEX_W = 1 + L_W + PATTERN_W;
-  localparam int ENTRY_W = PHASES * REP_W;
-  localparam int ROM_W = MODES * L_CODES * PATTERNS * ENTRY_W;
 
-  function automatic logic [ROM_W-1:0] reset_rom();
-    logic [ROM_W-1:0] rom;
+  function automatic table_t [MODES-1:0][L_CODES-1:0] reset_tables();
+    table_t [MODES-1:0][L_CODES-1:0] tables;
     for (int mode = 0; mode < MODES; mode++) begin
       for (int l = 0; l < L_CODES; l++) begin
-        for (int pattern = 0; pattern < PATTERNS; pattern++) begin
-          for (int phase = 0; phase < PHASES; phase++) begin
-            rom[((mode*L_CODES+l)*PATTERNS+pattern)*ENTRY_W+phase*REP_W+:REP_W] =
-                l_allowed(mode_t'(mode), l_t'(l)) ?
-                reset_table_entry(mode_t'(mode), l_t'(l), pattern, phase) : '0;
-          end
-        end
+        tables[mode][l] = '0;
+        if (l_allowed(mode_t'(mode), l_t'(l)))
+          tables[mode][l] = reset_table(mode_t'(mode), l_t'(l));
       end
     end
-    return rom;
+    return tables;
   endfunction
 
-  localparam logic [ROM_W-1:0] RESET_ROM = reset_rom();
+  localparam table_t [MODES-1:0][L_CODES-1:0] RESET_TABLES = reset_tables();
 
   // ===========================================================================
   // State
@@ -172,6 +164,7 @@ module eru_reconf
   logic serve_load;
   logic serve_track;
   logic serve;
+  logic wanted;
   logic host_write_done;
   logic track_free;
   logic lose_staging;
@@ -184,8 +177,8 @@ module eru_reconf
   assign want_l_change = pend_l_change_r || i_host_req.l_change;
   assign want_track = pend_track_r || request_track;
 
-  // The trainer holds its request up to the serve cycle and withdraws it on
-  // a RETRAIN, so only the live request is served, never PEND_LOAD.
+  // The trainer holds its request to the serve cycle and drops it on a
+  // RETRAIN, so the live request is served and no copy of it is kept.
   assign want_load = i_load_request;
 
   assign may_serve = !locked && !i_host_write.valid;
@@ -194,14 +187,14 @@ module eru_reconf
   assign serve_load = may_serve && !want_l_change && !want_commit && want_load;
   assign serve_track = may_serve && !want_l_change && !want_commit && !want_load && want_track;
   assign serve = serve_l_change || serve_commit || serve_load || serve_track;
+  assign wanted = want_l_change || want_commit || want_load || want_track;
 
   assign host_write_done = i_host_write.valid && !locked;
   assign lose_staging = staging_r && (serve_l_change || serve_load);
   assign mode_change_now = i_cfg.next_mode != i_table_info.active_mode;
   assign serve_mode_change = serve_l_change && mode_change_now;
 
-  // A request that arrives in the serve cycle of its own kind stays pending
-  // for a second operation.
+  // Pending bits, a request in its kind's serve cycle kept for another
   always_comb begin
     pend_commit_nxt = serve_commit ? pend_commit_r && i_host_req.commit : want_commit;
     if (lose_staging || serve_mode_change) pend_commit_nxt = 1'b0;
@@ -222,9 +215,8 @@ module eru_reconf
     staging_lost_nxt = staging_lost_r && !i_host_req.staging_clear;
     if (lose_staging) staging_lost_nxt = 1'b1;
 
-    // A training load acquires at its swap, so that no word decoded with the
-    // old table leaves unsquelched. A mode change swaps in an untrained reset
-    // table and so drops the acquisition.
+    // A load acquires at its swap and a mode change drops it there, so that
+    // no word decoded with an untrained table leaves unsquelched.
     acquired_nxt = acquired_r || serve_commit || (loading && swap);
     if (writing && swap && mode_change_r) acquired_nxt = 1'b0;
   end
@@ -233,12 +225,11 @@ module eru_reconf
   // L change transform
   // ===========================================================================
 
-  // Each pattern passes two stages before its write: the operand reads with
-  // pair sums, then the rest of the sum and the rounding. The writes still
-  // run from s+1 to s+PATTERNS, so the read stage of pattern 0 runs in every
-  // idle cycle (its operands are entries 0 upwards at any span, and the
-  // active bank cannot change in the cycle before a serve), and the serve
-  // cycle reads pattern 1 with the span that L_NEXT gives.
+  // Each pattern takes two stages, the operand read with pair sums and then
+  // the sum and rounding, yet is written in s+1+q. The read of pattern 0
+  // therefore runs in every idle cycle, which is safe because its operands
+  // are entries 0 upwards at any span and the active bank is stable in the
+  // cycle before a serve.
   table_t active_bank;
   l_t     l_old;
   l_t     width_old;
@@ -251,7 +242,7 @@ module eru_reconf
   logic   grow;
   l_t     span;
 
-  // Same-mode changes count patterns by the pattern width P of either side.
+  // pattern widths of both sides
   assign active_bank = i_banks[i_table_info.bank];
   assign l_old       = i_table_info.active_l;
   assign width_old   = pattern_width(i_table_info.active_mode, l_old);
@@ -293,27 +284,24 @@ module eru_reconf
   end
 
   // rounding stage
-  pattern_t                      pattern;
-  logic                          in_range;
-  logic                          collapse;
-  logic signed [      SUM_W-1:0] sum;
-  logic signed [      SUM_W-1:0] half;
-  rep_t                          mean;
-  logic                          reset_write;
-  logic        [ROM_INDEX_W-1:0] rom_index;
-  entry_t                        reset_value;
+  pattern_t                pattern;
+  logic                    in_range;
+  logic                    collapse;
+  logic signed [SUM_W-1:0] sum;
+  logic signed [SUM_W-1:0] half;
+  rep_t                    mean;
+  logic                    reset_write;
+  entry_t                  reset_value;
 
   assign pattern = writing ? count_r[PATTERN_W-1:0] : '0;
   assign in_range = (pattern >> width_target_r) == '0;
   assign collapse = in_range && shrink;
   assign half = (span == '0) ? '0 : SUM_W'(1) <<< (span - 1'b1);
 
-  // A mode change writes the reset table of its target, which the serve
-  // cycle takes from L_NEXT and later cycles from the registered target.
+  // mode change target, from L_NEXT in the serve cycle
   assign reset_write = writing ? mode_change_r : mode_change_now;
-  assign rom_index   = writing ? {mode_target_r, l_target_r, pattern}
-                               : {i_cfg.next_mode, i_cfg.next_l, pattern};
-  assign reset_value = entry_t'(RESET_ROM >> (rom_index * ENTRY_W));
+  assign reset_value = writing ? RESET_TABLES[mode_target_r][l_target_r][pattern]
+                               : RESET_TABLES[i_cfg.next_mode][i_cfg.next_l][pattern];
 
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
@@ -446,10 +434,8 @@ module eru_reconf
   assign o_load_grant = serve_load;
   assign o_serve = serve;
   // The host write valid comes late from the APB decode, so it gates the
-  // tracker's update last and not through the serve decision. Unlocked and
-  // without a host write, no serve is the same as no request.
-  assign track_free = i_track_write.valid && !locked && !staging_r && !want_l_change && !want_commit && !want_load
-      && !want_track;
+  // tracker update last instead of through the serve decision.
+  assign track_free = i_track_write.valid && !locked && !staging_r && !wanted;
   assign o_track_applied = track_free && !i_host_write.valid;
 
   // shadow port, sequencer first
@@ -486,14 +472,13 @@ module eru_reconf
   assign o_table_ctrl.profile     = i_table_info.active_profile;
   assign o_table_ctrl.level       = i_table_info.active_level;
 
-  // The target mode leads the active mode from s+1 of a mode change to its
-  // swap, so that training restarts in the new mode.
+  // target mode ahead of the active mode until the swap
   assign o_target_mode            = writing ? mode_target_r : i_table_info.active_mode;
   assign o_mode_restart           = mode_restart_r;
 
   assign o_status.busy            = locked;
   assign o_status.locked          = locked;
-  // A pending bit reads 1 from the request's arrival to its serve cycle.
+  // pending from arrival to serve
   assign o_status.pend_commit     = want_commit;
   assign o_status.pend_l_change   = want_l_change;
   assign o_status.pend_load       = want_load;
@@ -542,8 +527,9 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) serve |-> !i_host_write.valid);
 
   a_track_applied_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_track_applied == (i_track_write.valid && !locked
-      && !host_write_done && !staging_r && !serve));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_track_applied == (i_track_write.valid && !locked && !host_write_done && !staging_r
+          && !serve));
 
   a_sequencer_writes_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_valid_r |-> locked);
@@ -594,8 +580,7 @@ module eru_reconf
   a_copy_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> ##(D_DRAIN+1) copy);
 
-  // A pending request is served in the first free cycle once nothing of
-  // higher priority is pending.
+  // served when free and first in order
   a_serve_l_change_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       may_serve && (pend_l_change_r || i_host_req.l_change) |-> serve_l_change);
@@ -644,7 +629,7 @@ module eru_reconf
       |=> !train_written [* (LOAD_SLOT - 1)]
       ##1 train_written && o_table_write.pattern == train_pattern_r + 1'b1);
 
-  // Shadow port: one writer a cycle, carried whole
+  // one writer a cycle, carried whole
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {seq_valid_r, i_train_write.valid && loading, host_write_done, o_track_applied}
@@ -667,9 +652,10 @@ module eru_reconf
       i_host_write.valid && locked |-> busy_cycles_r < $bits(
       busy_cycles_r
   )'(LOAD_BOUND - 1));
-  // Host staging
+  // host staging
   a_staging_no_track :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) staging_r |-> !pend_track_r && !serve_track);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      staging_r |-> !pend_track_r && !serve_track);
 
   a_host_write_stages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -679,7 +665,7 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lose_staging |=> staging_lost_r && !staging_r && !pend_commit_r);
 
-  // Mode change
+  // mode change
   logic mode_unacquired_r;
 
   always_ff @(posedge i_clk) begin
@@ -699,7 +685,8 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_mode_change |=> !pend_commit_r);
 
   a_swap_target_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> o_table_ctrl.mode == o_target_mode);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      swap |-> o_table_ctrl.mode == o_target_mode);
 
   a_idle_target_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
