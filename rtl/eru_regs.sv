@@ -29,7 +29,10 @@ module eru_regs
     input  logic                               i_host_write_ready,
     // status
     input  table_t          [             1:0] i_banks,
+    // partly read
+    // verilator lint_off UNUSEDSIGNAL
     input  table_info_t                        i_table_info,
+    // verilator lint_on UNUSEDSIGNAL
     input  reconf_status_t                     i_reconf_status,
     // verilator lint_off UNUSEDSIGNAL
     input  profile_status_t                    i_profile_status,
@@ -89,7 +92,11 @@ module eru_regs
 
   localparam logic [APB_DATA_W-1:0] CONFIG_VALUE = {
     8'd0, 8'(LATENCY), 4'(BLOCKS), 4'(L_MAX), 8'(SYMBOLS)
-  } | (APB_DATA_W'(1) << CONFIG_PAM4);
+  } | (APB_DATA_W'(1) << CONFIG_PAM4) | (APB_DATA_W'(PROFILES) << CONFIG_PROFILES_LSB);
+
+  // burst field widths
+  localparam int PROFILE_MODE_W = 2;
+  localparam int PROFILE_OP_W = 2;
 
   // sign-extended table word
   function automatic logic [APB_DATA_W-1:0] table_word(input entry_t entry);
@@ -104,46 +111,59 @@ module eru_regs
   // Registers
   // ===========================================================================
 
-  logic                         live_r;
-  cfg_t                         cfg_r;
-  cfg_t                         cfg_nxt;
-  host_req_t                    host_req_r;
-  host_req_t                    host_req_nxt;
-  irq_t                         irq_status_r;
-  irq_t                         irq_status_nxt;
-  irq_t                         irq_events_r;
-  irq_t                         irq_status;
-  irq_t                         irq_clear;
-  irq_t                         irq_enable_r;
-  irq_t                         irq_enable_nxt;
+  logic                           live_r;
+  cfg_t                           cfg_r;
+  cfg_t                           cfg_nxt;
+  host_req_t                      host_req_r;
+  host_req_t                      host_req_nxt;
+  irq_t                           irq_status_r;
+  irq_t                           irq_status_nxt;
+  irq_t                           irq_events_r;
+  irq_t                           irq_status;
+  irq_t                           irq_clear;
+  irq_t                           irq_enable_r;
+  irq_t                           irq_enable_nxt;
+  l_t                             profile_l_r;
+  l_t                             profile_l_nxt;
+  logic      [PROFILE_MODE_W-1:0] profile_mode_r;
+  logic      [PROFILE_MODE_W-1:0] profile_mode_nxt;
 
   // ===========================================================================
   // Access decode
   // ===========================================================================
 
-  logic                         access;
-  logic                         aligned;
-  logic                         strobes_full;
-  logic      [  APB_ADDR_W-1:0] register_addr;
-  logic      [PAGE_INDEX_W-1:0] page_index;
-  logic      [   PATTERN_W-1:0] table_pattern;
-  logic                         table_index_ok;
-  logic                         active_hit;
-  logic                         shadow_hit;
-  table_t                       active_bank;
-  table_t                       shadow_bank;
+  logic      [    APB_ADDR_W-1:0] addr_r;
+  logic                           access;
+  logic                           aligned;
+  logic                           strobes_full;
+  logic      [    APB_ADDR_W-1:0] register_addr;
+  logic      [  PAGE_INDEX_W-1:0] page_index;
+  logic      [     PATTERN_W-1:0] table_pattern;
+  logic                           table_index_ok;
+  logic                           active_hit;
+  logic                           shadow_hit;
+  table_t                         active_bank;
+  table_t                         shadow_bank;
+
+  // The address is registered in every cycle, and APB holds it from the
+  // setup phase through the access phase, so the decode and the read mux run
+  // from a register and not from the port. This is the block's tightest path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) addr_r <= '0;
+    else addr_r <= i_paddr;
+  end
 
   // The slave answers nothing in the cycle after a reset edge, so a transfer
   // left open by the master across reset cannot complete.
   assign access         = live_r & i_psel & i_penable;
-  assign aligned        = i_paddr[1:0] == 2'b00;
+  assign aligned        = addr_r[1:0] == 2'b00;
   assign strobes_full   = &i_pstrb;
-  assign register_addr  = {i_paddr[APB_ADDR_W-1:2], 2'b00};
-  assign page_index     = i_paddr[2+:PAGE_INDEX_W];
-  assign table_pattern  = i_paddr[2+:PATTERN_W];
+  assign register_addr  = {addr_r[APB_ADDR_W-1:2], 2'b00};
+  assign page_index     = addr_r[2+:PAGE_INDEX_W];
+  assign table_pattern  = addr_r[2+:PATTERN_W];
   assign table_index_ok = {1'b0, page_index} < (PAGE_INDEX_W + 1)'(PATTERNS);
-  assign active_hit     = i_paddr[APB_ADDR_W-1:8] == PAGE_ACTIVE && table_index_ok;
-  assign shadow_hit     = i_paddr[APB_ADDR_W-1:8] == PAGE_SHADOW && table_index_ok;
+  assign active_hit     = addr_r[APB_ADDR_W-1:8] == PAGE_ACTIVE && table_index_ok;
+  assign shadow_hit     = addr_r[APB_ADDR_W-1:8] == PAGE_SHADOW && table_index_ok;
   assign active_bank    = i_banks[i_table_info.bank];
   assign shadow_bank    = i_banks[~i_table_info.bank];
 
@@ -151,15 +171,24 @@ module eru_regs
   // Read data and write checks
   // ===========================================================================
 
-  logic                     mapped;
-  logic                     writable;
-  logic                     value_ok;
-  logic [   APB_DATA_W-1:0] read_value;
-  logic [   APB_DATA_W-1:0] status_value;
-  logic [   APB_DATA_W-1:0] train_value;
-  logic [L_NEXT_MODE_W-1:0] written_mode;
-  l_t                       written_l;
-  logic                     written_pair_ok;
+  logic                             mapped;
+  logic                             writable;
+  logic                             value_ok;
+  logic        [    APB_DATA_W-1:0] read_value;
+  logic        [    APB_DATA_W-1:0] status_value;
+  logic        [    APB_DATA_W-1:0] train_value;
+  logic        [ L_NEXT_MODE_W-1:0] written_mode;
+  l_t                               written_l;
+  logic                             written_pair_ok;
+  logic        [    APB_DATA_W-1:0] burst_status_value;
+  logic        [    APB_DATA_W-1:0] profile_info_value;
+  logic        [ LEVEL_WORDS_W-1:0] written_level_words;
+  profile_op_t                      written_op;
+  logic        [PROFILE_MODE_W-1:0] written_profile_mode;
+  l_t                               written_profile_l;
+  logic                             written_profile_pair_ok;
+  logic                             profile_cmd_ok;
+  logic                             level_words_ok;
 
   // L_NEXT pair check
   assign written_mode = i_pwdata[L_NEXT_MODE_LSB+:L_NEXT_MODE_W];
@@ -167,6 +196,23 @@ module eru_regs
   assign written_pair_ok = written_mode[L_NEXT_MODE_W-1:1] == '0 && l_allowed(
       mode_t'(written_mode[0]), written_l
   );
+
+  // LEVEL_WORDS is a power of two from 4 to 64
+  assign written_level_words = i_pwdata[BURST_CTRL_LEVEL_WORDS_LSB+:LEVEL_WORDS_W];
+  assign level_words_ok = $onehot(
+      written_level_words
+  ) && written_level_words >= LEVEL_WORDS_W'(LEVEL_WORDS_MIN);
+
+  // PROFILE_CMD refusals
+  assign written_op = profile_op_t'(i_pwdata[PROFILE_CMD_OP_LSB+:PROFILE_OP_W]);
+  assign written_profile_mode = i_pwdata[PROFILE_CMD_MODE_LSB+:PROFILE_MODE_W];
+  assign written_profile_l = i_pwdata[PROFILE_CMD_L_LSB+:L_W];
+  assign written_profile_pair_ok = written_profile_mode[PROFILE_MODE_W-1:1] == '0 && l_allowed(
+      mode_t'(written_profile_mode[0]), written_profile_l
+  );
+  assign profile_cmd_ok = written_op == PROFILE_NONE || (!i_reconf_status.pend_profile
+      && (written_op != PROFILE_SET || written_profile_pair_ok)
+      && (written_op != PROFILE_SAVE || !i_reconf_status.staging_lost));
 
   always_comb begin
     status_value                            = '0;
@@ -185,6 +231,30 @@ module eru_regs
     status_value[STATUS_STUCK]              = i_ingress_stuck;
     status_value[STATUS_TRAIN_LOCKED]       = i_train_status.locked;
     status_value[STATUS_MON_LOCKED]         = i_mon_locked;
+    status_value[STATUS_PEND_SWITCH]        = i_reconf_status.pend_switch;
+    status_value[STATUS_PEND_FIT]           = i_reconf_status.pend_fit;
+    status_value[STATUS_PEND_PROFILE]       = i_reconf_status.pend_profile;
+  end
+
+  always_comb begin
+    burst_status_value = '0;
+    burst_status_value[BURST_STATUS_ACTIVE_LSB+:PROFILE_W] = i_table_info.active_profile.index;
+    burst_status_value[BURST_STATUS_ACTIVE_HELD] = i_table_info.active_profile.valid;
+    burst_status_value[BURST_STATUS_PREFETCH_LSB+:PROFILE_W] = i_profile_status.prefetch.target.index;
+    burst_status_value[BURST_STATUS_PREFETCH_HELD] = i_profile_status.prefetch.target.valid;
+    burst_status_value[BURST_STATUS_PREFETCH_DONE] = i_profile_status.prefetch.complete;
+    burst_status_value[BURST_STATUS_QUEUED] = i_profile_status.queued;
+    burst_status_value[BURST_STATUS_ANNOUNCED] = i_profile_status.announced.valid;
+    burst_status_value[BURST_STATUS_NEXT_LSB+:PROFILE_W] = i_profile_status.announced.index;
+  end
+
+  always_comb begin
+    profile_info_value                               = '0;
+    profile_info_value[PROFILE_INFO_VALID]           = i_profile_status.selected.valid;
+    profile_info_value[PROFILE_INFO_MODE]            = i_profile_status.selected.mode;
+    profile_info_value[PROFILE_INFO_L_LSB+:L_W]      = i_profile_status.selected.l;
+    profile_info_value[PROFILE_INFO_MEAN_LSB+:REP_W] = i_profile_status.selected.level.mean;
+    profile_info_value[PROFILE_INFO_DEV_LSB+:DEV_W]  = i_profile_status.selected.level.dev;
   end
 
   always_comb begin
@@ -209,16 +279,16 @@ module eru_regs
       value_ok   = !i_reconf_status.staging_lost;
     end else begin
       case (register_addr)
-        ADDR_ID:            read_value = ID_VALUE;
-        ADDR_VERSION:       read_value = VERSION_VALUE;
-        ADDR_CONFIG:        read_value = CONFIG_VALUE;
+        ADDR_ID:              read_value = ID_VALUE;
+        ADDR_VERSION:         read_value = VERSION_VALUE;
+        ADDR_CONFIG:          read_value = CONFIG_VALUE;
         ADDR_CTRL: begin
           read_value[CTRL_ENABLE]       = cfg_r.enable;
           read_value[CTRL_TRACK_ENABLE] = cfg_r.track_enable;
           writable                      = 1'b1;
           value_ok                      = !(i_pwdata[CTRL_COMMIT] && i_reconf_status.staging_lost);
         end
-        ADDR_STATUS:        read_value = status_value;
+        ADDR_STATUS:          read_value = status_value;
         ADDR_L_NEXT: begin
           read_value[L_NEXT_L_LSB+:L_W]              = cfg_r.next_l;
           read_value[L_NEXT_MODE_LSB+:L_NEXT_MODE_W] = L_NEXT_MODE_W'(cfg_r.next_mode);
@@ -261,7 +331,7 @@ module eru_regs
           writable         = 1'b1;
           value_ok         = i_pwdata[15:0] != '0;
         end
-        ADDR_TRAIN_STATUS:  read_value = train_value;
+        ADDR_TRAIN_STATUS:    read_value = train_value;
         ADDR_TRACK_CTRL: begin
           read_value[3:0] = cfg_r.track_shift;
           read_value[31:16] = cfg_r.track_interval;
@@ -274,14 +344,16 @@ module eru_regs
           writable         = 1'b1;
           value_ok         = i_pwdata[15:0] != '0;
         end
-        ADDR_MON_BITS_LO:   read_value = i_mon_counters.bits[COUNTER_W-1:0];
-        ADDR_MON_BITS_HI:   read_value = APB_DATA_W'(i_mon_counters.bits[MON_BITS_W-1:COUNTER_W]);
-        ADDR_MON_ERRORS:    read_value = i_mon_counters.errors;
-        ADDR_MON_LOCK_LOSS: read_value = APB_DATA_W'(i_mon_counters.losses);
-        ADDR_MON_QUALITY:   read_value = i_mon_counters.quality;
-        ADDR_MON_CLIPPED:   read_value = i_mon_counters.clipped;
-        ADDR_MON_SATURATED: read_value = i_mon_counters.saturated;
-        ADDR_MON_SQUELCHED: read_value = i_mon_counters.squelched;
+        ADDR_MON_BITS_LO:     read_value = i_mon_counters.bits[COUNTER_W-1:0];
+        ADDR_MON_BITS_HI:     read_value = APB_DATA_W'(i_mon_counters.bits[MON_BITS_W-1:COUNTER_W]);
+        ADDR_MON_ERRORS:      read_value = i_mon_counters.errors;
+        ADDR_MON_LOCK_LOSS:   read_value = APB_DATA_W'(i_mon_counters.losses);
+        ADDR_MON_QUALITY:     read_value = i_mon_counters.quality;
+        ADDR_MON_CLIPPED:     read_value = i_mon_counters.clipped;
+        ADDR_MON_SATURATED:   read_value = i_mon_counters.saturated;
+        ADDR_MON_SQUELCHED:   read_value = i_mon_counters.squelched;
+        ADDR_MON_BURSTS:      read_value = i_mon_counters.bursts;
+        ADDR_MON_LATE_BURSTS: read_value = i_mon_counters.late_bursts;
         ADDR_IRQ_STATUS: begin
           read_value[IRQ_W-1:0] = irq_status;
           writable              = 1'b1;
@@ -303,7 +375,33 @@ module eru_regs
           read_value[INFO_BANK]               = ~i_table_info.bank;
           read_value[INFO_LOCKED]             = i_reconf_status.locked;
         end
-        default:            mapped = 1'b0;
+        ADDR_BURST_CTRL: begin
+          read_value[BURST_CTRL_ENABLE]                         = cfg_r.burst_enable;
+          read_value[BURST_CTRL_LEVEL]                          = cfg_r.burst_level;
+          read_value[BURST_CTRL_SAVE]                           = cfg_r.burst_save;
+          read_value[BURST_CTRL_LEVEL_WORDS_LSB+:LEVEL_WORDS_W] = cfg_r.level_words;
+          writable                                              = 1'b1;
+          value_ok                                              = level_words_ok;
+        end
+        ADDR_BURST_STATUS:    read_value = burst_status_value;
+        ADDR_BURST_FIT: begin
+          read_value[BURST_FIT_GAIN_LSB+:GAIN_W] = i_reconf_status.fit_gain;
+          read_value[BURST_FIT_MEAN_LSB+:REP_W]  = i_reconf_status.fit_mean;
+        end
+        ADDR_PROFILE_CMD: begin
+          read_value[PROFILE_CMD_PROFILE_LSB+:PROFILE_W]   = cfg_r.profile_select;
+          read_value[PROFILE_CMD_L_LSB+:L_W]               = profile_l_r;
+          read_value[PROFILE_CMD_MODE_LSB+:PROFILE_MODE_W] = profile_mode_r;
+          writable                                         = 1'b1;
+          value_ok                                         = profile_cmd_ok;
+        end
+        ADDR_PROFILE_INFO:    read_value = profile_info_value;
+        ADDR_PROFILE_LEVEL: begin
+          read_value[PROFILE_LEVEL_MEAN_LSB+:REP_W] = cfg_r.profile_level.mean;
+          read_value[PROFILE_LEVEL_DEV_LSB+:DEV_W]  = cfg_r.profile_level.dev;
+          writable                                  = 1'b1;
+        end
+        default:              mapped = 1'b0;
       endcase
     end
   end
@@ -335,10 +433,12 @@ module eru_regs
   // ===========================================================================
 
   always_comb begin
-    cfg_nxt        = cfg_r;
-    host_req_nxt   = '0;
-    irq_enable_nxt = irq_enable_r;
-    irq_status_nxt = irq_status_r;
+    cfg_nxt          = cfg_r;
+    host_req_nxt     = '0;
+    irq_enable_nxt   = irq_enable_r;
+    irq_status_nxt   = irq_status_r;
+    profile_l_nxt    = profile_l_r;
+    profile_mode_nxt = profile_mode_r;
 
     // A shadow write falls to the default branch, so the wait for the lock
     // stays off the register write path.
@@ -379,6 +479,25 @@ module eru_regs
         ADDR_MON_CTRL:      cfg_nxt.mon_window = i_pwdata[15:0];
         ADDR_IRQ_STATUS:    irq_status_nxt = irq_status_r & ~i_pwdata[IRQ_W-1:0];
         ADDR_IRQ_ENABLE:    irq_enable_nxt = i_pwdata[IRQ_W-1:0];
+        ADDR_BURST_CTRL: begin
+          cfg_nxt.burst_enable = i_pwdata[BURST_CTRL_ENABLE];
+          cfg_nxt.burst_level  = i_pwdata[BURST_CTRL_LEVEL];
+          cfg_nxt.burst_save   = i_pwdata[BURST_CTRL_SAVE];
+          cfg_nxt.level_words  = written_level_words;
+        end
+        ADDR_PROFILE_CMD: begin
+          cfg_nxt.profile_select     = i_pwdata[PROFILE_CMD_PROFILE_LSB+:PROFILE_W];
+          profile_l_nxt              = written_profile_l;
+          profile_mode_nxt           = written_profile_mode;
+          host_req_nxt.profile_op    = written_op;
+          host_req_nxt.profile_index = i_pwdata[PROFILE_CMD_PROFILE_LSB+:PROFILE_W];
+          host_req_nxt.profile_mode  = mode_t'(written_profile_mode[0]);
+          host_req_nxt.profile_l     = written_profile_l;
+        end
+        ADDR_PROFILE_LEVEL: begin
+          cfg_nxt.profile_level.mean = i_pwdata[PROFILE_LEVEL_MEAN_LSB+:REP_W];
+          cfg_nxt.profile_level.dev  = i_pwdata[PROFILE_LEVEL_DEV_LSB+:DEV_W];
+        end
         default:            ;
       endcase
     end
@@ -394,19 +513,23 @@ module eru_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r       <= 1'b0;
-      cfg_r        <= CFG_RESET;
-      host_req_r   <= '0;
-      irq_status_r <= '0;
-      irq_events_r <= '0;
-      irq_enable_r <= '0;
+      live_r         <= 1'b0;
+      cfg_r          <= CFG_RESET;
+      host_req_r     <= '0;
+      irq_status_r   <= '0;
+      irq_events_r   <= '0;
+      irq_enable_r   <= '0;
+      profile_l_r    <= l_t'(L_MAX);
+      profile_mode_r <= '0;
     end else begin
-      live_r       <= 1'b1;
-      cfg_r        <= cfg_nxt;
-      host_req_r   <= host_req_nxt;
-      irq_status_r <= irq_status_nxt;
-      irq_events_r <= i_events;
-      irq_enable_r <= irq_enable_nxt;
+      live_r         <= 1'b1;
+      cfg_r          <= cfg_nxt;
+      host_req_r     <= host_req_nxt;
+      irq_status_r   <= irq_status_nxt;
+      irq_events_r   <= i_events;
+      irq_enable_r   <= irq_enable_nxt;
+      profile_l_r    <= profile_l_nxt;
+      profile_mode_r <= profile_mode_nxt;
     end
   end
 
@@ -440,6 +563,9 @@ module eru_regs
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |=> !o_pready && !o_pslverr && o_prdata == '0 && !o_irq);
+
+  a_address_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> addr_r == i_paddr);
 
   a_setup_then_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -497,6 +623,27 @@ module eru_regs
   ) && $stable(
       cfg_r.next_l
   ));
+
+  // burst registers
+  a_level_words_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
+      cfg_r.level_words
+  ) && cfg_r.level_words >= LEVEL_WORDS_W'(LEVEL_WORDS_MIN) &&
+      cfg_r.level_words <= LEVEL_WORDS_W'(LEVEL_WORDS_MAX));
+
+  a_profile_cmd_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && i_pwrite && register_addr == ADDR_PROFILE_CMD && written_op != PROFILE_NONE
+      && (i_reconf_status.pend_profile
+      || (written_op == PROFILE_SET && !written_profile_pair_ok)
+      || (written_op == PROFILE_SAVE && i_reconf_status.staging_lost))
+      |-> o_pslverr ##1 o_host_req.profile_op == PROFILE_NONE && $stable(
+      cfg_r.profile_select
+  ));
+
+  a_profile_request_selects :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_host_req.profile_op != PROFILE_NONE |-> o_cfg.profile_select == o_host_req.profile_index);
 
   a_shadow_refused :
   assert property (@(posedge i_clk)

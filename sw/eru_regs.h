@@ -19,6 +19,7 @@
 #define ERU_PAM4_L_MIN                     1u
 #define ERU_PAM4_L_MAX                     2u
 #define ERU_EPOCH_MODULUS                  16u
+#define ERU_PROFILES                       64u
 
 /* =============================================================================
  * Register offsets
@@ -50,10 +51,18 @@
 #define ERU_MON_CLIPPED_OFFSET             0x078u
 #define ERU_MON_SATURATED_OFFSET           0x07Cu
 #define ERU_MON_SQUELCHED_OFFSET           0x080u
+#define ERU_MON_BURSTS_OFFSET              0x084u
+#define ERU_MON_LATE_BURSTS_OFFSET         0x088u
 #define ERU_IRQ_STATUS_OFFSET              0x090u
 #define ERU_IRQ_ENABLE_OFFSET              0x094u
 #define ERU_ACTIVE_INFO_OFFSET             0x0A0u
 #define ERU_SHADOW_INFO_OFFSET             0x0A4u
+#define ERU_BURST_CTRL_OFFSET              0x0B0u
+#define ERU_BURST_STATUS_OFFSET            0x0B4u
+#define ERU_BURST_FIT_OFFSET               0x0B8u
+#define ERU_PROFILE_CMD_OFFSET             0x0C0u
+#define ERU_PROFILE_INFO_OFFSET            0x0C4u
+#define ERU_PROFILE_LEVEL_OFFSET           0x0C8u
 #define ERU_ACTIVE_TABLE_OFFSET            0x400u
 #define ERU_SHADOW_TABLE_OFFSET            0x500u
 
@@ -93,6 +102,8 @@
 #define ERU_CONFIG_LATENCY_MASK            0x00FF0000u
 #define ERU_CONFIG_PAM4_SHIFT              24u
 #define ERU_CONFIG_PAM4_MASK               0x01000000u
+#define ERU_CONFIG_PROFILES_SHIFT          25u
+#define ERU_CONFIG_PROFILES_MASK           0xFE000000u
 
 /* CTRL */
 #define ERU_CTRL_ENABLE_SHIFT              0u
@@ -141,6 +152,12 @@
 #define ERU_STATUS_TRAIN_LOCKED_MASK       0x00040000u
 #define ERU_STATUS_MON_LOCKED_SHIFT        19u
 #define ERU_STATUS_MON_LOCKED_MASK         0x00080000u
+#define ERU_STATUS_PEND_SWITCH_SHIFT       20u
+#define ERU_STATUS_PEND_SWITCH_MASK        0x00100000u
+#define ERU_STATUS_PEND_FIT_SHIFT          21u
+#define ERU_STATUS_PEND_FIT_MASK           0x00200000u
+#define ERU_STATUS_PEND_PROFILE_SHIFT      22u
+#define ERU_STATUS_PEND_PROFILE_MASK       0x00400000u
 
 /* L_NEXT, L 2 to 5 in NRZ and 1 to 2 in PAM4 */
 #define ERU_L_NEXT_L_SHIFT                 0u
@@ -148,10 +165,10 @@
 #define ERU_L_NEXT_MODE_SHIFT              8u
 #define ERU_L_NEXT_MODE_MASK               0x00000300u
 #define ERU_L_NEXT_VALUE(mode, l)                                              \
-  (((((uint32_t)(mode)) << ERU_L_NEXT_MODE_SHIFT) & ERU_L_NEXT_MODE_MASK) |     \
+  (((((uint32_t)(mode)) << ERU_L_NEXT_MODE_SHIFT) & ERU_L_NEXT_MODE_MASK) |    \
    ((((uint32_t)(l)) << ERU_L_NEXT_L_SHIFT) & ERU_L_NEXT_L_MASK))
 
-/* Mode codes of L_NEXT.MODE, STATUS.MODE and the INFO registers */
+/* Mode codes of L_NEXT.MODE, STATUS.MODE, the INFO registers and the profiles */
 #define ERU_MODE_NRZ                       0u
 #define ERU_MODE_PAM4                      1u
 
@@ -231,10 +248,12 @@
 #define ERU_MON_CLIPPED_SAMPLES_MASK       0xFFFFFFFFu
 #define ERU_MON_SATURATED_WORDS_MASK       0xFFFFFFFFu
 #define ERU_MON_SQUELCHED_WORDS_MASK       0xFFFFFFFFu
+#define ERU_MON_BURSTS_BURSTS_MASK         0xFFFFFFFFu
+#define ERU_MON_LATE_BURSTS_BURSTS_MASK    0xFFFFFFFFu
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define ERU_IRQ_EVENTS_SHIFT               0u
-#define ERU_IRQ_EVENTS_MASK                0x000001FFu
+#define ERU_IRQ_EVENTS_MASK                0x00001FFFu
 
 /* ACTIVE_INFO and SHADOW_INFO */
 #define ERU_INFO_EPOCH_SHIFT               0u
@@ -247,6 +266,90 @@
 #define ERU_INFO_BANK_MASK                 0x00000100u
 #define ERU_SHADOW_INFO_LOCKED_SHIFT       9u
 #define ERU_SHADOW_INFO_LOCKED_MASK        0x00000200u
+
+/* BURST_CTRL, LEVEL_WORDS 4, 8, 16, 32 or 64 */
+#define ERU_BURST_CTRL_ENABLE_SHIFT        0u
+#define ERU_BURST_CTRL_ENABLE_MASK         0x00000001u
+#define ERU_BURST_CTRL_LEVEL_SHIFT         1u
+#define ERU_BURST_CTRL_LEVEL_MASK          0x00000002u
+#define ERU_BURST_CTRL_SAVE_SHIFT          2u
+#define ERU_BURST_CTRL_SAVE_MASK           0x00000004u
+#define ERU_BURST_CTRL_LEVEL_WORDS_SHIFT   8u
+#define ERU_BURST_CTRL_LEVEL_WORDS_MASK    0x00007F00u
+#define ERU_BURST_CTRL_LEVEL_WORDS_MIN     4u
+#define ERU_BURST_CTRL_LEVEL_WORDS_MAX     64u
+#define ERU_BURST_CTRL_LEVEL_WORDS_RESET   16u
+
+/* BURST_STATUS */
+#define ERU_BURST_STATUS_ACTIVE_SHIFT      0u
+#define ERU_BURST_STATUS_ACTIVE_MASK       0x0000003Fu
+#define ERU_BURST_STATUS_ACTIVE_HELD_SHIFT 6u
+#define ERU_BURST_STATUS_ACTIVE_HELD_MASK  0x00000040u
+#define ERU_BURST_STATUS_PREFETCH_SHIFT    8u
+#define ERU_BURST_STATUS_PREFETCH_MASK     0x00003F00u
+#define ERU_BURST_STATUS_PREFETCH_HELD_SHIFT 14u
+#define ERU_BURST_STATUS_PREFETCH_HELD_MASK 0x00004000u
+#define ERU_BURST_STATUS_PREFETCH_DONE_SHIFT 15u
+#define ERU_BURST_STATUS_PREFETCH_DONE_MASK 0x00008000u
+#define ERU_BURST_STATUS_QUEUED_SHIFT      16u
+#define ERU_BURST_STATUS_QUEUED_MASK       0x00010000u
+#define ERU_BURST_STATUS_ANNOUNCED_SHIFT   17u
+#define ERU_BURST_STATUS_ANNOUNCED_MASK    0x00020000u
+#define ERU_BURST_STATUS_NEXT_SHIFT        24u
+#define ERU_BURST_STATUS_NEXT_MASK         0x3F000000u
+
+/* BURST_FIT, GAIN unsigned Q2.8, MEAN signed 9 bits */
+#define ERU_BURST_FIT_GAIN_SHIFT           0u
+#define ERU_BURST_FIT_GAIN_MASK            0x000003FFu
+#define ERU_BURST_FIT_MEAN_SHIFT           16u
+#define ERU_BURST_FIT_MEAN_MASK            0x01FF0000u
+#define ERU_BURST_FIT_GAIN_ONE             256u
+
+/* PROFILE_CMD, MODE and L for SET as L_NEXT takes them */
+#define ERU_PROFILE_CMD_PROFILE_SHIFT      0u
+#define ERU_PROFILE_CMD_PROFILE_MASK       0x0000003Fu
+#define ERU_PROFILE_CMD_L_SHIFT            8u
+#define ERU_PROFILE_CMD_L_MASK             0x00000700u
+#define ERU_PROFILE_CMD_MODE_SHIFT         12u
+#define ERU_PROFILE_CMD_MODE_MASK          0x00003000u
+#define ERU_PROFILE_CMD_OP_SHIFT           16u
+#define ERU_PROFILE_CMD_OP_MASK            0x00030000u
+
+#define ERU_PROFILE_OP_NONE                0u
+#define ERU_PROFILE_OP_LOAD                1u
+#define ERU_PROFILE_OP_SAVE                2u
+#define ERU_PROFILE_OP_SET                 3u
+#define ERU_PROFILE_CMD_VALUE(op, profile, mode, l)                            \
+  (((((uint32_t)(op)) << ERU_PROFILE_CMD_OP_SHIFT) &                           \
+    ERU_PROFILE_CMD_OP_MASK) |                                                 \
+   ((((uint32_t)(mode)) << ERU_PROFILE_CMD_MODE_SHIFT) &                       \
+    ERU_PROFILE_CMD_MODE_MASK) |                                               \
+   ((((uint32_t)(l)) << ERU_PROFILE_CMD_L_SHIFT) & ERU_PROFILE_CMD_L_MASK) |   \
+   ((((uint32_t)(profile)) << ERU_PROFILE_CMD_PROFILE_SHIFT) &                 \
+    ERU_PROFILE_CMD_PROFILE_MASK))
+
+/* PROFILE_INFO, MEAN signed 9 bits */
+#define ERU_PROFILE_INFO_VALID_SHIFT       0u
+#define ERU_PROFILE_INFO_VALID_MASK        0x00000001u
+#define ERU_PROFILE_INFO_MODE_SHIFT        1u
+#define ERU_PROFILE_INFO_MODE_MASK         0x00000002u
+#define ERU_PROFILE_INFO_L_SHIFT           4u
+#define ERU_PROFILE_INFO_L_MASK            0x00000070u
+#define ERU_PROFILE_INFO_MEAN_SHIFT        8u
+#define ERU_PROFILE_INFO_MEAN_MASK         0x0001FF00u
+#define ERU_PROFILE_INFO_DEV_SHIFT         20u
+#define ERU_PROFILE_INFO_DEV_MASK          0x1FF00000u
+
+/* PROFILE_LEVEL, MEAN signed 9 bits */
+#define ERU_PROFILE_LEVEL_MEAN_SHIFT       0u
+#define ERU_PROFILE_LEVEL_MEAN_MASK        0x000001FFu
+#define ERU_PROFILE_LEVEL_DEV_SHIFT        16u
+#define ERU_PROFILE_LEVEL_DEV_MASK         0x01FF0000u
+#define ERU_PROFILE_LEVEL_DEV_RESET        96u
+
+/* Signed 9-bit MEAN fields as int32_t, from the field moved to bit 0 */
+#define ERU_SIGNED9(field)                                                     \
+  ((int32_t)((field) & 0x1FFu) - (int32_t)(((field) & 0x100u) << 1))
 
 /* Table words, entries are signed Q1.8 and read sign-extended to 16 bits */
 #define ERU_TABLE_PHASE0_SHIFT             0u
@@ -275,5 +378,9 @@
 #define ERU_IRQ_MON_LOCK_LOSS              (1u << 6)
 #define ERU_IRQ_STAGING_LOST               (1u << 7)
 #define ERU_IRQ_TRACK_COMMIT               (1u << 8)
+#define ERU_IRQ_BURST_LATE                 (1u << 9)
+#define ERU_IRQ_CANCELLED                  (1u << 10)
+#define ERU_IRQ_PROFILE_DONE               (1u << 11)
+#define ERU_IRQ_FIT_DONE                   (1u << 12)
 
 #endif /* ERU_REGS_H */
