@@ -336,7 +336,8 @@ Section 5.1, when r(N) >= w + 3).
 The shadow is *locked* from the end of cycle s to the unlock. STATUS.BUSY
 reads 1 while it is locked. After the swap the old bank is still read by words
 released earlier. The sequencer therefore waits D_DRAIN = 40 cycles from the
-swap cycle, copies the active bank (entries, epoch, mode and L) into the shadow at
+swap cycle, copies the active bank (entries, epoch, mode, L, profile tag and level
+references) into the shadow at
 the end of cycle swap + D_DRAIN + 1, and unlocks. The following table gives the
 operations and their bounds, counted from s to the first cycle in which BUSY
 reads 0.
@@ -991,7 +992,9 @@ its tap position runs modulo 16, and a PAM4 tap after a hold-limit release
 is unused at T = 0 only. Burst mode keeps 4 profiles of 8 RAM rows, so
 PREFETCH_LAT = 10, SAVE_LAT = 8, a LOAD takes 18 cycles and a SAVE 9, the
 level fit writes pattern q in t + 16 + q with its swap in t + 31
-(FIT_BOUND = 69), BURST_LEAD = 26 and BURST_SPACING = 19. The following
+(FIT_BOUND = 69), BURST_LEAD = 26 and BURST_SPACING = 38.
+``i_burst_next_profile`` is two bits wide, and a PROFILE_CMD write with a
+PROFILE of 4 or more is refused. The following
 table gives the shipped sizes.
 
 ============  =====  =======================================================
@@ -1284,9 +1287,9 @@ burst.
 -------------------------------
 
 The profile of a burst is the profile of the last announcement that arrived
-after the previous flag's arrival cycle and before the flag's own arrival
-cycle, which is the last announcement taken before the flagged word was
-accepted. A burst without such an announcement has no profile. Words
+in or after the previous flag's arrival cycle and before the flag's own
+arrival cycle, which is the last announcement taken before the flagged word
+was accepted. A burst without such an announcement has no profile. Words
 accepted before the first flag after reset, or after BURST_CTRL.ENABLE rises,
 belong to a burst without a profile.
 
@@ -1301,7 +1304,8 @@ references of P are taken in cycle p.
 An announcement of P that arrives in cycle x while no switch is pending
 (Section 15.4) makes P the prefetch target and starts a prefetch of P in the
 first cycle p >= x in which the RAM port is free of a save and of a host
-profile operation. A running prefetch is abandoned by a later one. An
+profile operation. A save holds the port in cycles s + 1 to s + 32, a host
+LOAD in cycles h + 1 to h + 63 and a host SAVE in cycles h + 1 to h + 32. A running prefetch is abandoned by a later one. An
 announcement that arrives while a switch is pending, including in the arrival
 cycle of the flag that made it pending, waits in a one-entry *queue*, and a
 later one replaces it. When that switch is served in cycle s, the queued
@@ -1309,8 +1313,9 @@ announcement is handled as if it had arrived in cycle s + 1.
 
 The RAM port serves one user at a time, and each runs to its end: the save of
 a burst switch, a prefetch, and a host profile operation, in that order of
-precedence. A host profile operation is not served while a prefetch runs or
-waits for the port.
+precedence. A host profile operation is not served while a prefetch waits
+for the port or runs, which is from its start cycle p to cycle
+p + PREFETCH_LAT - 1.
 
 15.4 Burst switch
 -----------------
@@ -1322,14 +1327,15 @@ switch, which is then never served, and an announcement in the queue becomes
 the profile of the later flag's burst and starts its prefetch.
 
 When the burst's profile equals the active bank's profile tag in cycle f, the
-switch is served in cycle f *without a swap*. Nothing else happens: the bank,
-epoch, ACQUIRED, host staging and any running operation are unchanged, and
-nothing is saved.
+switch is served in cycle f *without a swap*. The bank, epoch, ACQUIRED and
+host staging are unchanged, nothing is saved, and no operation is abandoned
+or cancelled except a level fit, which every flag ends (Section 15.6).
 
 Otherwise the switch is a sequencer operation. It is served in the first
 cycle s >= f in which it is pending, the prefetch bank is complete with the
 burst's profile, no drain is in progress (from the cycle after a swap to the
-copy cycle, both included) and no host profile operation runs. In cycle s the
+copy cycle, both included) and no host profile operation runs. A pending
+switch that is not yet ready holds off no other operation. In cycle s the
 prefetch bank is written into the shadow and the shadow is swapped in, both
 at the end of cycle s. The new active bank takes epoch + 1 and the prefetch
 bank's mode, L, profile tag and references. STATUS.ACQUIRED takes the
@@ -1348,22 +1354,25 @@ The switch ranks above every other request. An operation that has been served
 but has not passed its swap cycle is abandoned in cycle s, and the switch
 takes the shadow:
 
-- an L change or a mode change is cancelled and raises the CANCELLED event;
+- an L change or a mode change is cancelled and raises the CANCELLED event
+  at the end of cycle s;
 - a training load is withdrawn. The trainer keeps its sums and its load
   state and presents its request again from cycle s + 1, to be merged and
   divided anew when it is served;
 - a level fit is dropped.
 
 A swapping switch also cancels a pending host commit and a pending L or mode
-change, whose request may reach the sequencer up to cycle s, and it discards
-host staging as an L change does: when STATUS.STAGING is 1 in cycle s, it
-sets STAGING_LOST and its event at the end of cycle s. A host shadow write
-that completes in cycle s is overwritten by the switch and starts no staging.
-A pending tracker commit and a pending training load stay pending.
+change, whose request may reach the sequencer up to cycle s, and a cancelled
+pending L or mode change raises the CANCELLED event as well. The switch
+discards host staging as an L change does: when STATUS.STAGING is 1 in cycle
+s, it sets STAGING_LOST and its event at the end of cycle s. A host shadow
+write that completes in cycle s is overwritten by the switch, starts no
+staging and cancels no tracker commit. A pending tracker commit and a
+pending training load stay pending.
 
-A flag that arrives in burst mode raises the BURST_LATE event at the end of
-cycle f when its burst has no profile or its switch is not served in cycle
-f. The monitor counts both (Section 15.8).
+Every flag raises the BURST_LATE event at the end of cycle f when its burst
+has no profile or its switch is not served in cycle f. The monitor counts
+both (Section 15.8).
 
 15.5 Save
 ---------
@@ -1389,18 +1398,23 @@ accept cycle. The samples are the 256 corrected samples s of each word after
 step 4 of Section 4.1, as Q1.6 integers from -64 to +63, before phase
 mapping. With S1 the sum of the samples of the first such word, S the sum
 over all K words and D the sum over all K words of ``|4 s - u|``, where
-u = floor(S1 / 64):
+u = floor(4 S1 / 256):
 
-    m = floor(S / (64 K)),   a = min(511, floor(D / (256 K)))
+    m = floor(4 S / (256 K)),   a = min(511, floor(D / (256 K)))
 
 m is the mean and a the mean absolute deviation about the first word's mean,
-both in table units. With c_K the accept cycle of the K-th word, the result
+both in table units. The reduced build has 64 samples a word and divides by
+64 K and 64 in place of 256 K and 256. The deviation cannot exceed 508, so
+the limit of 511 only bounds the width. With c_K the accept cycle of the K-th word, the result
 is *done* in cycle c_K + 6. A measurement adds no cycle to the decoding.
 
 A *level fit* becomes pending in the cycle its measurement is done when
 BURST_CTRL.LEVEL is 1 in that cycle and the burst's switch has been served,
 or later in the cycle the switch is served. A fit is never pending for a
-burst without a profile, and a flag drops a pending fit. An idle sequencer
+burst without a profile, a flag drops a pending fit, and a measurement that
+is done after a later flag has arrived is dropped. A fit served while
+STATUS.STAGING is 1 discards the staging as an L change does and sets
+STAGING_LOST at the end of its serve cycle. An idle sequencer
 serves a pending fit in cycle t (Section 15.11 gives the order). From the
 active bank's references m_ref and a_ref in cycle t the fit forms the gain
 
@@ -1423,7 +1437,8 @@ A flag that arrives in a cycle in which a served fit has not passed its swap
 cycle ends the fit. When the flag's switch is served in that cycle, the
 switch takes the shadow as above. Otherwise the sequencer copies the active
 bank into the shadow at the end of the following cycle and unlocks, so BUSY
-reads 0 two cycles after the flag's arrival.
+reads 0 two cycles after the flag's arrival. An ended fit raises no
+FIT_DONE event.
 
 A known transmitter therefore decodes with its stored table from the flagged
 word on, and with a table fitted to the burst's level from the word released
@@ -1451,8 +1466,9 @@ flagged word is the first of a new run of railed words.
 
 A training run trains the profile that is active when it starts. Its *run
 profile* is the active bank's profile tag in the cycle q of the run's restart
-(Section 8.3). For a word accepted in burst mode that the trainer would use
-otherwise, the following words *pause* the run instead of clearing it:
+(Section 8.3). For a word accepted in burst mode, the following words
+*pause* the run instead of clearing it, whatever their mode and their other
+squelch causes:
 
 - a word squelched by the profile cause;
 - a word whose profile tag differs from the run profile;
@@ -1489,7 +1505,8 @@ access cycle w, and STATUS.PEND_PROFILE reads 1 from that cycle to the
 operation's last busy cycle. A write of PROFILE_CMD with a nonzero OP while
 PEND_PROFILE is 1, with OP = SET and a MODE and L pair that L_NEXT would
 refuse, or with OP = SAVE while STAGING_LOST is 1, is refused with PSLVERR
-and has no effect. An idle sequencer serves it in cycle h, when nothing of
+and has no effect, and so is any write of PROFILE_CMD with a PROFILE of
+PROFILES or more. A write with OP = 0 only sets PROFILE, L and MODE. An idle sequencer serves it in cycle h, when nothing of
 higher rank wants service and no save or prefetch holds or waits for the RAM
 port. The shadow is locked from cycle h to the last busy cycle, and the
 PROFILE_DONE event is raised at the end of that cycle.
@@ -1503,7 +1520,8 @@ OP        Steps                                                            Bound
           profile's at the end of cycle h + 65, and host staging started
 2 SAVE    the shadow written into RAM rows in cycles h + 1 to h + 32,      33
           and at the end of cycle h + 32 the profile takes the shadow's
-          mode and L, PROFILE_LEVEL as its references and valid = 1
+          mode and L, PROFILE_LEVEL of cycle h as its references and
+          valid = 1
 3 SET     at the end of cycle h + 1 the profile takes MODE and L, valid    2
           = 0 and the references of R(MODE, L)
 ========  ===============================================================  ======
@@ -1529,8 +1547,11 @@ operation's last busy cycle.
 A write that clears BURST_CTRL.ENABLE in access cycle w drops, at the end of
 cycle w + 1, the latest announcement, the queue, the prefetch (running or
 complete) and a pending switch. A switch served before then completes with
-its save, and the banks are left as they are. Flags and announcements are
-ignored while ENABLE is 0. Setting ENABLE again starts with no announcement.
+its save, and the banks are left as they are. Announcements are not taken
+while ENABLE is 0. The flag of a word accepted in burst mode acts even when
+it arrives after the clearing write. Its burst then has no profile, so it
+gets no switch, raises BURST_LATE and is squelched. Setting ENABLE again
+starts with no announcement.
 
 Reset returns every profile to its reset state, clears the prefetch bank's
 target, the queue and every pending burst request, and clears the profile
@@ -1556,7 +1577,9 @@ BURST_LEAD       98     announcement lead that guarantees a prefetch
 BURST_SPACING    67     least flag spacing with queued announcements
 ===============  =====  =================================================
 
-A switch is in time when, in its flag's arrival cycle, the prefetch is
+The least flag spacing is BURST_SPACING = max(SAVE_LAT + PREFETCH_LAT + 1,
+D_DRAIN + 2). A switch is in time when, in its flag's arrival cycle, the
+prefetch is
 complete, no drain is in progress and no host profile operation runs. An
 announcement taken at least BURST_LEAD cycles before its flagged word is
 accepted, and after the previous flag's arrival cycle, always finds its
@@ -1630,7 +1653,8 @@ flag, level fit pending                             fit dropped
 The burst registers are given in Section 11. BURST_STATUS shows the active
 bank's profile tag, the prefetch target and whether it is complete, whether
 an announcement is queued, and the profile of the latest announcement, which
-is the profile of the next flag. BURST_FIT shows the gain and mean of the
+is the profile of the next flag. NEXT keeps the latest announcement's
+profile after a flag has taken it, and reads 0 after reset. BURST_FIT shows the gain and mean of the
 last level fit. PROFILE_INFO shows the valid bit, mode, L and references of
 profile PROFILE_CMD.PROFILE as they were in the previous cycle. A read of
 PROFILE_INFO therefore reflects an operation from the second cycle after its
