@@ -743,11 +743,15 @@ module tb_profile;
     last_op_meta    <= status.op_meta;
   end
 
+  int stepped;
+
   task automatic sequencer_step();
     int   ended;
     logic shadow;
-    ended  = now - 1;
-    shadow = !seq_bank;
+    if (stepped == now) return;
+    stepped = now;
+    ended   = now - 1;
+    shadow  = !seq_bank;
     if (last_reset) begin
       sequencer_reset();
       swap_due   = 1'b0;
@@ -944,11 +948,13 @@ module tb_profile;
 
   // Fixed cycle counts of the specification, checked on the design's own
   // outputs so that the model's arithmetic is checked as well.
+  // The bank changes of the cycle that ended are applied before the inputs
+  // of the next one are set.
   task automatic drive_once();
-    now = int'(cycle);
-    sequencer_step();
     drive_table_info();
     @(negedge clk);
+    now = int'(cycle);
+    sequencer_step();
     announce_valid = 1'b0;
     flag = 1'b0;
     switch_served = 1'b0;
@@ -1042,6 +1048,84 @@ module tb_profile;
           "profile not valid with its level after SAVE");
   endtask
 
+  // First cycle from now in which the prefetch is complete, or -1
+  task automatic wait_complete(input int limit, output int found);
+    found = -1;
+    for (int i = 0; i < limit && found < 0; i++) begin
+      if (status.prefetch.complete) found = int'(cycle);
+      else idle_cycle();
+    end
+  endtask
+
+  // A switch in time with an announcement queued behind it, then a late
+  // switch whose save delays the queued prefetch by the save's 32 rows.
+  task automatic directed_queue();
+    int       flag_cycle;
+    int       found;
+    profile_t first;
+    profile_t second;
+    profile_t third;
+
+    $display("tb_profile: directed queue and save");
+    first = profile_t'(9);
+    second = profile_t'(10);
+    third = profile_t'(11);
+
+    // The target and the complete flag change in a + ANNOUNCE_LAT + 1.
+    announce_valid = 1'b1;
+    announce_profile = first;
+    drive_once();
+    repeat (ANNOUNCE_LAT + 1) idle_cycle();
+    wait_complete(60, found);
+    check(found >= 0 && status.prefetch.target == profile_tag_t'{valid: 1'b1, index: first},
+          $sformatf("first prefetch not complete (%0d, %p)", found, status.prefetch));
+
+    // The second announcement arrives with the flag, so it is queued.
+    announce_valid   = 1'b1;
+    announce_profile = second;
+    drive_once();
+    idle_cycle();
+    flag       = 1'b1;
+    flag_cycle = int'(cycle);
+    now        = int'(cycle);
+    check(burst_profile == profile_tag_t'{valid: 1'b1, index: first},
+          "flag does not take the first profile");
+    serve_switch('{valid: 1'b1, index: first});
+    save = 1'b0;
+    drive_once();
+    check(status.queued, "announcement in the flag's cycle not queued");
+
+    // Released in s, handled as an arrival in s + 1 with the port free
+    idle_cycle();
+    wait_complete(60, found);
+    check(found == flag_cycle + 1 + PREFETCH_LAT, $sformatf(
+          "queued prefetch complete in s + %0d", found - flag_cycle));
+    check(found == flag_cycle + 35, "queued prefetch not complete in s + 35");
+    repeat (D_DRAIN + 2) idle_cycle();
+
+    // Flag of the second burst with the third announcement: the switch
+    // saves the first profile, and the queued prefetch starts after it.
+    announce_valid   = 1'b1;
+    announce_profile = third;
+    drive_once();
+    idle_cycle();
+    flag       = 1'b1;
+    flag_cycle = int'(cycle);
+    now        = int'(cycle);
+    serve_switch('{valid: 1'b1, index: second});
+    save               = 1'b1;
+    save_valid         = 1'b1;
+    cfg.profile_select = first;
+    drive_once();
+    idle_cycle();
+    wait_complete(100, found);
+    check(found == flag_cycle + SAVE_LAT + 1 + PREFETCH_LAT, $sformatf(
+          "prefetch behind the save complete in s + %0d", found - flag_cycle));
+    check(found == flag_cycle + 67, "prefetch behind the save not complete in s + 67");
+    check(status.selected.valid, "saved profile not valid");
+    repeat (D_DRAIN + 2) idle_cycle();
+  endtask
+
   // ===========================================================================
   // Phases
   // ===========================================================================
@@ -1110,6 +1194,7 @@ module tb_profile;
     disable_left = 0;
     reset_seen = 1'b0;
     reset_end = 0;
+    stepped = -1;
     m_select_last = '0;
     m_written = '{default: 1'b0};
     cfg = '0;
@@ -1135,6 +1220,7 @@ module tb_profile;
     rst_n = 1'b1;
 
     directed();
+    directed_queue();
     for (int row = 0; row < PHASE_COUNT; row++) begin
       run_phase(plan_row(row), PHASE_NAMES[row], seed * 100 + row);
     end
