@@ -1273,7 +1273,7 @@ class BurstMode:
             if command["profile"] >= PROFILES:
                 raise ModelError(f"profile operation on profile {command['profile']}, "
                                  f"beyond the {PROFILES} of the build")
-            self.pending["profile"] = True
+            self._request("profile")
             self.profile_request = (operation, command["profile"], command["mode"], command["l"])
 
     # -------------------------------------------------------------------------
@@ -1578,6 +1578,8 @@ class Model(BurstMode):
         self.locked = False
         self.operation = None
         self.pending = dict.fromkeys(SERVE_ORDER, False)
+        self.arrival = {}
+        self.pending_from = {}
         self.last_serve = None
         self.staging = False
         self.staging_lost = False
@@ -1793,9 +1795,9 @@ class Model(BurstMode):
             self.previous_last = 0
         self.enable = enable
         if data >> CTRL_COMMIT & 1:
-            self.pending["commit"] = True
+            self._request("commit")
         if data >> CTRL_L_CHANGE & 1:
-            self.pending["l_change"] = True
+            self._request("l_change")
         if data >> CTRL_STAGING_CLEAR & 1:
             self.staging_lost = False
 
@@ -1882,6 +1884,25 @@ class Model(BurstMode):
     # Sequencer
     # -------------------------------------------------------------------------
 
+    def _request(self, kind):
+        """A request that reaches the sequencer in the next cycle."""
+        arrival = self.cycle + 1
+        if not self.pending[kind]:
+            self.pending_from[kind] = arrival
+        self.pending[kind] = True
+        self.arrival[kind] = arrival
+
+    def _second_request(self, kind):
+        """Whether a request of the kind served in this cycle stays pending.
+        A request that arrives in the serve cycle of an older one of its kind
+        is kept for a second operation. The training load has no such
+        request, because its request falls at the serve."""
+        cycle = self.cycle
+        if self.arrival.get(kind) != cycle or self.pending_from.get(kind) == cycle:
+            return False
+        self.pending_from[kind] = cycle
+        return True
+
     def _serve(self, kind):
         cycle = self.cycle
         active = self.banks[self.active]
@@ -1938,7 +1959,7 @@ class Model(BurstMode):
             self.staging = False
         if kind == "load":
             self.load_wanted = False
-        self.pending[kind] = False
+        self.pending[kind] = self._second_request(kind)
         self.operation = operation
         self.locked = True
         return events
@@ -2145,7 +2166,7 @@ class Model(BurstMode):
         if (tracker.last_applied is not None
                 and (self.last_serve is None or tracker.last_applied > self.last_serve)
                 and not self.staging and not self._trainer_suspends()):
-            self.pending["track"] = True
+            self._request("track")
 
     # -------------------------------------------------------------------------
     # One cycle

@@ -728,6 +728,22 @@ def test_profile_operation_waits_for_a_prefetch():
     assert d.status(start + m.PREFETCH_LAT + 1) & BUSY
 
 
+def test_profile_command_reaching_the_serve_cycle_is_refused():
+    # PEND_PROFILE reads 1 while the first operation waits, so a second one
+    # that would reach the sequencer in its serve cycle h is refused
+    d = started()
+    announce = d.announce(1)
+    request = d.write(d.now + 4, m.ADDR_PROFILE_CMD, command(2, m.PROFILE_OP_SET))
+    h = announce + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
+    second = d.write(h - 1, m.ADDR_PROFILE_CMD, command(3, m.PROFILE_OP_SET, m.MODE_NRZ, 2))
+    d.until(h + 20)
+    assert not request.error and second.error
+    assert d.status(h) & PEND_PROFILE and not d.status(h) & BUSY
+    assert d.status(h + 1) & PEND_PROFILE and not d.status(h + 2) & (PEND_PROFILE | BUSY)
+    assert not any(d.status(c) & BUSY for c in range(h + 2, d.now))
+    assert d.model.profiles[3].memory == m.L_MAX
+
+
 # =============================================================================
 # ENABLE cleared
 # =============================================================================

@@ -419,6 +419,70 @@ def test_l_change_bound(offset, busy, epoch):
     assert (read.read_data >> 4) & 7 == (3 if epoch == 2 else 5)
 
 
+@pytest.mark.parametrize("arrival, second", [(0, True), (-1, False)])
+def test_commit_in_the_serve_cycle_of_a_waiting_commit(arrival, second):
+    # the second commit waits for the first one's unlock and is served in s
+    d = ls.Driver((m.ADDR_STATUS, m.ADDR_ACTIVE_INFO, m.ADDR_IRQ_STATUS))
+    d.reset()
+    w = d.now + 2
+    d.write(w, m.ADDR_CTRL, ls.COMMIT)
+    d.write(w + 3, m.ADDR_CTRL, ls.COMMIT)
+    s = w + 1 + m.COMMIT_BOUND
+    d.write(s + arrival - 1, m.ADDR_CTRL, ls.COMMIT)
+    d.idle_until(s + 2 * m.COMMIT_BOUND + 4)
+    pending = 1 << m.STATUS_PEND_COMMIT
+    busy = 1 << m.STATUS_BUSY
+    assert d.at(m.ADDR_STATUS, s) & (pending | busy) == pending
+    assert [d.at(m.ADDR_ACTIVE_INFO, c) & 0xF for c in (s, s + 1)] == [1, 2]
+    assert bool(d.at(m.ADDR_STATUS, s + 1) & pending) == second
+    if second:
+        third = s + m.COMMIT_BOUND
+        assert d.at(m.ADDR_STATUS, third - 1) & busy and not d.at(m.ADDR_STATUS, third) & busy
+        assert d.at(m.ADDR_STATUS, third) & pending and not d.at(m.ADDR_STATUS, third + 1) & pending
+        assert [d.at(m.ADDR_ACTIVE_INFO, c) & 0xF for c in (third, third + 1)] == [2, 3]
+    else:
+        assert not d.at(m.ADDR_STATUS, s + m.COMMIT_BOUND) & (pending | busy)
+        assert d.at(m.ADDR_ACTIVE_INFO, d.now - 1) & 0xF == 2
+
+
+@pytest.mark.parametrize("arrival, second", [(0, True), (-1, False)])
+def test_l_change_in_the_serve_cycle_of_a_waiting_l_change(arrival, second):
+    # an L change to 3 waits behind a commit and is served in s; L_NEXT is
+    # rewritten to 4 after s, so only a second operation can take it
+    d = ls.Driver((m.ADDR_STATUS, m.ADDR_ACTIVE_INFO, m.ADDR_IRQ_STATUS))
+    d.reset()
+    d.write(d.now + 2, m.ADDR_L_NEXT, 3)
+    w = d.now + 5
+    d.write(w, m.ADDR_CTRL, ls.COMMIT)
+    d.write(w + 3, m.ADDR_CTRL, ls.L_CHANGE)
+    s = w + 1 + m.COMMIT_BOUND
+    d.write(s + arrival - 1, m.ADDR_CTRL, ls.L_CHANGE)
+    d.write(s + 2, m.ADDR_L_NEXT, 4)
+    d.idle_until(s + 2 * m.L_CHANGE_BOUND + 4)
+    pending = 1 << m.STATUS_PEND_L_CHANGE
+    busy = 1 << m.STATUS_BUSY
+
+    def info(cycle):
+        value = d.at(m.ADDR_ACTIVE_INFO, cycle)
+        return value & 0xF, value >> m.INFO_L & 7
+
+    assert d.at(m.ADDR_STATUS, s) & (pending | busy) == pending
+    assert bool(d.at(m.ADDR_STATUS, s + 4) & pending) == second
+    assert [info(c) for c in (s + 64, s + 65)] == [(1, 5), (2, 3)]
+    unlock = s + m.L_CHANGE_BOUND
+    assert d.at(m.ADDR_STATUS, unlock - 1) & busy and not d.at(m.ADDR_STATUS, unlock) & busy
+    assert d.at(m.ADDR_IRQ_STATUS, unlock) == 1 << m.IRQ_COMMIT_DONE | 1 << m.IRQ_L_CHANGE_DONE
+    if second:
+        # served at the unlock with the L_NEXT of that cycle
+        assert d.at(m.ADDR_STATUS, unlock) & pending and not d.at(m.ADDR_STATUS, unlock + 1) & pending
+        assert d.at(m.ADDR_STATUS, unlock + 1) & busy
+        assert [info(c) for c in (unlock + 64, unlock + 65)] == [(2, 3), (3, 4)]
+        assert not d.at(m.ADDR_STATUS, unlock + m.L_CHANGE_BOUND) & busy
+    else:
+        assert not any(d.at(m.ADDR_STATUS, c) & (pending | busy) for c in range(unlock, d.now))
+        assert info(d.now - 1) == (2, 3)
+
+
 def test_commit_epoch_boundary_in_traffic():
     _, codes = bit_words(60, 9)
     case = started("epoch")
