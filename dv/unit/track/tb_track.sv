@@ -47,6 +47,7 @@ module tb_track;
     int interval_rate;
     int reset_rate;
     int pam4_rate;
+    int switch_rate;
   } phase_t;
 
   typedef enum int {
@@ -89,6 +90,11 @@ module tb_track;
     COV_ENABLE_OFF,
     COV_RESET_MID,
     COV_FIRST_AFTER_RESET,
+    COV_RELOAD,
+    COV_RELOAD_DISCARDS,
+    COV_READ_IN_RELOAD,
+    COV_RELOAD_THEN_UPDATE,
+    COV_RELOAD_REQUEST_PENDING,
     COV_COUNT
   } cover_t;
 
@@ -113,16 +119,18 @@ module tb_track;
   // Design under test
   // ===========================================================================
 
-  cfg_t         cfg;
-  tap_t         tap;
-  table_info_t  table_info;
-  logic         trainer_idle;
-  logic         staging;
-  logic         serve;
-  table_write_t table_write;
-  table_write_t track_write;
-  logic         applied;
-  logic         commit_request;
+  cfg_t               cfg;
+  tap_t               tap;
+  table_info_t        table_info;
+  logic               trainer_idle;
+  logic               reload;
+  table_t       [1:0] banks;
+  logic               staging;
+  logic               serve;
+  table_write_t       table_write;
+  table_write_t       track_write;
+  logic               applied;
+  logic               commit_request;
 
   eru_track u_track (
       .i_clk           (clk),
@@ -130,7 +138,9 @@ module tb_track;
       .i_cfg           (cfg),
       .i_tap           (tap),
       .i_table_info    (table_info),
-      .i_trainer_idle  (trainer_idle),
+      .i_train_hold    (!trainer_idle),
+      .i_reload        (reload),
+      .i_banks         (banks),
       .i_staging       (staging),
       .i_serve         (serve),
       .i_table_write   (table_write),
@@ -172,6 +182,7 @@ module tb_track;
   bit     env_staging;
   bit     env_pend_track;
   bit     env_operation;
+  bit     env_switch;
   epoch_t env_epoch;
 
   task automatic environment_reset();
@@ -179,6 +190,7 @@ module tb_track;
     env_staging    = 1'b0;
     env_pend_track = 1'b0;
     env_operation  = 1'b0;
+    env_switch     = 1'b0;
     env_epoch      = '0;
   endtask
 
@@ -192,9 +204,15 @@ module tb_track;
     if (staging_next) env_pend_track = 1'b0;
     env_staging   = staging_next;
     env_operation = operation_due && !(serve && !serve_track);
+    // A burst switch writes the prefetched table into the shadow and swaps
+    // it in, and the tracker reloads in the copy cycle.
     if (serve) begin
-      env_epoch = env_epoch + 1'b1;
-      lock_left = lock_next;
+      env_epoch  = env_epoch + 1'b1;
+      lock_left  = lock_next;
+      env_switch = chance(phase_now.switch_rate);
+      if (env_switch) begin
+        for (int p = 0; p < PATTERNS; p++) banks[env_epoch[0]][p] = {pick_entry(), pick_entry()};
+      end
     end else if (lock_left > 0) begin
       lock_left--;
     end
@@ -220,6 +238,7 @@ module tb_track;
   longint last_apply;
   longint last_serve;
   int     reset_age;
+  int     reload_age;
   longint now;
   bit     reset_seen;
 
@@ -258,6 +277,7 @@ module tb_track;
     last_apply = -1;
     last_serve = -1;
     reset_age  = 0;
+    reload_age = 2;
     write_seen = '{default: 1'b0};
   endtask
 
@@ -296,7 +316,8 @@ module tb_track;
 
     // Candidate update of the word output one cycle ago
     tracking_word = word_valid && word_enable && !word_squelched && !word_unused;
-    expect_valid = tracking_word && word_epoch == table_info.active_epoch && trainer_idle;
+    expect_valid = tracking_word && word_epoch == table_info.active_epoch && trainer_idle
+        && !reload;
     pattern = word_pattern >> (L_MAX + 1 - width_of(word_mode, word_l));
     shift = int'(cfg.track_shift);
     for (int phase = 0; phase < PHASES; phase++) begin
@@ -400,6 +421,12 @@ module tb_track;
     hit(COV_REQUEST_CLEAN, end_2 && !dirty);
     hit(COV_RESET_MID, !rst_n && (word_valid || count > 0 || end_1 || dirty));
     hit(COV_FIRST_AFTER_RESET, expect_valid && reset_age == 1);
+    hit(COV_RELOAD, reload);
+    hit(COV_RELOAD_DISCARDS,
+        reload && tracking_word && word_epoch == table_info.active_epoch && trainer_idle);
+    hit(COV_READ_IN_RELOAD, reload && tap.valid && cfg.track_enable && tap.tag.squelch == '0);
+    hit(COV_RELOAD_THEN_UPDATE, apply && reload_age == 1);
+    hit(COV_RELOAD_REQUEST_PENDING, reload && (pend_track || last_apply > last_serve));
     if (apply) updates++;
     if (expect_request) requests++;
 
@@ -417,7 +444,14 @@ module tb_track;
       write_track[0]   = apply;
       write_pam4[0]    = apply && word_mode == MODE_PAM4;
 
-      if (apply) begin
+      if (reload) begin
+        for (int p = 0; p < PATTERNS; p++) begin
+          for (int phase = 0; phase < PHASES; phase++) begin
+            estimate[p][phase] = int'(banks[table_info.bank][p][phase]) * FRACTION_SCALE;
+          end
+        end
+        reload_age = 0;
+      end else if (apply) begin
         for (int phase = 0; phase < PHASES; phase++) estimate[pattern][phase] = updated[phase];
         last_apply = now;
       end else if (other_write) begin
@@ -425,6 +459,7 @@ module tb_track;
           estimate[table_write.pattern][phase] = int'(table_write.entry[phase]) * FRACTION_SCALE;
         end
       end
+      reload_age++;
       if (serve) last_serve = now;
 
       // An INTERVAL written below the running count ends the interval on
@@ -587,6 +622,7 @@ module tb_track;
 
     if (!rst_n) begin
       tap          = '0;
+      reload       = 1'b0;
       locked       = 1'b0;
       staging      = 1'b0;
       pend_track   = 1'b0;
@@ -607,6 +643,7 @@ module tb_track;
 
     // Sequencer and host
     locked = lock_left > 0;
+    reload = lock_left == 1 && env_switch;
     staging = env_staging;
     pend_track = env_pend_track;
     table_info.active_epoch = env_epoch;
@@ -619,7 +656,7 @@ module tb_track;
       host_write.pattern = pattern_t'(pick_pattern(PATTERN_W));
       host_write.entry   = {pick_entry(), pick_entry()};
     end
-    if (locked && chance(phase_now.locked_write_rate)) begin
+    if (locked && !reload && chance(phase_now.locked_write_rate)) begin
       locked_write.valid   = 1'b1;
       locked_write.src     = $urandom_range(1) != 0 ? SRC_SEQUENCER : SRC_TRAIN;
       locked_write.pattern = pattern_t'($urandom_range(PATTERNS - 1));
@@ -643,8 +680,8 @@ module tb_track;
   // Phases
   // ===========================================================================
 
-  localparam int PHASE_COUNT = 9;
-  localparam int KNOB_COUNT = 23;
+  localparam int PHASE_COUNT = 10;
+  localparam int KNOB_COUNT = 24;
   localparam string PHASE_NAMES[PHASE_COUNT] = '{
       "reset table",
       "fractions",
@@ -654,22 +691,24 @@ module tb_track;
       "random L",
       "resets",
       "unused taps",
-      "PAM4 words"
+      "PAM4 words",
+      "burst switches"
   };
 
   // verilog_format: off
   localparam int PLAN[PHASE_COUNT][KNOB_COUNT] = '{
-  //   cycles  word pool  L shift squelch unused stale extreme near host  op lock  lock locked busy toggle shift interval interval interval reset  PAM4
+  //   cycles  word pool  L shift squelch unused stale extreme near host  op lock  lock locked busy toggle shift interval interval interval reset  PAM4 switch
   //                                                                         min   max  write               change   min      max   change
-    '{   3000,  500,   0, 0,  12,     0,     0,    0,      0,   0,   0,   0,   1,    1,     0,   0,     0,     0,   256,     256,       0,    0,    0},
-    '{   6000,  900,   2, 0,  12,     0,     0,    0,      0, 800,   5,   2,   2,    8,     0,   0,     0,     5,     8,      64,       2,    0,    0},
-    '{   6000,  900,   3, 0,   1,     0,     0,    0,    400,   0,  40,   5,   1,    6,   300,   0,     0,    30,     4,      32,       5,    0,    0},
-    '{  30000,  900,   2, 0,   6,    80,    20,   60,     50, 300,  80,  20,   1,    8,   400,  10,     5,    20,     1,       8,      20,    0,    0},
-    '{  30000,  950,   8, 0,   4,    20,     5,   10,     20, 200,   3,   3,  40,   42,   200,   2,     1,     5,   100,     400,       2,    0,    0},
-    '{  20000,  800,   3, 1,   5,    50,    20,   50,     50, 300,  40,  10,   1,   10,   300,  10,     5,    20,     1,      40,      10,    0,    0},
-    '{  30000,  850,   2, 0,   3,    50,    20,   50,     50, 300,  50,  10,   1,   10,   300,  10,     5,    20,     1,      20,      10,    4,    0},
-    '{  10000,  900,   2, 0,   2,    20,   500,   10,      0, 300,  10,   5,   1,    8,   100,   5,     0,    10,     1,       4,      20,    0,    0},
-    '{  20000,  850,   3, 1,   4,    30,    20,   30,     30, 300,  40,  10,   1,   10,   300,  10,     5,    20,     1,      40,      10,    2,  500}
+    '{   3000,  500,   0, 0,  12,     0,     0,    0,      0,   0,   0,   0,   1,    1,     0,   0,     0,     0,   256,     256,       0,    0,    0,     0},
+    '{   6000,  900,   2, 0,  12,     0,     0,    0,      0, 800,   5,   2,   2,    8,     0,   0,     0,     5,     8,      64,       2,    0,    0,     0},
+    '{   6000,  900,   3, 0,   1,     0,     0,    0,    400,   0,  40,   5,   1,    6,   300,   0,     0,    30,     4,      32,       5,    0,    0,     0},
+    '{  30000,  900,   2, 0,   6,    80,    20,   60,     50, 300,  80,  20,   1,    8,   400,  10,     5,    20,     1,       8,      20,    0,    0,     0},
+    '{  30000,  950,   8, 0,   4,    20,     5,   10,     20, 200,   3,   3,  40,   42,   200,   2,     1,     5,   100,     400,       2,    0,    0,     0},
+    '{  20000,  800,   3, 1,   5,    50,    20,   50,     50, 300,  40,  10,   1,   10,   300,  10,     5,    20,     1,      40,      10,    0,    0,     0},
+    '{  30000,  850,   2, 0,   3,    50,    20,   50,     50, 300,  50,  10,   1,   10,   300,  10,     5,    20,     1,      20,      10,    4,    0,     0},
+    '{  10000,  900,   2, 0,   2,    20,   500,   10,      0, 300,  10,   5,   1,    8,   100,   5,     0,    10,     1,       4,      20,    0,    0,     0},
+    '{  20000,  850,   3, 1,   4,    30,    20,   30,     30, 300,  40,  10,   1,   10,   300,  10,     5,    20,     1,      40,      10,    2,  500,     0},
+    '{  30000,  900,   3, 1,   4,    30,    20,   30,     30, 300,  20,  20,   2,   12,   300,  10,     5,    20,     1,      20,      10,    2,  200,   600}
   };
   // verilog_format: on
 
@@ -698,6 +737,7 @@ module tb_track;
     phase.interval_rate     = PLAN[row][20];
     phase.reset_rate        = PLAN[row][21];
     phase.pam4_rate         = PLAN[row][22];
+    phase.switch_rate       = PLAN[row][23];
     return phase;
   endfunction
 
@@ -722,6 +762,8 @@ module tb_track;
     tap = '0;
     table_info = '0;
     trainer_idle = 1'b1;
+    reload = 1'b0;
+    banks = '0;
     staging = 1'b0;
     locked = 1'b0;
     pend_track = 1'b0;

@@ -54,7 +54,8 @@ module tb_train;
   logic                load_done;
   table_write_t        table_write;
   train_status_t       status;
-  logic                idle;
+  logic                track_hold;
+  logic                load_abandon;
   irq_t                events;
 
   eru_train u_train (
@@ -70,9 +71,10 @@ module tb_train;
       .o_load_request(load_request),
       .i_load_grant  (load_grant),
       .i_load_done   (load_done),
+      .i_load_abandon(load_abandon),
       .o_table_write (table_write),
       .o_status      (status),
-      .o_idle        (idle),
+      .o_track_hold  (track_hold),
       .o_events      (events)
   );
 
@@ -81,25 +83,32 @@ module tb_train;
     forever #5 clk = ~clk;
   end
 
-  int unsigned seed = 1;
-  word_source  source;
+  int unsigned  seed = 1;
+  word_source   source;
 
   // ===========================================================================
   // Stimulus knobs
   // ===========================================================================
 
-  settings_t   settings;
-  stimulus_t   queued               [$];
+  settings_t    settings;
+  stimulus_t    queued               [$];
 
-  int          grant_low;
-  int          grant_high;
-  bit          grant_hold;
-  bit          retrain_with_grant;
-  int          retrain_after_grant;
-  bit          retrain_at_done;
-  bit          retrain_request;
-  bit          mode_retrain_request;
-  int          reset_left;
+  int           grant_low;
+  int           grant_high;
+  bit           grant_hold;
+  bit           retrain_with_grant;
+  int           retrain_after_grant;
+  bit           retrain_at_done;
+  bit           retrain_request;
+  bit           mode_retrain_request;
+  int           reset_left;
+
+  // burst mode
+  bit           burst_enable;
+  bit           burst_words;
+  profile_tag_t active_profile;
+  int           abandon_after_grant;
+  profile_tag_t abandon_to;
 
   function automatic void default_knobs();
     settings.count       = 300;
@@ -114,6 +123,7 @@ module tb_train;
     retrain_with_grant  = 1'b0;
     retrain_after_grant = -1;
     retrain_at_done     = 1'b0;
+    abandon_after_grant = -1;
   endfunction
 
   // ===========================================================================
@@ -148,6 +158,23 @@ module tb_train;
     tables[1]   = source.random_table();
     active_bank = source.pick(0, 1) != 0;
     active_l    = l_t'(l);
+  endfunction
+
+  // A profile tag other than the given one, held or not
+  function automatic profile_tag_t other_profile(profile_tag_t profile);
+    profile_tag_t other;
+    do begin
+      other.valid = source.chance(80);
+      other.index = profile_t'(source.next_random());
+    end while (other == profile);
+    return other;
+  endfunction
+
+  function automatic profile_tag_t held_profile();
+    profile_tag_t held;
+    held.valid = 1'b1;
+    held.index = profile_t'(source.next_random());
+    return held;
   endfunction
 
   function automatic int random_l(mode_t mode);
@@ -202,6 +229,7 @@ module tb_train;
   int         full_runs;
   int         writes_seen;
   int         tap_last_cycle = -10;
+  int         requests_held;
 
   function automatic moment_t moment(bit grant);
     case (model.state)
@@ -233,6 +261,7 @@ module tb_train;
     cfg.train_timeout     = 16'(settings.timeout);
     cfg.next_l            = l_t'(source.pick(0, 7));
     cfg.track_shift       = 4'(source.next_random());
+    cfg.burst_enable      = burst_enable;
 
     retrain               = retrain_request;
     retrain_request       = 1'b0;
@@ -282,32 +311,48 @@ module tb_train;
       tap.tag.squelch         = word.squelch;
       tap.tag.squelch.holdoff = source.chance(20);
       tap.tag.squelch.acquire = source.chance(20);
-      tap.tag.tap_pos         = SYMBOL_W'(newest);
-      tap.tag.seq             = seq_t'(words_since_reset);
-      tap.decisions           = word.bits;
-      tap.previous            = last_bits[SYMBOLS-1-:L_MAX];
-      tap.pattern             = decided_pattern(word.bits, newest);
+      tap.tag.burst_mode      = burst_words;
+      tap.tag.flagged         = burst_words && source.chance(5);
+      tap.tag.profile         = active_profile;
+      // Outside burst mode a guard word is an LOS word like any other.
+      case (word.pause)
+        PAUSE_SQUELCHED:     tap.tag.squelch.profile = burst_words;
+        PAUSE_OTHER_PROFILE: if (burst_words) tap.tag.profile = other_profile(active_profile);
+        PAUSE_GUARD: begin
+          tap.tag.squelch.los     = 1'b1;
+          tap.tag.squelch.profile = burst_words && source.chance(20);
+        end
+        default:             ;
+      endcase
+      tap.tag.tap_pos = SYMBOL_W'(newest);
+      tap.tag.seq     = seq_t'(words_since_reset);
+      tap.decisions   = word.bits;
+      tap.previous    = last_bits[SYMBOLS-1-:L_MAX];
+      tap.pattern     = decided_pattern(word.bits, newest);
       for (int phase = 0; phase < PHASES; phase++) begin
         tap.tag.tap_samples[phase] = sample_t'(word.samples[phase]);
       end
-      presented.cycle   = cycle;
-      presented.clean   = !(word.squelch.absent || word.squelch.los || word.squelch.stuck);
-      presented.squelch = word.squelch;
-      presented.mode    = mode;
-      presented.bits    = word.bits;
-      presented.tap     = symbol;
+      presented.cycle = cycle;
+      presented.squelch = tap.tag.squelch;
+      presented.clean = !(tap.tag.squelch.absent || tap.tag.squelch.los || tap.tag.squelch.stuck);
+      presented.burst_mode = tap.tag.burst_mode;
+      presented.profile = tap.tag.profile;
+      presented.mode = mode;
+      presented.bits = word.bits;
+      presented.tap = symbol;
       presented.samples = word.samples;
-      present_now       = 1'b1;
-      last_bits         = word.bits;
+      present_now = 1'b1;
+      last_bits = word.bits;
       words_since_reset++;
     end
 
     // sequencer, which serves a mode change ahead of a waiting load
-    load_grant = 1'b0;
-    load_done  = 1'b0;
+    load_grant   = 1'b0;
+    load_done    = 1'b0;
+    load_abandon = 1'b0;
     if (rst_n) begin
       serve_mode = mode_request && !load_running && !mode_running;
-      if (model.request()) begin
+      if (model.request(burst_enable, active_profile)) begin
         if (request_cycles == 0) grant_delay = source.pick(grant_low, grant_high);
         if (!grant_hold && !serve_mode && !mode_running && request_cycles >= grant_delay) begin
           load_grant = 1'b1;
@@ -326,6 +371,12 @@ module tb_train;
         retrain            = 1'b1;
         retrain_with_grant = 1'b0;
       end
+    end
+    // A burst switch abandons the served load before its swap and makes
+    // another profile active.
+    if (load_running && abandon_after_grant >= 0 && cycle == load_start + abandon_after_grant) begin
+      load_abandon        = 1'b1;
+      abandon_after_grant = -1;
     end
     if (load_running && retrain_after_grant >= 0 && cycle == load_start + retrain_after_grant) begin
       retrain             = 1'b1;
@@ -350,13 +401,14 @@ module tb_train;
       mode_retrains_during++;
     end
 
-    table_info              = '0;
-    table_info.bank         = active_bank;
-    table_info.active_mode  = active_mode;
-    table_info.active_l     = active_l;
-    table_info.active_epoch = epoch_t'(cycle);
-    banks[0]                = tables[0];
-    banks[1]                = tables[1];
+    table_info                = '0;
+    table_info.active_profile = active_profile;
+    table_info.bank           = active_bank;
+    table_info.active_mode    = active_mode;
+    table_info.active_l       = active_l;
+    table_info.active_epoch   = epoch_t'(cycle);
+    banks[0]                  = tables[0];
+    banks[1]                  = tables[1];
 
     if (rst_n && retrain) retrains_at[moment(load_grant)]++;
     if (!rst_n) resets_in[moment(1'b0)]++;
@@ -390,9 +442,19 @@ module tb_train;
              model.locked()
              ));
       end
-      if (idle !== (model.state == TRAIN_IDLE)) fail("idle output");
-      if (load_request !== model.request()) begin
-        fail($sformatf("load request %0d, expected %0d", load_request, model.request()));
+      if (track_hold !== model.track_hold(burst_enable, active_profile)) fail("tracker hold");
+      if (load_request !== model.request(burst_enable, active_profile)) begin
+        fail($sformatf(
+             "load request %0d, expected %0d",
+             load_request,
+             model.request(
+                 burst_enable, active_profile
+             )
+             ));
+      end
+      if (burst_enable && model.state == TRAIN_LOAD && !model.served
+          && active_profile != model.run_profile) begin
+        requests_held++;
       end
       if (table_write.valid !== write_expected) begin
         fail($sformatf("table write valid %0d, expected %0d", table_write.valid, write_expected));
@@ -424,9 +486,11 @@ module tb_train;
         target_mode,
         load_grant,
         load_done,
+        load_abandon,
         active_mode,
         int'(active_l),
-        tables[active_bank]
+        tables[active_bank],
+        active_profile
     );
     if (checking) begin
       if (events[IRQ_TRAIN_FAIL] !== (fail_event && rst_n)) begin
@@ -448,14 +512,23 @@ module tb_train;
     // the swap is in the cycle of the last write and the copy follows the
     // drain.
     if (table_write.valid && rst_n) tables[!active_bank][table_write.pattern] = table_write.entry;
-    if (load_running && cycle == load_start + WRITE_LAST) active_bank = !active_bank;
+    if (load_running && !load_abandon && cycle == load_start + WRITE_LAST) begin
+      active_bank = !active_bank;
+    end
     if (load_running && cycle == load_start + WRITE_LAST + DRAIN_CYCLES + 1) begin
       tables[!active_bank] = tables[active_bank];
     end
     if (load_done) load_running = 1'b0;
+    if (load_abandon && rst_n) begin
+      tables[!active_bank] = source.random_table();
+      active_bank          = !active_bank;
+      active_profile       = abandon_to;
+      load_running         = 1'b0;
+    end
 
     if (!rst_n) begin
       model.reset(cycle);
+      active_profile       = '0;
       checking             = 1'b1;
       load_running         = 1'b0;
       request_cycles       = 0;
@@ -898,7 +971,7 @@ module tb_train;
     if (model.state != TRAIN_LOCK || model.run_mode != mode || model.count != 0) begin
       fail($sformatf("%s: no restart in mode %0d", what, mode));
     end
-    if (model.request()) fail($sformatf("%s: load request kept", what));
+    if (model.request(burst_enable, active_profile)) fail($sformatf("%s: load request kept", what));
   endtask
 
   task automatic pam4_loads();
@@ -1038,6 +1111,216 @@ module tb_train;
     wait_mode_change("back to the first mode");
   endtask
 
+
+  // ===========================================================================
+  // Burst mode scenarios
+  // ===========================================================================
+
+  function automatic stimulus_t pause_word(pause_t kind);
+    stimulus_t word = source.clean_word();
+    word.pause = kind;
+    return word;
+  endfunction
+
+  task automatic expect_paused(int count_before, string what);
+    drain_queue();
+    if (model.state != TRAIN_LOCK || model.seeded || model.count != count_before) begin
+      fail($sformatf(
+           "%s: state %0d seeded %0d count %0d, expected a paused run at %0d",
+           what,
+           model.state,
+           model.seeded,
+           model.count,
+           count_before
+           ));
+    end
+  endtask
+
+  // Makes another profile active, as a switch does, outside any load
+  task automatic switch_profile(profile_tag_t profile);
+    while (load_running) tick();
+    tables[!active_bank] = source.random_table();
+    active_bank          = !active_bank;
+    active_profile       = profile;
+  endtask
+
+  // Each kind of pausing word, in the lock state and in accumulation, and a
+  // run of them that would reach TRAIN_TIMEOUT if they counted
+  task automatic burst_pauses();
+    int errors[] = new[CHECK_DEFAULT];
+    int kept;
+    foreach (errors[i]) errors[i] = 0;
+    default_knobs();
+    burst_enable   = 1'b1;
+    burst_words    = 1'b1;
+    source.stream  = 1'b0;
+    settings.count = 4 * SYMBOLS;
+    switch_profile(held_profile());
+
+    for (int kind = PAUSE_SQUELCHED; kind <= PAUSE_GUARD; kind++) begin
+      // inside a check group
+      do_retrain();
+      queued.push_back(source.clean_word());
+      queued.push_back(source.clean_word());
+      queued.push_back(pause_word(pause_t'(kind)));
+      expect_paused(0, "pause in a check group");
+
+      // after lock: the sums stay and a new lock resumes the run
+      queue_group(errors);
+      expect_lock(1'b1, "lock before a pause");
+      repeat (source.pick(1, 5)) queued.push_back(source.clean_word());
+      drain_queue();
+      kept = model.count;
+      queued.push_back(pause_word(pause_t'(kind)));
+      expect_paused(kept, "pause in accumulation");
+      repeat (source.pick(0, 3)) queued.push_back(pause_word(pause_t'(source.pick(1, 3))));
+      queue_group(errors);
+      expect_lock(1'b1, "lock after a pause");
+      queued.push_back(source.clean_word());
+      drain_queue();
+      if (model.count != kept + 1) fail("run did not resume its count after a pause");
+    end
+
+    // pausing words do not count towards TRAIN_TIMEOUT
+    settings.timeout = 8;
+    do_retrain();
+    repeat (settings.timeout - 1) queued.push_back(source.dirty_word(ERRORS_HIGH));
+    repeat (3 * settings.timeout) queued.push_back(pause_word(pause_t'(source.pick(1, 3))));
+    drain_queue();
+    if (model.state != TRAIN_LOCK || model.failed) fail("pausing words reached TRAIN_TIMEOUT");
+    queued.push_back(source.dirty_word(ERRORS_HIGH));
+    drain_queue();
+    if (model.state != TRAIN_IDLE || !model.failed) fail("TRAIN_TIMEOUT not reached after pauses");
+
+    // an unusable word of another kind and a failed group still clear
+    settings.timeout = 4096;
+    do_retrain();
+    queue_group(errors);
+    expect_lock(1'b1, "lock before an absent word");
+    queued.push_back(source.clean_word());
+    begin
+      stimulus_t word = source.clean_word();
+      word.squelch.absent = 1'b1;
+      queued.push_back(word);
+    end
+    drain_queue();
+    if (model.state != TRAIN_LOCK || model.count != 0) fail("absent word in burst mode kept sums");
+
+    // outside burst mode a guard word clears
+    burst_words = 1'b0;
+    do_retrain();
+    queue_group(errors);
+    expect_lock(1'b1, "lock before a guard word outside burst mode");
+    queued.push_back(source.clean_word());
+    queued.push_back(pause_word(PAUSE_GUARD));
+    drain_queue();
+    if (model.state != TRAIN_LOCK || model.count != 0)
+      fail("LOS word outside burst mode kept sums");
+
+    // a run over many bursts with pausing words scattered through it
+    burst_words       = 1'b1;
+    source.stream     = 1'b1;
+    source.pause_rate = 3;
+    settings.count    = 400;
+    train_at(L_MAX, "training through pauses");
+    burst_enable = 1'b0;
+    burst_words  = 1'b0;
+  endtask
+
+  // The load request waits while another profile is active. The run
+  // profile is the active one at the restart.
+  task automatic burst_requests();
+    profile_tag_t home;
+    profile_tag_t away;
+    default_knobs();
+    burst_enable   = 1'b1;
+    burst_words    = 1'b1;
+    settings.count = 200;
+    home           = held_profile();
+    away           = other_profile(home);
+    switch_profile(home);
+    new_tables(L_MAX);
+    grant_hold = 1'b1;
+    do_retrain();
+    wait_state(TRAIN_ACCUMULATE, 5000, "run before a switch");
+    run(source.pick(5, 50));
+
+    // another burst: every word pauses, the run keeps its sums
+    switch_profile(away);
+    run(source.pick(20, 60));
+    if (model.state != TRAIN_LOCK || model.count == 0) fail("run did not pause in another burst");
+    switch_profile(home);
+    wait_state(TRAIN_LOAD, 5000, "run after a switch back");
+
+    // the request waits while the run profile is away, in and out of burst
+    // mode
+    run(source.pick(2, 10));
+    switch_profile(away);
+    run(source.pick(5, 20));
+    burst_enable = 1'b0;
+    run(source.pick(2, 10));
+    burst_enable = 1'b1;
+    run(source.pick(2, 10));
+    switch_profile(home);
+    run(source.pick(2, 10));
+    grant_hold = 1'b0;
+    finish_load("load in the run profile");
+
+    // a run started with no profile active trains the unheld tag
+    switch_profile('0);
+    do_retrain();
+    if (model.run_profile != '0) fail("run profile not taken at the restart");
+    finish_load("load without a profile");
+    burst_enable = 1'b0;
+    burst_words  = 1'b0;
+  endtask
+
+  // A switch withdraws a served load before its swap. The trainer asks
+  // again once its profile is back, and the load merges the kept sums.
+  task automatic burst_abandons();
+    profile_tag_t home;
+    default_knobs();
+    burst_enable   = 1'b1;
+    burst_words    = 1'b1;
+    settings.count = 300;
+    home           = held_profile();
+    switch_profile(home);
+
+    for (int round = 0; round < 4; round++) begin
+      do_retrain();
+      abandon_after_grant = (round == 0) ?
+          1 : (round == 1) ? WRITE_LAST : source.pick(2, WRITE_LAST - 1);
+      abandon_to = other_profile(home);
+      wait_served("load to abandon");
+      while (abandon_after_grant >= 0) tick();
+      tick();
+      if (model.state != TRAIN_LOAD || model.served || model.request(burst_enable, active_profile))
+        fail("abandoned load not withdrawn");
+      run(source.pick(1, 30));
+      switch_profile(home);
+      finish_load("load after an abandon");
+    end
+
+    // abandon with the switch back at once, so the request returns in s + 1
+    do_retrain();
+    abandon_after_grant = source.pick(1, WRITE_LAST);
+    abandon_to          = home;
+    wait_served("load abandoned in its own profile");
+    finish_load("load abandoned in its own profile");
+
+    // a kept RETRAIN takes effect at the abandon
+    do_retrain();
+    retrain_after_grant = source.pick(1, WRITE_LAST / 2);
+    abandon_after_grant = source.pick(retrain_after_grant, WRITE_LAST);
+    abandon_to          = home;
+    wait_served("abandon with a kept RETRAIN");
+    wait_state(TRAIN_LOCK, LOAD_CYCLES, "abandon with a kept RETRAIN");
+    if (model.count != 0) fail("kept RETRAIN at an abandon kept the sums");
+    finish_load("load after a RETRAIN at an abandon");
+    burst_enable = 1'b0;
+    burst_words  = 1'b0;
+  endtask
+
   task automatic saturation();
     default_knobs();
     settings.count = 150;
@@ -1078,6 +1361,9 @@ module tb_train;
       grant_low              = source.pick(0, 5);
       grant_high             = grant_low + source.pick(0, 100);
       source.other_mode_rate = source.chance(20) ? 1 : 0;
+      burst_enable           = source.chance(40);
+      burst_words            = burst_enable && source.chance(80);
+      source.pause_rate      = burst_words ? source.pick(0, 2) : 0;
       if (!load_running && !mode_request && !mode_running) begin
         if (source.chance(30)) begin
           mode_t mode = mode_t'(!active_mode);
@@ -1089,6 +1375,10 @@ module tb_train;
       if (source.chance(30)) retrain_with_grant = 1'b1;
       else if (source.chance(30)) retrain_after_grant = source.pick(1, LOAD_CYCLES - 1);
       else if (source.chance(30)) retrain_at_done = 1'b1;
+      if (burst_enable && source.chance(30)) begin
+        abandon_after_grant = source.pick(1, WRITE_LAST);
+        abandon_to          = source.chance(50) ? active_profile : other_profile(active_profile);
+      end
       do_retrain();
       for (int step = source.pick(200, 3000); step > 0; step--) begin
         tick();
@@ -1103,9 +1393,13 @@ module tb_train;
             mode_retrain_request = source.chance(20);
           end else if (source.chance(5)) begin
             new_tables(random_l(active_mode));
+          end else if (burst_enable && source.chance(20)) begin
+            switch_profile(source.chance(50) ? held_profile() : model.run_profile);
           end
         end
       end
+      // the run profile comes back, so that a waiting load is served
+      if (!load_running && !mode_request && !mode_running) switch_profile(model.run_profile);
       run(LOAD_CYCLES);
     end
   endtask
@@ -1132,6 +1426,9 @@ module tb_train;
     mode_request         = 1'b0;
     mode_running         = 1'b0;
     reset_left           = 0;
+    burst_enable         = 1'b0;
+    burst_words          = 1'b0;
+    active_profile       = '0;
 
     do_reset(4);
     run(50);
@@ -1151,6 +1448,9 @@ module tb_train;
     wait_mode_change("back to NRZ");
     other_mode_words();
     mode_restarts(MODE_PAM4, PAM4_L_MIN);
+    burst_pauses();
+    burst_requests();
+    burst_abandons();
     saturation();
     full_count();
     soak();
@@ -1195,6 +1495,18 @@ module tb_train;
     require(model.mode_restarts_with_retrain > 0, "RETRAIN and mode restart in one cycle");
     require(mode_retrains_in_serve > 0, "RETRAIN with L_CHANGE");
     require(mode_retrains_during > 0, "RETRAIN during a mode change");
+    for (int cause = 0; cause < 3; cause++) begin
+      require(model.pauses_in_lock[cause] > 0, "pause of every kind in lock");
+      require(model.pauses_in_accumulate[cause] > 0, "pause of every kind in accumulation");
+    end
+    require(model.pauses_in_group > 0, "pause in a check group");
+    require(model.pauses_at_timeout > 0, "pause at the lock-word limit");
+    require(model.resumed_runs > 0, "run resumed after a pause");
+    require(model.clears_in_burst_mode > 0, "unusable word clears in burst mode");
+    require(requests_held > 0, "load request held while another profile is active");
+    require(model.abandons > 0, "load abandoned");
+    require(model.abandons_with_retrain > 0, "kept RETRAIN at an abandon");
+    require(model.loads_after_abandon > 0, "load after an abandon");
 
     $display("PASS tb_train seed=%0d cycles=%0d loads=%0d writes=%0d locks=%0d", seed, cycle,
              model.loads, writes_seen, model.locks,

@@ -31,6 +31,8 @@ package train_model_pkg;
     int               cycle;
     bit               clean;
     squelch_t         squelch;
+    bit               burst_mode;
+    profile_tag_t     profile;
     mode_t            mode;
     bit [SYMBOLS-1:0] bits;
     int               tap;
@@ -87,6 +89,7 @@ package train_model_pkg;
     bit served;
     bit retrain_pending;
     mode_t run_mode;
+    profile_tag_t run_profile;
     int dropped_through;
 
     // checker
@@ -130,6 +133,16 @@ package train_model_pkg;
     int mode_restarts_at[TRAIN_LOAD+1];
     int mode_restarts_waiting;
     int mode_restarts_with_retrain;
+    int pauses_in_lock[3];
+    int pauses_in_group;
+    int pauses_in_accumulate[3];
+    int pauses_at_timeout;
+    int resumed_runs;
+    int clears_in_burst_mode;
+    int abandons;
+    int abandons_with_retrain;
+    int loads_after_abandon;
+    bit abandoned;
 
     function new();
       reset(0);
@@ -143,6 +156,8 @@ package train_model_pkg;
       served          = 1'b0;
       retrain_pending = 1'b0;
       run_mode        = MODE_NRZ;
+      run_profile     = '0;
+      abandoned       = 1'b0;
       clear_training();
       dropped_through = c;
       words.delete();
@@ -164,13 +179,15 @@ package train_model_pkg;
       group_ones   = 0;
     endfunction
 
-    function void restart(int c, mode_t target_mode);
+    function void restart(int c, mode_t target_mode, profile_tag_t active_profile);
       state           = TRAIN_LOCK;
       failed          = 1'b0;
       done            = 1'b0;
       served          = 1'b0;
       retrain_pending = 1'b0;
+      abandoned       = 1'b0;
       run_mode        = target_mode;
+      run_profile     = active_profile;
       clear_training();
       dropped_through = c;
     endfunction
@@ -226,13 +243,40 @@ package train_model_pkg;
       if (squelch.stuck) counters[2]++;
     endfunction
 
+    // A burst-mode word squelched for the profile cause, tagged with another
+    // profile than the run's, or LOS-flagged itself pauses the run. In burst
+    // mode the los cause is the word's own flag.
+    static function int pause_cause(word_t w, profile_tag_t profile);
+      if (!w.burst_mode) return -1;
+      if (w.squelch.profile) return 0;
+      if (w.profile != profile) return 1;
+      if (w.squelch.los) return 2;
+      return -1;
+    endfunction
+
     // Returns 1 when the word raises TRAIN_FAIL
     function bit apply(word_t w, settings_t settings);
       int errors;
       int ones;
       int pattern;
+      int pause = pause_cause(w, run_profile);
       bit other_mode = w.mode != run_mode;
       bit usable = w.clean && !other_mode;
+
+      // A pause unseeds, keeps the sums and counts no lock word.
+      if (pause >= 0) begin
+        if (state == TRAIN_LOCK) begin
+          pauses_in_lock[pause]++;
+          if (seeded) pauses_in_group++;
+          if (lock_words == settings.timeout - 1) pauses_at_timeout++;
+        end else begin
+          pauses_in_accumulate[pause]++;
+        end
+        state = TRAIN_LOCK;
+        unseed();
+        return 1'b0;
+      end
+      if (w.burst_mode && !usable && state == TRAIN_ACCUMULATE) clears_in_burst_mode++;
 
       if (state == TRAIN_LOCK) begin
         bit locked_now = 1'b0;
@@ -280,6 +324,7 @@ package train_model_pkg;
 
         if (locked_now) begin
           locks++;
+          if (count > 0) resumed_runs++;
           state      = TRAIN_ACCUMULATE;
           lock_words = 0;
         end else if (lock_words >= settings.timeout) begin
@@ -388,8 +433,8 @@ package train_model_pkg;
     // of the cycle. A mode restart acts as a RETRAIN of the same cycle unless
     // the trainer is idle.
     function bit step(int c, settings_t settings, bit host_retrain, bit mode_restart,
-                      mode_t target_mode, bit grant, bit load_done, mode_t mode, int l,
-                      table_t active);
+                      mode_t target_mode, bit grant, bit load_done, bit abandon, mode_t mode, int l,
+                      table_t active, profile_tag_t active_profile);
       bit kept = 1'b0;
       bit now = 1'b0;
       bit have = 1'b0;
@@ -414,9 +459,14 @@ package train_model_pkg;
         if (state == TRAIN_LOAD && (served || grant)) kept = 1'b1;
         else now = 1'b1;
       end
-      if (load_done && served && (retrain_pending || retrain)) now = 1'b1;
+      if ((load_done || abandon) && served && (retrain_pending || retrain)) now = 1'b1;
+      if (abandon && served) begin
+        abandons++;
+        if (now) abandons_with_retrain++;
+        while (writes.size() > 0 && writes[$].cycle > c) void'(writes.pop_back());
+      end
       if (now) begin
-        restart(c, target_mode);
+        restart(c, target_mode, active_profile);
         return 1'b0;
       end
       if (kept) retrain_pending = 1'b1;
@@ -425,7 +475,12 @@ package train_model_pkg;
         if (grant && !served) begin
           served = 1'b1;
           schedule_load(c, mode, l, active);
+        end else if (abandon && served) begin
+          served    = 1'b0;
+          abandoned = 1'b1;
         end else if (load_done && served) begin
+          if (abandoned) loads_after_abandon++;
+          abandoned       = 1'b0;
           state           = TRAIN_IDLE;
           done            = 1'b1;
           served          = 1'b0;
@@ -442,8 +497,13 @@ package train_model_pkg;
     // Expected outputs of the current cycle
     // =========================================================================
 
-    function bit request();
-      return state == TRAIN_LOAD && !served;
+    // With burst mode on, the run's profile must be active.
+    function bit request(bit burst_enable, profile_tag_t active_profile);
+      return state == TRAIN_LOAD && !served && (!burst_enable || active_profile == run_profile);
+    endfunction
+
+    function bit track_hold(bit burst_enable, profile_tag_t active_profile);
+      return state != TRAIN_IDLE && (!burst_enable || active_profile == run_profile);
     endfunction
 
     function bit locked();

@@ -12,11 +12,21 @@ package train_stimulus_pkg;
     SAMPLES_LEVEL
   } sample_mode_t;
 
+  // Burst-mode words that pause a run
+  typedef enum int {
+    PAUSE_NONE,
+    PAUSE_SQUELCHED,
+    PAUSE_OTHER_PROFILE,
+    PAUSE_GUARD,
+    PAUSE_COUNT
+  } pause_t;
+
   // A word of the other mode carries the mode that the line is not in.
   typedef struct {
     bit [SYMBOLS-1:0] bits;
     squelch_t         squelch;
     bit               other_mode;
+    pause_t           pause;
     int               samples[PHASES];
   } stimulus_t;
 
@@ -31,6 +41,7 @@ package train_stimulus_pkg;
     int                           errors_high;
     int                           unusable_rate;
     int                           other_mode_rate;
+    int                           pause_rate;
     int                           zero_rate;
     int                           ones_rate;
     int                           garbage_rate;
@@ -57,6 +68,7 @@ package train_stimulus_pkg;
       errors_high     = SYMBOLS / 64;
       unusable_rate   = 0;
       other_mode_rate = 0;
+      pause_rate      = 0;
       zero_rate       = 0;
       ones_rate       = 0;
       garbage_rate    = 0;
@@ -158,6 +170,7 @@ package train_stimulus_pkg;
       word.bits       = line_word();
       word.squelch    = '0;
       word.other_mode = 1'b0;
+      word.pause      = PAUSE_NONE;
       level           = $countones(word.bits[SYMBOLS/2+:3]);
       for (int phase = 0; phase < PHASES; phase++) word.samples[phase] = sample_for(level + phase);
       return word;
@@ -203,6 +216,7 @@ package train_stimulus_pkg;
       end
       if (chance(unusable_rate)) word.squelch = random_cause();
       word.other_mode = chance(other_mode_rate);
+      if (chance(pause_rate)) word.pause = pause_t'(pick(PAUSE_SQUELCHED, PAUSE_GUARD));
       return word;
     endfunction
 
