@@ -639,8 +639,10 @@ def test_reads_and_reserved_bits():
     case.read(m.ADDR_CTRL)
     case.finish(None)
     reads = [t.read_data for t in case.model.transfers if not t.write]
-    assert reads == [0x4552554D, 0x00010001, 0x01294580, 0x50, 0x150, 262144, 8,
-                     0, 0, 3, 0x7B, 0x1FF, 1]
+    # CONFIG: PROFILES 64 in 31:25, PAM4 in 24, LATENCY 41, BLOCKS 4, L_MAX 5,
+    # SYMBOLS 128; IRQ_ENABLE holds 13 bits
+    assert reads == [0x4552554D, 0x00010001, 0x81294580, 0x50, 0x150, 262144, 8,
+                     0, 0, 3, 0x7B, 0x1FFF, 1]
     assert case.model.fields["offset"] == -5
 
 

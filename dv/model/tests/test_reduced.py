@@ -36,9 +36,10 @@ def run_reduced(code, *args):
 def test_reduced_sizes_follow_the_sizes_section():
     sizes, table = run_reduced(SIZES.format(model=str(MODEL)))
     # 32 symbols, one block, L_MAX 3, HEAD 8, 12 steps, 16 patterns, LATENCY 37,
-    # HOLD_MAX 27, release to output 33, D_DRAIN 36, bounds 38, 54 and 242
+    # HOLD_MAX 27, release to output 33, D_DRAIN 36, bounds 38, 54 and 242,
+    # and CONFIG with PAM4 and PROFILES = 4
     assert sizes.split() == ["32", "64", "1", "3", "8", "12", "16", "37", "27", "33", "36",
-                             "38", "54", "242", hex(32 | 3 << 8 | 1 << 12 | 37 << 16 | 1 << 24), "3"]
+                             "38", "54", "242", "0x9251320", "3"]
     # reset table keyed by pattern bits 2 to 0
     expected = [-192 + 128 * bin(pattern & 7).count("1") for pattern in range(16)]
     assert [int(value) for value in table.split()] == expected
