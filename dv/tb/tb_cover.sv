@@ -86,7 +86,7 @@ module tb_cover
   assign serve_l_change = tb_top.u_dut.u_reconf.serve_l_change;
   assign serve_load     = tb_top.u_dut.u_reconf.serve_load;
   assign serve_track    = tb_top.u_dut.u_reconf.serve_track;
-  assign l_old          = tb_top.u_dut.u_reconf.l_old;
+  assign l_old          = tb_top.u_dut.u_reconf.i_table_info.active_l;
   assign l_next         = tb_top.u_dut.u_reconf.i_cfg.next_l;
   assign train_state    = tb_top.u_dut.u_train.state_r;
   assign retrain        = tb_top.u_dut.u_train.i_retrain;
