@@ -99,7 +99,7 @@ ANNOUNCE_DELAY      = 2     # announcement taken in a arrives in a + 2
 FLAG_ARRIVAL        = 2     # flag of a word accepted in c arrives in c + 2
 LEVEL_DELAY         = 6     # measurement done in c_K + 6
 BURST_LEAD          = 26 if REDUCED else 98
-BURST_SPACING       = 19 if REDUCED else 67
+BURST_SPACING       = max(SAVE_LAT + PREFETCH_LAT + 1, D_DRAIN + 2)
 GAIN_ONE            = 256
 GAIN_MIN            = 128
 GAIN_MAX            = 512
@@ -1163,10 +1163,12 @@ class BurstMode:
         Cycle(rst_n, valid, los, codes, apb, burst, announce_valid, announce_profile)
 
     burst is i_adc_burst and acts only on a word accepted while
-    BURST_CTRL.ENABLE is 1. announce_valid and announce_profile are the
-    sideband i_burst_next_valid and i_burst_next_profile. An announcement is
-    taken only while ENABLE is 1, and a profile at or above PROFILES raises
-    ModelError, as does a PROFILE_CMD operation on such a profile. A case
+    BURST_CTRL.ENABLE is 1, also when its flag arrives after ENABLE is
+    cleared. announce_valid and announce_profile are the sideband
+    i_burst_next_valid and i_burst_next_profile. An announcement is taken
+    only while ENABLE is 1, and a profile at or above PROFILES raises
+    ModelError. A PROFILE_CMD write with such a profile is refused, as the
+    design refuses it. A case
     that flags its burst at accept cycle c and wants the switch in time
     takes its announcement at c - BURST_LEAD or earlier, and after the
     previous flag's arrival (c_previous + FLAG_ARRIVAL). channel.burst_stream
@@ -1270,9 +1272,6 @@ class BurstMode:
         self.profile_cmd = command
         operation = data >> PROFILE_CMD_OP & 3
         if operation:
-            if command["profile"] >= PROFILES:
-                raise ModelError(f"profile operation on profile {command['profile']}, "
-                                 f"beyond the {PROFILES} of the build")
             self._request("profile")
             self.profile_request = (operation, command["profile"], command["mode"], command["l"])
 
@@ -1289,7 +1288,7 @@ class BurstMode:
 
         # flag first, then the announcement of the same cycle
         burst = self.flag_due.pop(cycle, None)
-        if burst is not None and self.burst_enable:
+        if burst is not None:
             self._flag_arrival(burst)
         if self.replay is not None and self.replay[0] == cycle:
             self._announce(self.replay[1], replay=True)
@@ -1321,10 +1320,13 @@ class BurstMode:
         self.pending["load"] = self.load_wanted and not self._load_gated()
 
     def _flag_arrival(self, burst):
+        """A flag of a word accepted in burst mode. One that arrives after a
+        clearing write of ENABLE acts too, but its burst has no profile."""
         cycle = self.cycle
+        enabled = bool(self.burst_enable)
         self.arrived_burst = burst
         self.flag_arrived = burst
-        burst.profile = self.next_profile
+        burst.profile = self.next_profile if enabled else None
         self.next_profile = None
         self.burst_counts.append("bursts")
 
@@ -1337,7 +1339,7 @@ class BurstMode:
 
         if self.switch_pending is not None:
             self.switch_pending = None
-            if self.queue is not None:
+            if self.queue is not None and enabled:
                 self._start_prefetch(self.queue)
                 self.queue = None
         if burst.profile is None:
@@ -1366,10 +1368,10 @@ class BurstMode:
         operation = self.operation
         if operation is None or operation.kind != "profile":
             return False
-        code = operation.request[0]
-        last = {PROFILE_OP_LOAD: PROFILE_LOAD_RAM, PROFILE_OP_SAVE: PROFILE_SAVE_LAST,
-                PROFILE_OP_SET: PROFILE_SET_LAST}[code]
-        return cycle <= operation.serve + last
+        # a SET uses no RAM row
+        last = {PROFILE_OP_LOAD: PROFILE_LOAD_RAM,
+                PROFILE_OP_SAVE: PROFILE_SAVE_LAST}.get(operation.request[0])
+        return last is not None and operation.serve < cycle <= operation.serve + last
 
     # -------------------------------------------------------------------------
     # Switch, save and host profile operations
@@ -1461,7 +1463,7 @@ class BurstMode:
         if code == PROFILE_OP_SAVE:
             profile.table = shadow.entries.copy()
             profile.mode, profile.memory = shadow.mode, shadow.memory
-            profile.mean, profile.dev = self.fields["level_mean"], self.fields["level_dev"]
+            profile.mean, profile.dev = operation.level
             profile.valid = True
         else:
             profile.mode, profile.memory = mode, memory
@@ -1736,6 +1738,8 @@ class Model(BurstMode):
             return (data >> BURST_CTRL_LEVEL_WORDS & 0x7F) not in LEVEL_WORDS_ALLOWED
         if address == ADDR_PROFILE_CMD:
             operation = data >> PROFILE_CMD_OP & 3
+            if data & 0x3F >= PROFILES:
+                return True
             if not operation:
                 return False
             if self._profile_pending():
@@ -1928,8 +1932,9 @@ class Model(BurstMode):
             if code == PROFILE_OP_LOAD:
                 bank = self.profiles[index].read()
                 bank.profile = index
-            operation = Operation(kind, cycle, None, cycle + last, active.memory,
-                                  bank=bank, request=self.profile_request)
+            operation = Operation(kind, cycle, None, cycle + last, active.memory, bank=bank,
+                                  level=(self.fields["level_mean"], self.fields["level_dev"]),
+                                  request=self.profile_request)
         else:
             mode = active.mode
             if kind == "l_change":
@@ -1951,11 +1956,13 @@ class Model(BurstMode):
                 # a pending host commit would set ACQUIRED on an untrained table
                 self.pending["commit"] = False
                 self.mode_restart_due = cycle + 1
-            if self.staging:
-                self.staging_lost = True
-                self.pending["commit"] = False
-                events |= 1 << IRQ_STAGING_LOST
-        if kind in ("commit", "l_change", "load"):
+
+        # staging discarded by every operation that writes the whole shadow
+        if kind in ("l_change", "load", "fit") and self.staging:
+            self.staging_lost = True
+            self.pending["commit"] = False
+            events |= 1 << IRQ_STAGING_LOST
+        if kind in ("commit", "l_change", "load", "fit"):
             self.staging = False
         if kind == "load":
             self.load_wanted = False
@@ -2141,10 +2148,9 @@ class Model(BurstMode):
         used = self.trainer_cutoff is None or word.output_cycle > self.trainer_cutoff
         if used and trainer.state in (TRAIN_LOCK, TRAIN_ACCUMULATE):
             causes = set(word.squelch_causes)
-            same_mode = word.mode == trainer.mode
-            usable = usable_for_training(causes) and same_mode
-            pause = (word.burst_mode and same_mode and not {"absent", "stuck"} & causes
-                     and ("profile" in causes or word.bank.profile != trainer.profile or word.los))
+            usable = usable_for_training(causes) and word.mode == trainer.mode
+            pause = word.burst_mode and ("profile" in causes or word.bank.profile != trainer.profile
+                                         or word.los)
             if trainer.word(word.raw, usable, word.position, word.samples, self.fields, pause):
                 events |= 1 << IRQ_TRAIN_FAIL
             if trainer.state == TRAIN_LOAD:

@@ -515,9 +515,7 @@ def test_save_and_reload_across_bursts():
 
 
 def test_switch_spacing_with_queued_announcements_and_save():
-    # the reduced build's spacing is shorter than the drain of the switch
-    # before, so its switches wait for that drain
-    spacing = max(m.BURST_SPACING, m.COMMIT_BOUND)
+    spacing = m.BURST_SPACING
     d = started(BURST_ON | SAVE_ON)
     d.announce(1)
     d.idle(m.BURST_LEAD)
@@ -673,6 +671,51 @@ def test_profile_save_then_load_and_commit():
     assert (d.model.banks[d.model.active].mean, d.model.banks[d.model.active].dev) == (-5, 80)
 
 
+def test_profile_save_takes_the_level_of_its_serve_cycle():
+    d = started()
+    d.write(d.now + 2, m.ADDR_PROFILE_LEVEL, 0x1FB | 80 << 16)
+    w = d.now + 5
+    save = d.write(w, m.ADDR_PROFILE_CMD, command(1, m.PROFILE_OP_SAVE))
+    h = w + 1
+    later = d.write(h + 1, m.ADDR_PROFILE_LEVEL, 7 | 90 << 16)
+    d.idle(m.PROFILE_SAVE_LAST + 10)
+    assert save.complete_cycle + 1 == h and later.complete_cycle == h + 1
+    assert d.at(m.ADDR_PROFILE_INFO, h + m.PROFILE_SAVE_LAST + 2) == profile_info(1, 0, m.L_MAX, -5, 80)
+    assert d.model.fields["level_mean"] == 7
+
+
+def test_profile_select_only_sets_its_fields():
+    # OP = 0 takes PROFILE, L and MODE whatever the pair, and requests nothing
+    d = started()
+    select = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(2, 0, 3, 7))
+    back = d.read(d.now + 5, m.ADDR_PROFILE_CMD)
+    d.idle(10)
+    w = select.complete_cycle
+    assert not select.error and back.read_data == command(2, 0, 3, 7)
+    assert not any(d.status(c) & (PEND_PROFILE | BUSY) for c in range(w, d.now))
+    assert not d.irq(d.now - 1) & 1 << m.IRQ_PROFILE_DONE
+    assert d.at(m.ADDR_PROFILE_INFO, w + 2) == profile_info(0, 0, m.L_MAX, 0, m.RESET_DEV)
+
+
+@pytest.mark.parametrize("operation, start", [
+    # a SET uses no RAM row, a SAVE holds h + 1 to h + 32 and a LOAD h + 1 to
+    # h + 63
+    (m.PROFILE_OP_SET, 1), (m.PROFILE_OP_SAVE, m.PROFILE_ROWS + 1),
+    (m.PROFILE_OP_LOAD, 2 * m.PROFILE_ROWS)])
+def test_ram_port_hold_of_a_host_operation(operation, start):
+    d = started()
+    request = d.write(d.now + 2, m.ADDR_PROFILE_CMD, command(2, operation))
+    h = d.now + 3
+    d.announce(1, h - 1)
+    d.idle(2 * m.PROFILE_ROWS + m.PREFETCH_LAT + 10)
+    assert request.complete_cycle + 1 == h and d.status(h + 1) & BUSY
+    held = 1 << m.BURST_STATUS_PREFETCH_HELD
+    done = 1 << m.BURST_STATUS_PREFETCH_DONE
+    assert d.burst_status(h + 1) & held
+    complete = h + start + m.PREFETCH_LAT
+    assert not d.burst_status(complete - 1) & done and d.burst_status(complete) & done
+
+
 def test_profile_save_refused_while_staging_lost():
     d = started()
     d.write(d.now + 2, m.ADDR_SHADOW_TABLE, table_data((1, 1)))
@@ -783,6 +826,37 @@ def test_enable_cleared_with_a_switch_pending():
     assert "profile" not in words[w + 1].causes and not words[w + 1].burst
 
 
+@pytest.mark.parametrize("offset", [0, 1, 2])
+def test_flag_arriving_after_enable_is_cleared(offset):
+    # the flagged word is accepted in cycle w - 2 + offset, so its flag
+    # arrives in w + offset; from w + 1 its burst has no profile
+    d = started()
+    d.announce(1)
+    d.idle(m.BURST_LEAD)
+    w = d.now + 6
+    clear = d.write(w, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
+    first = d.stream(12, flat(20), flags=(w - 2 + offset - d.now,))
+    d.idle(m.COMMIT_BOUND)
+    snapshot = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | SNAPSHOT)
+    bursts = d.read(d.now + 5, m.ADDR_MON_BURSTS)
+    late = d.read(d.now + 8, m.ADDR_MON_LATE_BURSTS)
+    d.idle(60)
+    words = by_accept(d.model.finish())
+    assert clear.complete_cycle == w and not snapshot.error
+    flag = w - 2 + offset
+    arrival = flag + m.FLAG_ARRIVAL
+    assert first < flag and words[flag].burst
+    assert (bursts.read_data, late.read_data) == ((1, 0) if offset == 0 else (1, 1))
+    if offset == 0:
+        assert d.epoch(arrival + 1) == 1 and not d.irq(arrival + 1) & LATE
+        assert "profile" not in words[flag].causes
+    else:
+        assert d.irq(arrival + 1) & LATE and not d.irq(arrival) & LATE
+        assert not any(d.status(c) & PEND_SWITCH for c in range(arrival, arrival + 20))
+        assert all(d.epoch(c) == 0 for c in range(flag, d.now))
+        assert "profile" in words[flag].causes
+
+
 def test_burst_flag_output_with_burst_mode_off():
     d = started(burst_ctrl=0)
     first = d.stream(8, flat(20), flags=(0, 3))
@@ -867,6 +941,55 @@ def test_flag_drops_a_fit_before_its_swap():
 # =============================================================================
 # Squelch, loss of signal and stuck ADC
 # =============================================================================
+
+
+def test_same_profile_flag_ends_a_fit_before_its_swap():
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    d.announce(2, d.now + 10)
+    flag = d.stream(m.COMMIT_BOUND + m.FIT_SWAP // 2, split(40, -8), flags=(0,))
+    second = d.stream(60, split(40, -8), flags=(0,))
+    d.idle(m.FIT_BOUND + 20)
+    t = flag + m.FLAG_ARRIVAL + m.COMMIT_BOUND
+    arrival = second + m.FLAG_ARRIVAL
+    assert d.status(t) & PEND_FIT and d.status(t + 1) & BUSY and t < arrival < t + m.FIT_SWAP
+    # served in f without a swap: the fit ends, and the copy follows in f + 1
+    assert d.status(arrival) & PEND_SWITCH and not d.status(arrival + 1) & PEND_SWITCH
+    assert d.status(arrival + 1) & BUSY and not d.status(arrival + 2) & BUSY
+    assert not d.irq(arrival + 1) & LATE
+    assert all(d.epoch(c) == 1 for c in range(t, arrival + 20))
+    assert not any(d.irq(c) & 1 << m.IRQ_FIT_DONE for c in range(t, arrival + 20))
+    # the second burst measures again and gets its own fit
+    done = second + 3 + m.LEVEL_DELAY
+    assert not d.status(done - 1) & PEND_FIT and d.status(done) & PEND_FIT
+    assert d.status(done + 1) & BUSY and d.epoch(done + 1 + m.FIT_SWAP) == 2
+
+
+def test_level_fit_discards_host_staging():
+    # the shadow write waits out the switch's drain, completes in t, and the
+    # fit is then served in t + 1 with STAGING set
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.now
+    arrival = flag + m.FLAG_ARRIVAL
+    t = arrival + m.COMMIT_BOUND
+    write = d.write(t, m.ADDR_SHADOW_TABLE + 4, table_data((11, -11)))
+    d.stream(60, split(40, -8), flags=(0,))
+    d.idle(m.FIT_BOUND + 20)
+    staging = 1 << m.STATUS_STAGING
+    lost = 1 << m.STATUS_STAGING_LOST
+    assert write.complete_cycle == t and not write.error
+    assert d.status(t) & PEND_FIT and not d.status(t) & staging
+    assert d.status(t + 1) & (PEND_FIT | staging) == PEND_FIT | staging
+    assert not d.status(t + 1) & (BUSY | lost)
+    assert d.status(t + 2) & (staging | lost | BUSY) == lost | BUSY
+    assert not d.irq(t + 1) & 1 << m.IRQ_STAGING_LOST and d.irq(t + 2) & 1 << m.IRQ_STAGING_LOST
+    # the fit writes pattern 1 from the active entry, -192 fitted at gain 1.0
+    # about m = 64
+    assert d.model.banks[d.model.active].entries[1].tolist() == [-128, -128]
+    assert d.irq(t + 1 + m.FIT_BOUND) & 1 << m.IRQ_FIT_DONE
 
 
 def test_burst_words_look_at_their_own_los_and_flag_ends_holdoff():
@@ -954,9 +1077,34 @@ def test_words_of_another_profile_pause_the_run():
     assert len(used) == m.LATENCY - 1
     assert not any(d.irq(c) & 1 << m.IRQ_TRAIN_FAIL for c in range(q, d.now))
     assert d.model.trainer.state == m.TRAIN_LOCK
-    # the last word leaves at the hold limit, and its absent successor makes
-    # it an unusable word, which counts
-    assert d.model.trainer.lock_words == len(used) + 1
+    # the last word leaves at the hold limit, so it is absent as well, and
+    # it still pauses the run
+    assert d.model.trainer.lock_words == len(used)
+
+
+def test_words_of_another_profile_in_another_mode_pause_the_run():
+    # profile 2 is set to PAM4, so the words of its burst differ from the
+    # NRZ run in mode as well as in profile
+    d = started()
+    d.write(d.now + 2, m.ADDR_TRAIN_TIMEOUT, 60)
+    d.write(d.now + 5, m.ADDR_PROFILE_CMD, command(2, m.PROFILE_OP_SET, m.MODE_PAM4, 1))
+    d.idle(8)
+    d.announce(3)
+    d.idle(m.BURST_LEAD)
+    d.stream(m.LATENCY, flat(20), flags=(0,))
+    d.announce(2)
+    d.stream(m.BURST_LEAD - 3, flat(20), flags=())
+    retrain = d.write(d.now + 2, m.ADDR_CTRL, ENABLE | RETRAIN)
+    d.stream(3, flat(20), flags=())
+    second = d.stream(100, flat(20), flags=(0,))
+    d.idle(80)
+    q = retrain.complete_cycle + 1
+    assert q == second and d.model.trainer.mode == m.MODE_NRZ
+    assert d.at(m.ADDR_ACTIVE_INFO, second + 10) >> m.INFO_MODE & 1 == m.MODE_PAM4
+    used = [c for c in d.accepts if c < second and c + m.LATENCY > q]
+    assert not any(d.irq(c) & 1 << m.IRQ_TRAIN_FAIL for c in range(q, d.now))
+    assert d.model.trainer.state == m.TRAIN_LOCK
+    assert d.model.trainer.lock_words == len(used)
 
 
 def test_words_of_the_run_profile_count_towards_the_timeout():
@@ -1241,7 +1389,7 @@ print(m.PROFILES, m.PROFILE_ROWS, m.PREFETCH_LAT, m.SAVE_LAT, m.PROFILE_LOAD_LAS
     # Section 15.11 and the host operation bounds of Section 15.9
     ("0", [64, 32, 34, 32, 66, 33, 2, 16, 79, 121, 98, 67, 64]),
     # Section 13: 4 profiles of 8 rows, a LOAD of 18 cycles and a SAVE of 9
-    ("1", [4, 8, 10, 8, 18, 9, 2, 16, 31, 69, 26, 19, 4]),
+    ("1", [4, 8, 10, 8, 18, 9, 2, 16, 31, 69, 26, 38, 4]),
 ])
 def test_burst_sizes_of_both_builds(reduced, expected):
     model = str(pathlib.Path(m.__file__).resolve().parent)

@@ -118,3 +118,33 @@ def test_reduced_pam4_mode():
         expected += [-192 + 64 * (newest + previous), -192 + 128 * newest]
     assert [int(v) for v in table.split()] == expected
     assert errors == "0"
+
+
+PROFILE_COMMANDS = """
+import sys
+sys.path.insert(0, {model!r})
+import eru_model as m
+
+model = m.Model()
+model.step(m.Cycle(rst_n=0))
+model.step(m.Cycle(rst_n=0))
+writes = [3, 4, 4 | m.PROFILE_OP_SET << m.PROFILE_CMD_OP, 63 | m.PROFILE_OP_LOAD << m.PROFILE_CMD_OP,
+          1 | 2 << m.PROFILE_CMD_L | m.PROFILE_OP_SET << m.PROFILE_CMD_OP]
+for data in writes:
+    model.step(m.Cycle(apb=m.Transfer(True, m.ADDR_PROFILE_CMD, data)))
+    model.step(m.Cycle())
+    read = m.Transfer(False, m.ADDR_PROFILE_CMD)
+    model.step(m.Cycle(apb=read))
+    model.step(m.Cycle())
+    print(int(model.transfers[-2].error), hex(read.read_data))
+for _ in range(4):
+    model.step(m.Cycle())
+print(model.profiles[1].memory, model.profiles[1].valid)
+"""
+
+
+def test_reduced_profile_command_refuses_profiles_past_four():
+    lines = run_reduced(PROFILE_COMMANDS.format(model=str(MODEL)))
+    # PROFILE 3 is taken; PROFILE 4 or more is refused whatever OP, and the
+    # register keeps 3; a SET of profile 1 to L 2 is taken and served
+    assert lines == ["0 0x3", "1 0x3", "1 0x3", "1 0x3", "0 0x201", "2 False"]
