@@ -51,6 +51,8 @@ module eru_ingress
   logic signed [         LIMIT_W-1:0] offset;
   logic signed [         LIMIT_W-1:0] above_bound;
   logic signed [         LIMIT_W-1:0] below_bound;
+  logic                               full_clip;
+  logic                               zero_clipped;
 
   logic                               raw_valid_r;
   logic                               raw_flush_r;
@@ -64,26 +66,33 @@ module eru_ingress
   logic                               raw_phase_r;
   sample_t                            raw_offset_r;
   logic        [          CLIP_W-1:0] raw_clip_r;
-  logic                               raw_full_clip_r;
   logic signed [         LIMIT_W-1:0] raw_upper_bound_r;
   logic signed [         LIMIT_W-1:0] raw_lower_bound_r;
   logic                               raw_rail_above_r;
   logic                               raw_rail_below_r;
+  logic                               raw_upper_counts_r;
+  logic                               raw_lower_counts_r;
+  logic                               raw_zero_clipped_r;
   logic        [           RUN_W-1:0] raw_stuck_words_r;
   logic        [       HOLDOFF_W-1:0] raw_holdoff_r;
   logic        [   LEVEL_WORDS_W-1:0] raw_level_words_r;
 
-  assign accept      = i_adc_valid & i_cfg.enable;
+  assign accept = i_adc_valid & i_cfg.enable;
 
   // With offset o and clip level c, the sum exceeds +c when the polarized
   // sample exceeds c - o, and it falls below -c when the polarized sample is
   // below -c - o. Inverted polarity swaps and negates the two bounds, except
   // for code 0, whose polarized value is the saturated +63 and which gets
   // its own flags.
-  assign clip_level  = LIMIT_W'($signed({1'b0, i_cfg.clip}));
-  assign offset      = LIMIT_W'(i_cfg.offset);
+  assign clip_level = LIMIT_W'($signed({1'b0, i_cfg.clip}));
+  assign offset = LIMIT_W'(i_cfg.offset);
   assign above_bound = clip_level - offset;
   assign below_bound = -clip_level - offset;
+
+  // Code 0 under inverted polarity is the saturated +63.
+  assign full_clip = i_cfg.clip == '1;
+  assign zero_clipped = (LIMIT_W'(SAMPLE_MAX) > above_bound & ~full_clip)
+      | (LIMIT_W'(SAMPLE_MAX) < below_bound);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -111,20 +120,22 @@ module eru_ingress
   // only by the next word. The data registers load in every cycle and are
   // read only behind raw_valid_r.
   always_ff @(posedge i_clk) begin
-    raw_codes_r       <= i_adc_data;
-    raw_railed_r      <= (i_adc_data == '0) | (i_adc_data == '1);
-    raw_polarity_r    <= i_cfg.polarity;
-    raw_phase_r       <= i_cfg.phase;
-    raw_offset_r      <= i_cfg.offset;
-    raw_clip_r        <= i_cfg.clip;
-    raw_full_clip_r   <= i_cfg.clip == '1;
-    raw_upper_bound_r <= i_cfg.polarity ? -below_bound : above_bound;
-    raw_lower_bound_r <= i_cfg.polarity ? -above_bound : below_bound;
-    raw_rail_above_r  <= LIMIT_W'(SAMPLE_MAX) > above_bound;
-    raw_rail_below_r  <= LIMIT_W'(SAMPLE_MAX) < below_bound;
-    raw_stuck_words_r <= i_cfg.stuck_words;
-    raw_holdoff_r     <= i_cfg.los_holdoff;
-    raw_level_words_r <= i_cfg.level_words;
+    raw_codes_r        <= i_adc_data;
+    raw_railed_r       <= (i_adc_data == '0) | (i_adc_data == '1);
+    raw_polarity_r     <= i_cfg.polarity;
+    raw_phase_r        <= i_cfg.phase;
+    raw_offset_r       <= i_cfg.offset;
+    raw_clip_r         <= i_cfg.clip;
+    raw_upper_bound_r  <= i_cfg.polarity ? -below_bound : above_bound;
+    raw_lower_bound_r  <= i_cfg.polarity ? -above_bound : below_bound;
+    raw_rail_above_r   <= LIMIT_W'(SAMPLE_MAX) > above_bound;
+    raw_rail_below_r   <= LIMIT_W'(SAMPLE_MAX) < below_bound;
+    raw_upper_counts_r <= i_cfg.polarity | ~full_clip;
+    raw_lower_counts_r <= ~i_cfg.polarity | ~full_clip;
+    raw_zero_clipped_r <= zero_clipped;
+    raw_stuck_words_r  <= i_cfg.stuck_words;
+    raw_holdoff_r      <= i_cfg.los_holdoff;
+    raw_level_words_r  <= i_cfg.level_words;
   end
 
   // ===========================================================================
@@ -133,6 +144,7 @@ module eru_ingress
 
   logic [SAMPLES-1:0] above;
   logic [SAMPLES-1:0] below;
+  logic [SAMPLES-1:0] clipped;
 
   for (genvar i = 0; i < SAMPLES; i++) begin : g_clip
     logic        [SAMPLE_W-1:0] code;
@@ -153,6 +165,14 @@ module eru_ingress
         below[i] = raw_rail_below_r;
       end
     end
+
+    // A sum above +63 at full clip level only saturates and is not a clip.
+    // The count takes the bounds without the polarity select, which only
+    // decides whether a sum above the clip level counts.
+    always_comb begin
+      clipped[i] = (upper & raw_upper_counts_r) | (lower & raw_lower_counts_r);
+      if (raw_polarity_r && code == '0) clipped[i] = raw_zero_clipped_r;
+    end
   end
 
   // ===========================================================================
@@ -160,10 +180,6 @@ module eru_ingress
   // ===========================================================================
 
   sample_t [SAMPLES-1:0] corrected;
-  logic    [SAMPLES-1:0] clipped;
-
-  // A sum above +63 at full clip level only saturates and is not a clip.
-  assign clipped = (above & {SAMPLES{~raw_full_clip_r}}) | below;
 
   for (genvar i = 0; i < SAMPLES; i++) begin : g_sample
     logic        [SAMPLE_W-1:0] code;
@@ -226,20 +242,22 @@ module eru_ingress
   logic [    RUN_W-1:0] run_nxt;
   logic [HOLDOFF_W-1:0] since_los_r;
   logic [HOLDOFF_W-1:0] since_los_nxt;
+  logic                 flag;
   logic                 acting;
   logic                 stuck;
   logic                 holdoff;
   logic                 zero_word;
 
   // A burst flag acts in burst mode.
-  assign acting = raw_valid_r & raw_flagged_r & raw_burst_mode_r;
+  assign flag   = raw_flagged_r & raw_burst_mode_r;
+  assign acting = raw_valid_r & flag;
 
   // railed and stuck, with an acting flag starting a new run
   always_comb begin
     run_nxt = '0;
     if (raw_railed_r) begin
       run_nxt = (run_r == '1) ? run_r : run_r + 1'b1;
-      if (acting) run_nxt = RUN_W'(1);
+      if (flag) run_nxt = RUN_W'(1);
     end
   end
 
@@ -251,8 +269,8 @@ module eru_ingress
     holdoff       = 1'b0;
     since_los_nxt = '0;
     if (!raw_los_r) begin
-      holdoff       = ~acting & (since_los_r < raw_holdoff_r);
-      since_los_nxt = (since_los_r == '1 || acting) ? '1 : since_los_r + 1'b1;
+      holdoff       = ~flag & (since_los_r < raw_holdoff_r);
+      since_los_nxt = (since_los_r == '1 || flag) ? '1 : since_los_r + 1'b1;
     end
   end
 
@@ -344,14 +362,14 @@ module eru_ingress
   // and its deviation is taken in the cycle after the last word's, which no
   // counted word can need.
   localparam int SAMPLES_LOG = $clog2(SAMPLES);
-  localparam int MEAN_GROUP = 4;
+  localparam int MEAN_GROUP = 2;
   localparam int MEAN_PARTS = SAMPLES / MEAN_GROUP;
   localparam int MEAN_PART_W = SAMPLE_W + $clog2(MEAN_GROUP);
   localparam int WORD_SUM_W = SAMPLE_W + SAMPLES_LOG;
   localparam int WORDS_LOG_W = $clog2($clog2(LEVEL_WORDS_MAX) + 1);
   localparam int MEAN_ACC_W = WORD_SUM_W + $clog2(LEVEL_WORDS_MAX);
   localparam int MEAN_SHIFT = SAMPLES_LOG - 2;
-  localparam int DEV_GROUP = 16;
+  localparam int DEV_GROUP = 8;
   localparam int DEV_PARTS = SAMPLES / DEV_GROUP;
   localparam int DEV_PART_W = SAMPLE_W + $clog2(DEV_GROUP);
   localparam int ABOVE_PART_W = $clog2(DEV_GROUP + 1);
@@ -367,19 +385,21 @@ module eru_ingress
   logic                     first;
   logic                     last;
   logic                     measuring_r;
-  logic [LEVEL_WORDS_W-1:0] counted_r;
-  logic [LEVEL_WORDS_W-1:0] counted_nxt;
-  logic [LEVEL_WORDS_W-1:0] words_r;
-  logic [LEVEL_WORDS_W-1:0] words;
+  logic                     none_counted_r;
+  logic                     one_left_r;
+  logic [LEVEL_WORDS_W-1:0] remaining_r;
+  logic [LEVEL_WORDS_W-1:0] remaining;
   logic [  WORDS_LOG_W-1:0] words_log;
   logic [  WORDS_LOG_W-1:0] words_log_r;
 
-  assign clean       = ~raw_los_r & ~stuck;
-  assign counted     = raw_valid_r & raw_burst_mode_r & clean & (acting | measuring_r);
-  assign first       = counted & (acting | counted_r == '0);
-  assign counted_nxt = (acting ? '0 : counted_r) + LEVEL_WORDS_W'(counted);
-  assign words       = acting ? raw_level_words_r : words_r;
-  assign last        = counted & (counted_nxt == words);
+  assign clean     = ~raw_los_r & ~stuck;
+  assign counted   = raw_valid_r & raw_burst_mode_r & clean & (flag | measuring_r);
+  assign first     = counted & (flag | none_counted_r);
+  assign last      = counted & ~flag & one_left_r;
+
+  // Words still to count after this one, and whether one is left after it
+  // decided ahead, so that the count is off the path from the stuck flag.
+  assign remaining = (flag ? raw_level_words_r : remaining_r) - LEVEL_WORDS_W'(clean);
 
   always_comb begin
     words_log = '0;
@@ -408,7 +428,9 @@ module eru_ingress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       measuring_r      <= 1'b0;
-      counted_r        <= '0;
+      none_counted_r   <= 1'b0;
+      one_left_r       <= 1'b0;
+      remaining_r      <= '0;
       l1_counted_r     <= 1'b0;
       l1_first_r       <= 1'b0;
       l1_last_r        <= 1'b0;
@@ -421,9 +443,11 @@ module eru_ingress
       dev_part_valid_r <= 1'b0;
       dev_word_valid_r <= 1'b0;
     end else begin
-      if (raw_valid_r) begin
-        measuring_r <= (acting | measuring_r) & ~last;
-        counted_r   <= counted_nxt;
+      if (acting || counted) begin
+        measuring_r    <= ~last;
+        none_counted_r <= ~counted & (flag | none_counted_r);
+        one_left_r     <= remaining == LEVEL_WORDS_W'(1);
+        remaining_r    <= remaining;
       end
       l1_counted_r     <= counted;
       l1_first_r       <= first;
@@ -440,10 +464,7 @@ module eru_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    if (acting) begin
-      words_r     <= raw_level_words_r;
-      words_log_r <= words_log;
-    end
+    if (acting) words_log_r <= words_log;
   end
 
   // Mean tree, groups of the corrected samples in the word's own stage
