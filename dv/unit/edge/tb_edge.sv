@@ -19,7 +19,8 @@ module tb_edge;
     DATA_LOW,
     DATA_HIGH,
     DATA_RAMP,
-    DATA_LEVEL
+    DATA_LEVEL,
+    DATA_SPIKE
   } data_kind_t;
 
   // Active mode of the table, held or switched every few cycles
@@ -796,6 +797,8 @@ module tb_edge;
   int         ramp_start;
   int         level_center;
   int         level_spread;
+  int         spike_index;
+  int         spike_delta;
 
   function automatic logic [SAMPLES*SAMPLE_W-1:0] make_data(data_kind_t kind);
     logic [SAMPLES*SAMPLE_W-1:0] data;
@@ -804,6 +807,10 @@ module tb_edge;
         DATA_LOW:  data[i*SAMPLE_W+:SAMPLE_W] = '0;
         DATA_HIGH: data[i*SAMPLE_W+:SAMPLE_W] = '1;
         DATA_RAMP: data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(ramp_start + i);
+        DATA_SPIKE: begin
+          int code = level_center + ((i == spike_index) ? spike_delta : 0);
+          data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(code);
+        end
         DATA_LEVEL: begin
           int code = level_center + $urandom_range(0, 2 * level_spread) - level_spread;
           data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'((code < 0) ? 0 : (code > CODE_MAX) ? CODE_MAX : code);
@@ -1250,6 +1257,23 @@ module tb_edge;
       repeat (5) send_word(1'b0, DATA_LEVEL);
       send_idle(8);
     end
+
+    // Mapped to the next phase, sample 0 of a word is the last sample of the
+    // word before, and the deviation must take the word's own. The flagged
+    // word ends on a raised sample and the deviation is set just below a step
+    // of the result, so that a wrong sample in the second word changes it.
+    for (int phase = 0; phase < PHASES; phase++) begin
+      stim_cfg.phase = 1'(phase);
+      level_center   = 24;
+      spike_index    = SAMPLES - 1;
+      spike_delta    = 60;
+      send_word(1'b0, DATA_SPIKE, 1'b1);
+      spike_index = SAMPLES / 2;
+      spike_delta = 50;
+      repeat (3) send_word(1'b0, DATA_SPIKE);
+      send_idle(8);
+    end
+    stim_cfg.phase = 1'b0;
 
     // Gaps, a hold-limit release and words outside burst mode inside a
     // measurement. The words after burst mode returns have no profile.
