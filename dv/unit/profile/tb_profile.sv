@@ -366,6 +366,7 @@ module tb_profile;
     if (m_queued) check(status.queued_profile === m_next, "queued profile differs");
 
     complete = complete_seen(flag);
+    hit(COV_COMPLETE_RESTARTED, flag && m_queued && complete_now() && m_target == m_next);
     check(status.prefetch.complete === complete, $sformatf(
           "prefetch complete %b, expected %b (start %0d, live %b)",
           status.prefetch.complete,
@@ -890,7 +891,7 @@ module tb_profile;
     same = profile == seq_profile[seq_bank];
     idle = !in_drain() && !host_running();
     ready = flag_pending && complete_seen(flag) && m_target == profile && idle;
-    hit(COV_COMPLETE_RESTARTED, flag && m_queued && complete_now() && m_target == profile);
+
     if (flag_pending && same && flag) begin
       hit(COV_SWITCH_SAME, 1'b1);
       switch_served = 1'b1;
@@ -900,7 +901,11 @@ module tb_profile;
       // Host commit: the shadow with its metadata becomes active.
       swap_due = 1'b1;
       seq_acquired = 1'b1;
-    end else if (idle && !busy_now(flag) && chance(phase_now.host_rate)) begin
+    end else if (idle && !busy_now(
+            flag
+        ) && (chance(
+            phase_now.host_rate
+        ) || (phase_now.reset_rate > 0 && now == reset_end))) begin
       hit(COV_HOST_AFTER_PREFETCH, m_live && now == m_start + PREFETCH_LAT);
       cmd.index = pick_profile();
       cmd.level = '{mean: rep_t'($urandom), dev: dev_t'($urandom)};
@@ -1123,6 +1128,31 @@ module tb_profile;
           "prefetch behind the save complete in s + %0d", found - flag_cycle));
     check(found == flag_cycle + 67, "prefetch behind the save not complete in s + 67");
     check(status.selected.valid, "saved profile not valid");
+    repeat (D_DRAIN + 2) idle_cycle();
+
+    // A flag while the switch of the third profile is held, with the same
+    // profile queued: the flag restarts its prefetch, so the bank reads as
+    // not complete in the flag's cycle and the switch waits for the new one.
+    flag = 1'b1;
+    drive_once();
+    announce_valid   = 1'b1;
+    announce_profile = third;
+    drive_once();
+    repeat (ANNOUNCE_LAT) idle_cycle();
+    check(status.queued && status.prefetch.complete, "third profile not queued behind its switch");
+    flag       = 1'b1;
+    flag_cycle = int'(cycle);
+    drive_table_info();
+    @(posedge clk);
+    check(!status.prefetch.complete, "prefetch complete in the cycle of a flag that restarts it");
+    drive_once();
+    wait_complete(60, found);
+    check(found == flag_cycle + PREFETCH_LAT, $sformatf(
+          "restarted prefetch complete in f + %0d", found - flag_cycle));
+    now = int'(cycle);
+    serve_switch('{valid: 1'b1, index: third});
+    save = 1'b0;
+    drive_once();
     repeat (D_DRAIN + 2) idle_cycle();
   endtask
 
