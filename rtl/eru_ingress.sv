@@ -397,8 +397,8 @@ module eru_ingress
   assign first     = counted & (flag | none_counted_r);
   assign last      = counted & ~flag & one_left_r;
 
-  // Words still to count after this one, and whether one is left after it
-  // decided ahead, so that the count is off the path from the stuck flag.
+  // The count keeps a flag for one word left, so that the last word needs no
+  // compare behind the stuck flag.
   assign remaining = (flag ? raw_level_words_r : remaining_r) - LEVEL_WORDS_W'(clean);
 
   always_comb begin
