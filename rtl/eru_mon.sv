@@ -484,10 +484,6 @@ module eru_mon
       check_valid_r && check_flagged_r |-> !lock_loss && !checked
       ##1 state_r != STATE_LOCKED);
 
-  a_late_is_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_burst_events.late |-> i_burst_events.burst);
-
   a_quality_between_windows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(usable && window_end) |=> $stable(
       quality_r

@@ -95,6 +95,7 @@ module eru_regs
   } | (APB_DATA_W'(1) << CONFIG_PAM4) | (APB_DATA_W'(PROFILES) << CONFIG_PROFILES_LSB);
 
   // burst field widths
+  localparam int PROFILE_FIELD_W = 6;
   localparam int PROFILE_MODE_W = 2;
   localparam int PROFILE_OP_W = 2;
 
@@ -187,6 +188,7 @@ module eru_regs
   logic        [PROFILE_MODE_W-1:0] written_profile_mode;
   l_t                               written_profile_l;
   logic                             written_profile_pair_ok;
+  logic                             written_profile_ok;
   logic                             profile_cmd_ok;
   logic                             level_words_ok;
 
@@ -210,9 +212,12 @@ module eru_regs
   assign written_profile_pair_ok = written_profile_mode[PROFILE_MODE_W-1:1] == '0 && l_allowed(
       mode_t'(written_profile_mode[0]), written_profile_l
   );
-  assign profile_cmd_ok = written_op == PROFILE_NONE || (!i_reconf_status.pend_profile
+  assign written_profile_ok = {1'b0, i_pwdata[PROFILE_CMD_PROFILE_LSB+:PROFILE_FIELD_W]}
+      < (PROFILE_FIELD_W + 1)'(PROFILES);
+  assign profile_cmd_ok = written_profile_ok && (written_op == PROFILE_NONE
+      || (!i_reconf_status.pend_profile
       && (written_op != PROFILE_SET || written_profile_pair_ok)
-      && (written_op != PROFILE_SAVE || !i_reconf_status.staging_lost));
+      && (written_op != PROFILE_SAVE || !i_reconf_status.staging_lost)));
 
   always_comb begin
     status_value                            = '0;
@@ -634,7 +639,7 @@ module eru_regs
   a_profile_cmd_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       access && i_pwrite && register_addr == ADDR_PROFILE_CMD && written_op != PROFILE_NONE
-      && (i_reconf_status.pend_profile
+      && (i_reconf_status.pend_profile || !written_profile_ok
       || (written_op == PROFILE_SET && !written_profile_pair_ok)
       || (written_op == PROFILE_SAVE && i_reconf_status.staging_lost))
       |-> o_pslverr ##1 o_host_req.profile_op == PROFILE_NONE && $stable(

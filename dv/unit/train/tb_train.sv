@@ -1181,6 +1181,22 @@ module tb_train;
       if (model.count != kept + 1) fail("run did not resume its count after a pause");
     end
 
+    // a pause wins over the other causes and over the other mode
+    do_retrain();
+    queue_group(errors);
+    expect_lock(1'b1, "lock before a pause with other causes");
+    queued.push_back(source.clean_word());
+    drain_queue();
+    kept = model.count;
+    begin
+      stimulus_t word = pause_word(pause_t'(source.pick(1, 3)));
+      word.squelch.absent = source.chance(50);
+      word.squelch.stuck  = !word.squelch.absent || source.chance(50);
+      word.other_mode     = source.chance(50);
+      queued.push_back(word);
+    end
+    expect_paused(kept, "pause with other causes");
+
     // pausing words do not count towards TRAIN_TIMEOUT
     settings.timeout = 8;
     do_retrain();
@@ -1501,6 +1517,7 @@ module tb_train;
     end
     require(model.pauses_in_group > 0, "pause in a check group");
     require(model.pauses_at_timeout > 0, "pause at the lock-word limit");
+    require(model.pauses_over_other_causes > 0, "pause of a word with other causes");
     require(model.resumed_runs > 0, "run resumed after a pause");
     require(model.clears_in_burst_mode > 0, "unusable word clears in burst mode");
     require(requests_held > 0, "load request held while another profile is active");

@@ -137,6 +137,7 @@ package train_model_pkg;
     int pauses_in_group;
     int pauses_in_accumulate[3];
     int pauses_at_timeout;
+    int pauses_over_other_causes;
     int resumed_runs;
     int clears_in_burst_mode;
     int abandons;
@@ -265,6 +266,7 @@ package train_model_pkg;
 
       // A pause unseeds, keeps the sums and counts no lock word.
       if (pause >= 0) begin
+        if (w.squelch.absent || w.squelch.stuck || other_mode) pauses_over_other_causes++;
         if (state == TRAIN_LOCK) begin
           pauses_in_lock[pause]++;
           if (seeded) pauses_in_group++;
