@@ -1335,7 +1335,8 @@ class BurstMode:
         self.fit_request = None
         operation = self.operation
         if operation is not None and operation.kind == "fit" and cycle <= operation.swap:
-            self.operation = Operation("abort", operation.serve, None, cycle + 1, operation.memory)
+            self.operation = Operation("abort", operation.serve, None, cycle + 1, operation.memory,
+                                       operation.new_entries, request=operation.request)
 
         if self.switch_pending is not None:
             self.switch_pending = None
@@ -2000,7 +2001,8 @@ class Model(BurstMode):
             if 0 <= offset <= LOAD_SWAP - LOAD_FIRST and offset % LOAD_STEP == 0:
                 pattern = offset // LOAD_STEP
                 self._shadow_write(pattern, operation.new_entries[pattern])
-        elif kind == "fit":
+        elif kind == "fit" or (kind == "abort" and cycle < operation.copy):
+            # an ended fit still makes its write of the flag's arrival cycle
             pattern = cycle - operation.serve - FIT_FIRST_WRITE
             if 0 <= pattern < PATTERNS:
                 self._shadow_write(pattern, operation.new_entries[pattern])
@@ -2051,7 +2053,7 @@ class Model(BurstMode):
             self.operation = None
             if kind in DONE_EVENT:
                 events |= 1 << DONE_EVENT[kind]
-            if kind == "switch":
+            if kind in ("switch", "abort"):
                 self.tracker.copy = self.banks[self.active].entries.astype(np.int64) << TRACK_FRACTION
             if operation.kind == "load":
                 self.trainer.state = TRAIN_IDLE

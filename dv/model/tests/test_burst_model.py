@@ -943,6 +943,30 @@ def test_flag_drops_a_fit_before_its_swap():
 # =============================================================================
 
 
+def test_ended_fit_writes_in_the_arrival_cycle_and_reloads_the_tracker():
+    # the second flag has no profile and arrives in t + 39, the write cycle
+    # of pattern 23, whose R(NRZ, 5) entry 64 is fitted to 64 + 64 = 128
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.now
+    t = flag + m.FLAG_ARRIVAL + m.COMMIT_BOUND
+    arrival = t + 39
+    first = d.read(arrival + 1, m.ADDR_SHADOW_TABLE + 4 * 23)
+    second = d.read(arrival + 3, m.ADDR_SHADOW_TABLE + 4 * 23)
+    d.stream(arrival - m.FLAG_ARRIVAL - flag, split(40, -8), flags=(0,))
+    d.tick(1, 0, split(40, -8), burst=1)
+    d.tick(1, 0, split(40, -8))
+    d.until(arrival + 4)
+    copy = d.model.tracker.copy.copy()
+    d.idle(40)
+    assert d.status(arrival + 1) & BUSY and not d.status(arrival + 2) & BUSY
+    assert first.read_data == table_read((128, 128)) and second.read_data == table_read((64, 64))
+    active = d.model.banks[d.model.active].entries
+    assert (copy == active.astype(np.int64) << m.TRACK_FRACTION).all()
+    assert active[23].tolist() == [64, 64] and d.epoch(arrival + 4) == 1
+
+
 def test_same_profile_flag_ends_a_fit_before_its_swap():
     d = started(BURST_ON | LEVEL_ON, level_words=4)
     d.announce(2)
