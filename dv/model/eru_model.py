@@ -1167,8 +1167,8 @@ class BurstMode:
     cleared. announce_valid and announce_profile are the sideband
     i_burst_next_valid and i_burst_next_profile. An announcement is taken
     only while ENABLE is 1, and a profile at or above PROFILES raises
-    ModelError. A PROFILE_CMD write with such a profile is refused, as the
-    design refuses it. A case
+    ModelError. A PROFILE_CMD write with such a profile completes with
+    Transfer.error set. A case
     that flags its burst at accept cycle c and wants the switch in time
     takes its announcement at c - BURST_LEAD or earlier, and after the
     previous flag's arrival (c_previous + FLAG_ARRIVAL). channel.burst_stream
