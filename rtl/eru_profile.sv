@@ -165,15 +165,29 @@ module eru_profile
   logic         start_arrival;
   profile_t     start_profile;
 
+  // Prefetch request of this cycle, worked out from registers for either
+  // value of the flag, so that a flag reaches the RAM pins through one
+  // multiplexer
+  logic         plain_request;
+  logic         plain_arrival;
+  logic         flagged_request;
+  logic         flagged_arrival;
+
+  assign plain_arrival   = arrival && !pending_r;
+  assign plain_request   = plain_arrival || (release_r && queued_r);
+  assign flagged_arrival = arrival && !next_r.valid;
+  assign flagged_request = flagged_arrival || queued_r;
+
+  assign start_arrival   = i_flag ? flagged_arrival : plain_arrival;
+  assign start_request   = (i_flag ? flagged_request : plain_request) && !drop;
+  assign start_profile   = start_arrival ? arrival_profile : next_r.index;
+
   always_comb begin
     next_nxt           = next_r;
     queued_nxt         = queued_r;
     pending_nxt        = pending_r;
     switch_profile_nxt = switch_profile_r;
     release_nxt        = 1'b0;
-    start_request      = 1'b0;
-    start_arrival      = 1'b0;
-    start_profile      = next_r.index;
     swapped            = 1'b0;
 
     // Flag first
@@ -182,24 +196,15 @@ module eru_profile
       switch_profile_nxt = next_r;
       next_nxt           = '0;
       queued_nxt         = 1'b0;
-      start_request      = queued_r;
     end else if (release_r && queued_r) begin
-      queued_nxt    = 1'b0;
-      start_request = 1'b1;
+      queued_nxt = 1'b0;
     end
     pending_flagged = pending_nxt;
 
     // Then the announcement, which replaces a released one
     if (arrival) begin
-      next_nxt = '{valid: 1'b1, index: arrival_profile};
-      if (pending_flagged) begin
-        queued_nxt = 1'b1;
-      end else begin
-        queued_nxt    = 1'b0;
-        start_request = 1'b1;
-        start_arrival = 1'b1;
-        start_profile = arrival_profile;
-      end
+      next_nxt   = '{valid: 1'b1, index: arrival_profile};
+      queued_nxt = pending_flagged;
     end
 
     // Then the switch
@@ -210,11 +215,10 @@ module eru_profile
     end
 
     if (drop) begin
-      next_nxt      = '0;
-      queued_nxt    = 1'b0;
-      release_nxt   = 1'b0;
-      pending_nxt   = 1'b0;
-      start_request = 1'b0;
+      next_nxt    = '0;
+      queued_nxt  = 1'b0;
+      release_nxt = 1'b0;
+      pending_nxt = 1'b0;
     end
   end
 
@@ -453,9 +457,10 @@ module eru_profile
 
   assign fetch_last = fetch_r && fetch_row_r == LAST_ROW;
 
-  // A host operation or a save served in this cycle takes the port from the
-  // next cycle, so a prefetch that would start now waits for its end.
-  assign port_free = !writer_r && !host_port && !host_served && !save_start;
+  // A host operation is served only while no prefetch wants the port, and a
+  // switch with a save only while the prefetch is complete, so neither
+  // serve is needed here and the RAM pins do not wait for the sequencer.
+  assign port_free = !writer_r && !host_port;
 
   // A host SAVE or SET of the target, unless a switch has taken the bank,
   // restarts the prefetch in the cycle after its last busy cycle, and the
@@ -754,6 +759,12 @@ module eru_profile
 
   a_host_served_free :
   assert property (disable iff (!i_rst_n) host_served |-> !ram_busy && !host_busy_r);
+
+  a_host_served_no_start :
+  assert property (disable iff (!i_rst_n) host_served |-> !start_request && !fetch_wait_r);
+
+  a_save_no_start :
+  assert property (disable iff (!i_rst_n) save_start |-> !start_request && !fetch_wait_r);
 
   a_save_port_free :
   assert property (disable iff (!i_rst_n) save_start |-> !writer_r && !host_busy_r && !fetch_r);
