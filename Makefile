@@ -324,7 +324,7 @@ SYN_DIR       := $(BUILD)/synth
 SYN_SDC       := syn/eru.sdc
 SYN_GATE      := syn/eru_clock_gate_asap7.sv
 SYN_UNITS     := eru_bmu_step eru_acs4 eru_trellis eru_merge eru_egress eru_window \
-                 eru_ingress eru_regs eru_reconf eru_table eru_train eru_track eru_mon
+                 eru_ingress eru_regs eru_reconf eru_table eru_train eru_track eru_mon eru_profile
 SYN_JOBS      ?= 2
 SYN_THREADS   ?= 2
 SYN_TOP_THREADS ?= 4
@@ -347,7 +347,7 @@ SYN_TOP_SOURCES = $(SYN_SOURCES) rtl/eru_top.sv
 # still pass on their estimates.
 SYN_TOPS      := shipped bmu reduced
 SYN_KEEP       = eru_regs eru_ingress eru_window eru_bmu eru_table eru_bmu_step eru_trellis eru_merge \
-                 eru_egress eru_reconf eru_train eru_track eru_mon
+                 eru_egress eru_reconf eru_train eru_track eru_mon eru_profile
 SYN_TOP_shipped        := eru_top
 SYN_KEEP_shipped        = $(SYN_KEEP)
 SYN_BOUNDARIES_shipped := syn/eru_top.boundaries
