@@ -12,3 +12,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/eru_pkg.sv"
 // tag leaves unchanged. The 28 copies of one tag are a small cost in
 // simulation, and the check is not synthesized.
 lint_off -rule TICKCOUNT -file "*rtl/eru_trellis.sv" -match "*$past tick value*"
+
+// burst_flag takes a word's whole flag set so that every caller passes the
+// same struct, and it reads two of its fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/eru_pkg.sv" -match "*'flags'*"
