@@ -661,6 +661,13 @@ module eru_ingress
       o_flags
   ) |-> !o_flags.holdoff);
 
+  // a flagged word starts a new railed run
+  a_run_restarts_at_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> run_nxt <= RUN_W'(1));
+
+  a_level_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level.valid |=> !o_level.valid);
+
   a_level_words_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> $onehot(
       raw_level_words_r
