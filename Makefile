@@ -188,9 +188,9 @@ test:
 	  --cases $(CASE_DIR)/tests.txt --case-prefix top_
 
 TEST_REQUIRED  = model top_cases top_build $(addprefix top_,$(TOP_DIRECTED)) $(addprefix unit_,$(UNITS)) \
-                 $(SVA_REQUIRED)
+                 top_reduced_race $(SVA_REQUIRED)
 
-test-all: test-top test-units test-model test-sva
+test-all: test-top test-units test-model test-sva test-reduced-race
 
 # The model tests check the case files that the testbench replays, so they
 # wait for the generator.
@@ -267,6 +267,20 @@ top-run:
 	  $(call judge,$(abspath $(OUT))/top/obj/tb_top $(TEST_ARGS) $(RUN_ARGS) $(call COVERAGE_ARGS,top_$(TEST_NAME)),$(STATUS_DIR)/top_$(TEST_NAME),$(TOP_TIMEOUT),); \
 	else echo "BUILD_ERROR top-level testbench did not build" > $(STATUS_DIR)/top_$(TEST_NAME).status; fi
 	@echo "top_$(TEST_NAME): $$(cat $(STATUS_DIR)/top_$(TEST_NAME).status)"
+
+# Mode race stress at the reduced build: its own testbench build, without
+# coverage, beside the full-size build, and the race case of the generator.
+RACE_DIR      := $(OUT)/reduced_race
+
+.PHONY: test-reduced-race
+test-reduced-race:
+	@mkdir -p $(RACE_DIR) $(STATUS_DIR)
+	@rc=0; { rm -rf $(RACE_DIR)/cases && $(PYTHON) dv/model/gen_cases.py --reduced --race $(RACE_DIR)/cases \
+	    && TB_BUILD=$(abspath $(RACE_DIR)) TB_RTL=$(RTL_LIST) TB_DEFINES=$(REDUCED) TB_JOBS=$(VLT_JOBS) \
+	      $(LOW_PRIORITY) $(SRC)/dv/tb/run_top.sh build; } > $(RACE_DIR)/build.log 2>&1 || rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "BUILD_ERROR see $(RACE_DIR)/build.log" > $(STATUS_DIR)/top_reduced_race.status; \
+	  else $(call judge,env TB_BUILD=$(abspath $(RACE_DIR)) $(SRC)/dv/tb/run_top.sh replay $(RACE_DIR)/cases $(SEED),$(STATUS_DIR)/top_reduced_race,$(TOP_TIMEOUT),); fi
+	@echo "top_reduced_race: $$(cat $(STATUS_DIR)/top_reduced_race.status)"
 
 # Reduced build of the specification's sizes section: its own testbench
 # build and the reduced replay case, with the register test at reduced sizes.
