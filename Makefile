@@ -557,19 +557,28 @@ acquire:
 	done; done; exit $$rc
 
 # Error rate under PMD drift of three periods, frozen, tracked and instant
-# tables, in each mode. Both modes run even after one fails, and the target
-# then fails.
+# tables, in each mode and on three seeds. The first seed of each mode also
+# runs the SHIFT and INTERVAL sweep. PAM4 is judged at its recommended SHIFT 4
+# (Erubescite-MLSE, Section 4.3), NRZ at the reset SHIFT 5. Every run goes on
+# after one fails, and the target then fails.
 TRACK_MODES ?= nrz pam4
+TRACK_SEEDS ?= 41 7001 13001
+TRACK_SHIFT_nrz  ?= 5
+TRACK_SHIFT_pam4 ?= 4
 TRACK_DIR   := $(BUILD)/track-ber
 
 track-ber:
 	@test -n "$(strip $(TRACK_MODES))" || { echo "track-ber: no mode given"; exit 1; }
+	@test -n "$(strip $(TRACK_SEEDS))" || { echo "track-ber: no seed given"; exit 1; }
 	@rm -rf $(TRACK_DIR) && mkdir -p $(TRACK_DIR)
-	@rc=0; for mode in $(TRACK_MODES); do \
-	  echo "track-ber: tracking_ber --mode $$mode"; \
-	  $(PYTHON) dv/model/tracking_ber.py --mode $$mode 2>&1 | tee $(TRACK_DIR)/tracking_ber_$$mode.log \
-	    || { echo "track-ber: tracking_ber --mode $$mode FAILED"; rc=1; }; \
-	done; exit $$rc
+	@rc=0; for mode in $(TRACK_MODES); do sweep=; for seed in $(TRACK_SEEDS); do \
+	  shift=$$( [ $$mode = pam4 ] && echo $(TRACK_SHIFT_pam4) || echo $(TRACK_SHIFT_nrz) ); \
+	  echo "track-ber: tracking_ber --mode $$mode --seed $$seed --shift $$shift $$sweep"; \
+	  $(PYTHON) dv/model/tracking_ber.py --mode $$mode --seed $$seed --shift $$shift $$sweep 2>&1 \
+	    | tee $(TRACK_DIR)/tracking_ber_$${mode}_$$seed.log \
+	    || { echo "track-ber: tracking_ber --mode $$mode --seed $$seed FAILED"; rc=1; }; \
+	  sweep=--no-sweep; \
+	done; done; exit $$rc
 
 # =============================================================================
 # SVA in the second simulator
