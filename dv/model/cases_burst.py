@@ -225,6 +225,11 @@ def four_transmitters_case(folder):
 
 
 def close_case(case, folder, tail=8):
+    """Registers read back with the next burst announced, then a snapshot
+    of the burst counters."""
+    case.settle()
+    case.announce(A)
+    case.steps(4)
     case.probe((m.ADDR_STATUS, m.ADDR_BURST_STATUS, m.ADDR_IRQ_STATUS))
     case.pulse(snapshot=1)
     case.settle()
@@ -403,6 +408,8 @@ def announce_in_flag_cycle_case(folder):
     case.pulse(staging_clear=1)
     second = case.flag()
     case.steps(24)
+    case.note("BURST_STATUS once the flag has taken the announcement")
+    case.read(m.ADDR_BURST_STATUS)
     case.expect_switch(first, first + m.FLAG_ARRIVAL, "A")
     case.expect_switch(second, second + m.FLAG_ARRIVAL, "B")
     case.check(case.flag_bursts[second].profile == B, "second burst is not B")
