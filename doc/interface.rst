@@ -1290,8 +1290,10 @@ The profile of a burst is the profile of the last announcement that arrived
 in or after the previous flag's arrival cycle and before the flag's own
 arrival cycle, which is the last announcement taken before the flagged word
 was accepted. A burst without such an announcement has no profile. Words
-accepted before the first flag after reset, or after BURST_CTRL.ENABLE rises,
-belong to a burst without a profile.
+accepted in burst mode before the first flag after reset, or after a word
+accepted with burst mode off, belong to a burst without a profile. ENABLE
+cleared and set again with no word accepted in between leaves the burst and
+its profile as they are.
 
 The block has a *prefetch bank*: a third table with a profile tag, mode, L,
 valid bit and references, which no decoder reads. A *prefetch* of profile P
@@ -1411,8 +1413,8 @@ is *done* in cycle c_K + 6. A measurement adds no cycle to the decoding.
 A *level fit* becomes pending in the cycle its measurement is done when
 BURST_CTRL.LEVEL is 1 in that cycle and the burst's switch has been served,
 or later in the cycle the switch is served. A fit is never pending for a
-burst without a profile, a flag drops a pending fit, and a measurement that
-is done after a later flag has arrived is dropped. A fit served while
+burst without a profile, a flag drops a pending fit, and a measurement whose
+done cycle is in or after a later flag's arrival cycle is dropped. A fit served while
 STATUS.STAGING is 1 discards the staging as an L change does and sets
 STAGING_LOST at the end of its serve cycle. An idle sequencer
 serves a pending fit in cycle t (Section 15.11 gives the order). From the
