@@ -201,9 +201,8 @@ module eru_regs
 
   // LEVEL_WORDS is a power of two from 4 to 64
   assign written_level_words = i_pwdata[BURST_CTRL_LEVEL_WORDS_LSB+:LEVEL_WORDS_W];
-  assign level_words_ok = $onehot(
-      written_level_words
-  ) && written_level_words >= LEVEL_WORDS_W'(LEVEL_WORDS_MIN);
+  assign level_words_ok = (written_level_words & (written_level_words - 1'b1)) == '0
+      && written_level_words >= LEVEL_WORDS_W'(LEVEL_WORDS_MIN);
 
   // PROFILE_CMD refusals
   assign written_op = profile_op_t'(i_pwdata[PROFILE_CMD_OP_LSB+:PROFILE_OP_W]);
