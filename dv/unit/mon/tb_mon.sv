@@ -29,20 +29,22 @@ module tb_mon;
   localparam int SEGMENT_ERR_MAX = DEFAULT_ERR_MAX * SYMBOLS / 128;
   localparam int SEGMENT_MIN_ONES = DEFAULT_MIN_ONES * SYMBOLS / 128;
 
-  localparam int COUNTERS = 6;
+  localparam int COUNTERS = 8;
   localparam int COUNTER_BITS = 0;
   localparam int COUNTER_ERRORS = 1;
   localparam int COUNTER_LOSSES = 2;
   localparam int COUNTER_CLIPPED = 3;
   localparam int COUNTER_SATURATED = 4;
   localparam int COUNTER_SQUELCHED = 5;
+  localparam int COUNTER_BURSTS = 6;
+  localparam int COUNTER_LATE = 7;
 
   localparam int STATE_UNSEEDED = 0;
   localparam int STATE_SEEDED = 1;
   localparam int STATE_LOCKED = 2;
 
   // Kinds of event that a snapshot must meet in its own cycle
-  localparam int MEETS = 7;
+  localparam int MEETS = 9;
   localparam int MEET_CHECKED = 0;
   localparam int MEET_LOSS = 1;
   localparam int MEET_CLIP = 2;
@@ -50,6 +52,8 @@ module tb_mon;
   localparam int MEET_SQUELCHED = 4;
   localparam int MEET_WINDOW = 5;
   localparam int MEET_LOCK = 6;
+  localparam int MEET_BURST = 7;
+  localparam int MEET_LATE = 8;
 
   // Word sources
   localparam int SOURCE_PRBS = 0;
@@ -70,22 +74,24 @@ module tb_mon;
   table_t        [             1:0] banks;
   logic                             clip_valid;
   logic          [CLIP_COUNT_W-1:0] clip_count;
+  burst_events_t                    burst_events;
   mon_counters_t                    counters;
   logic                             locked;
   irq_t                             events;
 
   eru_mon u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_cfg       (cfg),
-      .i_snapshot  (snapshot),
-      .i_tap       (tap),
-      .i_banks     (banks),
-      .i_clip_valid(clip_valid),
-      .i_clip_count(clip_count),
-      .o_counters  (counters),
-      .o_locked    (locked),
-      .o_events    (events)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_snapshot    (snapshot),
+      .i_tap         (tap),
+      .i_banks       (banks),
+      .i_clip_valid  (clip_valid),
+      .i_clip_count  (clip_count),
+      .i_burst_events(burst_events),
+      .o_counters    (counters),
+      .o_locked      (locked),
+      .o_events      (events)
   );
 
   initial begin
@@ -157,9 +163,11 @@ module tb_mon;
     int unsigned        apply_cycle;
     bit                 squelch;
     bit                 unused;
+    bit                 flagged;       // flag of a word accepted in burst mode
+    bit                 flag_ignored;  // flag of a word accepted outside it
     logic [SYMBOLS-1:0] bits;
     int                 metric;
-    int                 pam4_l;       // 0 for an NRZ word
+    int                 pam4_l;        // 0 for an NRZ word
   } word_t;
 
   word_t  in_flight          [       $];
@@ -234,6 +242,12 @@ module tb_mon;
   longint locks;
   longint losses;
   longint squelch_unlocks;
+  longint flag_unlocks;
+  longint flag_squelch_unlocks;
+  longint flag_group_restarts;
+  longint flagged_seeds;
+  longint flagged_zero_seeds;
+  longint flags_ignored;
   longint failed_on_errors;
   longint failed_on_ones;
   longint zero_seeds_skipped;
@@ -243,12 +257,12 @@ module tb_mon;
   longint unused_words;
   longint unused_saturated;
   longint unused_window_ends;
-  longint pam4_metrics       [PAM4_L_MAX+1];
+  longint pam4_metrics         [PAM4_L_MAX+1];
   longint long_group_losses;
-  longint meets              [       MEETS];
-  longint saturation_reached [    COUNTERS];
-  longint saturation_held    [    COUNTERS];
-  longint saturation_copied  [    COUNTERS];
+  longint meets                [       MEETS];
+  longint saturation_reached   [    COUNTERS];
+  longint saturation_held      [    COUNTERS];
+  longint saturation_copied    [    COUNTERS];
   longint presets;
   longint resets;
   longint cfg_changes;
@@ -273,6 +287,18 @@ module tb_mon;
     min_ones    = int'(cfg.train_min_ones);
     window      = int'(cfg.mon_window);
     words_applied++;
+
+    // A burst flag unseeds the checker before the word is used, with no loss.
+    if (word.flagged) begin
+      if (model_state == STATE_LOCKED) begin
+        if (word.squelch) flag_squelch_unlocks++;
+        else flag_unlocks++;
+      end else if (model_state == STATE_SEEDED && !word.squelch) begin
+        flag_group_restarts++;
+      end
+      model_state = STATE_UNSEEDED;
+    end
+    if (word.flag_ignored && model_state != STATE_UNSEEDED && !word.squelch) flags_ignored++;
 
     if (word.squelch) begin
       model_add(COUNTER_SQUELCHED, 1);
@@ -310,8 +336,10 @@ module tb_mon;
     if (model_state == STATE_UNSEEDED) begin
       if (word.bits[PRBS_W-1:0] == '0) begin
         zero_seeds_skipped++;
+        if (word.flagged) flagged_zero_seeds++;
         return;
       end
+      if (word.flagged) flagged_seeds++;
       for (int i = 0; i < PRBS_W; i++) model_line[i] = word.bits[i];
       for (int k = PRBS_W; k < SYMBOLS; k++) void'(model_predict());
       model_state        = STATE_SEEDED;
@@ -386,6 +414,8 @@ module tb_mon;
       model_apply(in_flight.pop_front());
     end
     if (clip_valid) model_add(COUNTER_CLIPPED, longint'(clip_count));
+    if (burst_events.burst) model_add(COUNTER_BURSTS, 1);
+    if (burst_events.late) model_add(COUNTER_LATE, 1);
 
     for (int counter = 0; counter < COUNTERS; counter++) begin
       if (model_live[counter] == counter_max[counter]) begin
@@ -402,6 +432,8 @@ module tb_mon;
       if (model_squelched) meets[MEET_SQUELCHED]++;
       if (model_window_end) meets[MEET_WINDOW]++;
       if (model_lock) meets[MEET_LOCK]++;
+      if (burst_events.burst) meets[MEET_BURST]++;
+      if (burst_events.late) meets[MEET_LATE]++;
     end
   endfunction
 
@@ -413,7 +445,9 @@ module tb_mon;
       COUNTER_LOSSES:    return model_loss;
       COUNTER_CLIPPED:   return clip_valid && clip_count != 0;
       COUNTER_SATURATED: return model_saturated;
-      default:           return model_squelched;
+      COUNTER_SQUELCHED: return model_squelched;
+      COUNTER_BURSTS:    return burst_events.burst;
+      default:           return burst_events.late;
     endcase
   endfunction
 
@@ -439,7 +473,9 @@ module tb_mon;
       COUNTER_LOSSES:    return longint'(counters.losses);
       COUNTER_CLIPPED:   return longint'(counters.clipped);
       COUNTER_SATURATED: return longint'(counters.saturated);
-      default:           return longint'(counters.squelched);
+      COUNTER_SQUELCHED: return longint'(counters.squelched);
+      COUNTER_BURSTS:    return longint'(counters.bursts);
+      default:           return longint'(counters.late_bursts);
     endcase
   endfunction
 
@@ -453,13 +489,24 @@ module tb_mon;
       COUNTER_LOSSES:    return longint'(u_dut.u_losses.count_r);
       COUNTER_CLIPPED:   return longint'(u_dut.u_clipped.count_r);
       COUNTER_SATURATED: return longint'(u_dut.u_saturated.count_r);
-      default:           return longint'(u_dut.u_squelched.count_r);
+      COUNTER_SQUELCHED: return longint'(u_dut.u_squelched.count_r);
+      COUNTER_BURSTS:    return longint'(u_dut.u_bursts.count_r);
+      default:           return longint'(u_dut.u_late_bursts.count_r);
     endcase
   endfunction
 
   // Outputs at the falling edge show the state at the end of the cycle before.
   task automatic check_state();
-    string names[COUNTERS] = '{"bits", "errors", "losses", "clipped", "saturated", "squelched"};
+    string names[COUNTERS] = '{
+        "bits",
+        "errors",
+        "losses",
+        "clipped",
+        "saturated",
+        "squelched",
+        "bursts",
+        "late bursts"
+    };
     for (int counter = 0; counter < COUNTERS; counter++) begin
       check(dut_copy(counter) == model_copy[counter], $sformatf(
             "MON register %s is %0d, expected %0d",
@@ -519,7 +566,9 @@ module tb_mon;
       COUNTER_LOSSES:    `TB_MON_PRESET(u_dut.u_losses.count_r, MON_LOSS_W)
       COUNTER_CLIPPED:   `TB_MON_PRESET(u_dut.u_clipped.count_r, COUNTER_W)
       COUNTER_SATURATED: `TB_MON_PRESET(u_dut.u_saturated.count_r, COUNTER_W)
-      default:           `TB_MON_PRESET(u_dut.u_squelched.count_r, COUNTER_W)
+      COUNTER_SQUELCHED: `TB_MON_PRESET(u_dut.u_squelched.count_r, COUNTER_W)
+      COUNTER_BURSTS:    `TB_MON_PRESET(u_dut.u_bursts.count_r, COUNTER_W)
+      default:           `TB_MON_PRESET(u_dut.u_late_bursts.count_r, COUNTER_W)
     endcase
     model_live[counter] = preset_value;
     presets++;
@@ -553,6 +602,9 @@ module tb_mon;
     int    pam4_percent;  // PAM4 words
     int    snapshot_percent;
     int    clip_percent;
+    int    flag_percent;  // flagged words, most of them in burst mode
+    int    burst_event_percent;  // cycles with a burst event
+    int    late_percent;  // burst events that are late
     int    rail_percent;  // tap samples and entries at the rails
     int    bank_percent;  // bank rewrites
     int    cfg_percent;  // lock rule and window changes
@@ -570,29 +622,32 @@ module tb_mon;
 
   function automatic segment_t make_segment(string name, int cycles, int source);
     segment_t segment;
-    segment.name             = name;
-    segment.cycles           = cycles;
-    segment.tap_percent      = 100;
-    segment.source           = source;
-    segment.error_permille   = 0;
-    segment.burst_percent    = 0;
-    segment.slip_percent     = 0;
-    segment.squelch_percent  = 0;
-    segment.unused_percent   = 0;
-    segment.pam4_percent     = 0;
-    segment.snapshot_percent = 3;
-    segment.clip_percent     = 20;
-    segment.rail_percent     = 5;
-    segment.bank_percent     = 2;
-    segment.cfg_percent      = 0;
-    segment.check_words      = DEFAULT_CHECK_WORDS;
-    segment.err_max          = SEGMENT_ERR_MAX;
-    segment.min_ones         = SEGMENT_MIN_ONES;
-    segment.window           = DEFAULT_WINDOW;
-    segment.never_lock       = 1'b0;
-    segment.reset_inside     = 1'b0;
-    segment.reset_cycles     = 0;
-    segment.preset_mask      = 0;
+    segment.name                = name;
+    segment.cycles              = cycles;
+    segment.tap_percent         = 100;
+    segment.source              = source;
+    segment.error_permille      = 0;
+    segment.burst_percent       = 0;
+    segment.slip_percent        = 0;
+    segment.squelch_percent     = 0;
+    segment.unused_percent      = 0;
+    segment.pam4_percent        = 0;
+    segment.snapshot_percent    = 3;
+    segment.clip_percent        = 20;
+    segment.flag_percent        = 0;
+    segment.burst_event_percent = 0;
+    segment.late_percent        = 0;
+    segment.rail_percent        = 5;
+    segment.bank_percent        = 2;
+    segment.cfg_percent         = 0;
+    segment.check_words         = DEFAULT_CHECK_WORDS;
+    segment.err_max             = SEGMENT_ERR_MAX;
+    segment.min_ones            = SEGMENT_MIN_ONES;
+    segment.window              = DEFAULT_WINDOW;
+    segment.never_lock          = 1'b0;
+    segment.reset_inside        = 1'b0;
+    segment.reset_cycles        = 0;
+    segment.preset_mask         = 0;
     return segment;
   endfunction
 
@@ -625,6 +680,9 @@ module tb_mon;
     segment.pam4_percent = chance(30) ? pick(0, 100) : 0;
     segment.snapshot_percent = pick(0, 30);
     segment.clip_percent = pick(0, 100);
+    segment.flag_percent = chance(40) ? pick(1, 8) : 0;
+    segment.burst_event_percent = chance(50) ? pick(1, 30) : 0;
+    segment.late_percent = pick(0, 100);
     segment.rail_percent = pick(0, 40);
     segment.bank_percent = pick(0, 10);
     segment.cfg_percent = pick(0, 3);
@@ -760,6 +818,13 @@ module tb_mon;
     if (chance(20)) clip_count = CLIP_COUNT_W'(chance(50) ? SAMPLES : 0);
     else clip_count = CLIP_COUNT_W'(pick(0, SAMPLES));
 
+    // burst events, late only with a burst
+    burst_events = '0;
+    if (chance(segment.burst_event_percent)) begin
+      burst_events.burst = 1'b1;
+      burst_events.late  = chance(segment.late_percent);
+    end
+
     // egress tap, with junk in the fields while it is not valid
     word_bank_at[slot] = -1;
     if (chance(segment.tap_percent)) begin
@@ -778,13 +843,19 @@ module tb_mon;
       tap.tag.tap_samples[0] = random_sample(rail && chance(80));
       tap.tag.tap_samples[1] = random_sample(rail && chance(80));
       if (force_squelch || chance(segment.squelch_percent)) begin
-        tap.tag.squelch = squelch_t'(pick(1, 31));
+        tap.tag.squelch = squelch_t'(pick(1, 2 ** $bits(squelch_t) - 1));
       end
       force_squelch = 1'b0;
       tap.tag.tap_unused = chance(segment.unused_percent);
+
+      // A flag in burst mode starts a burst from another transmitter, so the
+      // line mostly jumps there and only a reseed at the flag keeps the lock.
+      tap.tag.flagged = chance(segment.flag_percent);
+      tap.tag.burst_mode = tap.tag.flagged ? chance(80) : chance(50);
+      if (tap.tag.flagged && tap.tag.burst_mode && chance(70)) line_reseed();
       tap.decisions = next_word();
-      tap.previous = previous_bits;
-      tap.pattern = decided_pattern(tap.decisions, int'(tap.tag.tap_pos));
+      tap.previous  = previous_bits;
+      tap.pattern   = decided_pattern(tap.decisions, int'(tap.tag.tap_pos));
       previous_bits = tap.decisions[SYMBOLS-1-:L_MAX];
       words_released++;
 
@@ -795,6 +866,8 @@ module tb_mon;
       word.apply_cycle = cycle + APPLY_DELAY;
       word.squelch = tap.tag.squelch != '0;
       word.unused = tap.tag.tap_unused;
+      word.flagged = tap.tag.flagged && tap.tag.burst_mode;
+      word.flag_ignored = tap.tag.flagged && !tap.tag.burst_mode;
       word.bits = tap.decisions;
       word.pam4_l = pam4 ? length : 0;
       word.metric = reference_metric(
@@ -845,6 +918,8 @@ module tb_mon;
     counter_max[COUNTER_CLIPPED]   = (longint'(1) << COUNTER_W) - 1;
     counter_max[COUNTER_SATURATED] = (longint'(1) << COUNTER_W) - 1;
     counter_max[COUNTER_SQUELCHED] = (longint'(1) << COUNTER_W) - 1;
+    counter_max[COUNTER_BURSTS]    = (longint'(1) << COUNTER_W) - 1;
+    counter_max[COUNTER_LATE]      = (longint'(1) << COUNTER_W) - 1;
 
     // clean lock, then errors, squelch, gaps and slips
     plan.push_back(make_segment("clean lock", 300, SOURCE_PRBS));
@@ -957,11 +1032,40 @@ module tb_mon;
     segment.window = 2;
     plan.push_back(segment);
 
+    // Burst flags end a lock or a check group without a loss and seed the
+    // checker with the flagged word, among burst events and snapshots.
+    segment = make_segment("burst flags", 3000, SOURCE_PRBS);
+    segment.flag_percent = 4;
+    segment.error_permille = 3;
+    segment.squelch_percent = 3;
+    segment.burst_event_percent = 20;
+    segment.late_percent = 40;
+    segment.snapshot_percent = 15;
+    segment.window = 4;
+    plan.push_back(segment);
+
+    segment = make_segment("burst flags in mixed words", 2000, SOURCE_MIXED);
+    segment.flag_percent = 8;
+    segment.error_permille = 3;
+    segment.squelch_percent = 8;
+    segment.unused_percent = 5;
+    segment.burst_event_percent = 50;
+    segment.late_percent = 50;
+    segment.snapshot_percent = 30;
+    segment.check_words = 2;
+    segment.err_max = 20;
+    segment.min_ones = SYMBOLS / 2;
+    segment.window = 1;
+    plan.push_back(segment);
+
     segment = make_segment("reset in traffic", 1500, SOURCE_PRBS);
     segment.error_permille = 5;
     segment.squelch_percent = 2;
     segment.snapshot_percent = 10;
     segment.reset_inside = 1'b1;
+    segment.flag_percent = 3;
+    segment.burst_event_percent = 10;
+    segment.late_percent = 50;
     plan.push_back(segment);
 
     // Saturation of every counter from a preset near its top. The lock is
@@ -977,7 +1081,9 @@ module tb_mon;
     segment.rail_percent = 50;
     segment.clip_percent = 70;
     segment.snapshot_percent = 1;
-    segment.preset_mask = 'b111011;
+    segment.burst_event_percent = 30;
+    segment.late_percent = 60;
+    segment.preset_mask = 'b11111011;
     plan.push_back(segment);
 
     segment = make_segment("loss saturation", 1500, SOURCE_PRBS);
@@ -1011,6 +1117,7 @@ module tb_mon;
     tap                   = '0;
     clip_valid            = 1'b0;
     clip_count            = '0;
+    burst_events          = '0;
     previous_bits         = '0;
     words_released        = 0;
     word_bank_at          = '{-1, -1, -1, -1};
@@ -1074,6 +1181,12 @@ module tb_mon;
     require(locks, "lock");
     require(losses, "lock loss");
     require(squelch_unlocks, "lock ended by a squelched word");
+    require(flag_unlocks, "lock ended by a burst flag");
+    require(flag_squelch_unlocks, "lock ended by a squelched flagged word");
+    require(flag_group_restarts, "check group ended by a burst flag");
+    require(flagged_seeds, "flagged seed word");
+    require(flagged_zero_seeds, "flagged word skipped for zero seed bits");
+    require(flags_ignored, "flag outside burst mode while seeded or locked");
     require(failed_on_errors, "check group failed on errors");
     require(failed_on_ones, "check group failed on ones");
     require(zero_seeds_skipped, "seed word skipped for zero bits");
@@ -1108,7 +1221,8 @@ module tb_mon;
         seed, cycle, words_sent, words_applied, locks, losses, squelch_unlocks, failed_on_errors,
         failed_on_ones, zero_seeds_skipped, saturated_words, unused_words, windows_of_one,
         windows_longer, presets, resets, " pam4=%0d/%0d", pam4_metrics[PAM4_L_MIN],
-        pam4_metrics[PAM4_L_MAX]);
+        pam4_metrics[PAM4_L_MAX], " flag_unlocks=%0d flagged_seeds=%0d", flag_unlocks,
+        flagged_seeds);
     $finish;
   end
 
