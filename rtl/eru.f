@@ -18,6 +18,7 @@ rtl/eru_mon_counter.sv
 rtl/eru_mon.sv
 rtl/eru_ram_model.sv
 rtl/eru_ram.sv
+rtl/eru_reconf_transform.sv
 rtl/eru_profile.sv
 rtl/eru_level_fit.sv
 rtl/eru_reconf.sv

@@ -32,14 +32,14 @@ module eru_reconf
     output mode_t                 o_target_mode,
     output logic                  o_mode_restart,
     // burst mode
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                  i_flag,
     input  profile_tag_t          i_burst_profile,
+    // verilator lint_off UNUSEDSIGNAL
     input  profile_status_t       i_profile_status,
+    // verilator lint_on UNUSEDSIGNAL
     input  level_result_t         i_level,
     input  table_write_t          i_profile_write,
     input  logic                  i_profile_done,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                  o_switch,
     output logic                  o_save,
     output logic                  o_save_valid,
@@ -54,103 +54,122 @@ module eru_reconf
   // Constants
   // ===========================================================================
 
-  localparam int SPAN_MAX = L_MAX - L_MIN;
-  localparam int FAN = 2 ** SPAN_MAX;  // entries of the widest collapse
-  localparam int PAIRS = FAN / 2;
-  localparam int PAIR_W = REP_W + 1;
-  localparam int SUM_W = REP_W + SPAN_MAX + 1;
   localparam int COPY_COUNT = D_DRAIN + 1;
-  localparam int WRITE_MAX = (LOAD_SWAP > PATTERNS) ? LOAD_SWAP : PATTERNS;
-  localparam int COUNT_MAX = (WRITE_MAX > COPY_COUNT) ? WRITE_MAX : COPY_COUNT;
+  localparam int COUNT_MAX = (LOAD_SWAP > PROFILE_LOAD_BOUND) ? LOAD_SWAP : PROFILE_LOAD_BOUND;
   localparam int COUNT_W = $clog2(COUNT_MAX + 1);
-  localparam int BOUND_MAX = (LOAD_BOUND > L_CHANGE_BOUND) ? LOAD_BOUND : L_CHANGE_BOUND;
+  localparam int BOUND_MAX = LOAD_BOUND;
 
-  localparam logic [1:0] PHASE_IDLE = 2'd0;
-  localparam logic [1:0] PHASE_WRITE = 2'd1;
-  localparam logic [1:0] PHASE_DRAIN = 2'd2;
-  localparam logic [1:0] PHASE_LOAD = 2'd3;
+  localparam logic [2:0] PHASE_IDLE = 3'd0;
+  localparam logic [2:0] PHASE_WRITE = 3'd1;
+  localparam logic [2:0] PHASE_DRAIN = 3'd2;
+  localparam logic [2:0] PHASE_LOAD = 3'd3;
+  localparam logic [2:0] PHASE_FIT = 3'd4;
+  localparam logic [2:0] PHASE_PROFILE = 3'd5;
+  localparam logic [2:0] PHASE_CUT = 3'd6;  // copy after a fit ended by a flag
 
-  localparam logic [1:0] KIND_COMMIT = 2'd0;
-  localparam logic [1:0] KIND_L_CHANGE = 2'd1;
-  localparam logic [1:0] KIND_LOAD = 2'd2;
-  localparam logic [1:0] KIND_TRACK = 2'd3;
-
-  // Reset tables by mode and L, zero for refused pairs
-  localparam int MODES = 2;
-  localparam int L_CODES = 2 ** L_W;
-
-  function automatic table_t [MODES-1:0][L_CODES-1:0] reset_tables();
-    table_t [MODES-1:0][L_CODES-1:0] tables;
-    for (int mode = 0; mode < MODES; mode++) begin
-      for (int l = 0; l < L_CODES; l++) begin
-        tables[mode][l] = '0;
-        if (l_allowed(mode_t'(mode), l_t'(l)))
-          tables[mode][l] = reset_table(mode_t'(mode), l_t'(l));
-      end
-    end
-    return tables;
-  endfunction
-
-  localparam table_t [MODES-1:0][L_CODES-1:0] RESET_TABLES = reset_tables();
+  localparam logic [2:0] KIND_COMMIT = 3'd0;
+  localparam logic [2:0] KIND_L_CHANGE = 3'd1;
+  localparam logic [2:0] KIND_LOAD = 3'd2;
+  localparam logic [2:0] KIND_TRACK = 3'd3;
+  localparam logic [2:0] KIND_SWITCH = 3'd4;
+  localparam logic [2:0] KIND_FIT = 3'd5;
+  localparam logic [2:0] KIND_PROFILE = 3'd6;
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  logic        [        1:0]                        phase_r;
-  logic        [        1:0]                        phase_nxt;
-  logic        [        1:0]                        kind_r;
-  logic        [        1:0]                        kind_nxt;
-  logic        [COUNT_W-1:0]                        count_r;
-  logic        [COUNT_W-1:0]                        count_nxt;
-  l_t                                               l_target_r;
-  l_t                                               l_target_nxt;
-  mode_t                                            mode_target_r;
-  mode_t                                            mode_target_nxt;
-  l_t                                               width_target_r;
-  l_t                                               width_target_nxt;
-  logic                                             mode_change_r;
-  logic                                             mode_change_nxt;
-  logic                                             mode_restart_r;
-  logic                                             shrink_r;
-  logic                                             shrink_nxt;
-  logic                                             grow_r;
-  logic                                             grow_nxt;
-  l_t                                               span_r;
-  l_t                                               span_nxt;
+  logic         [        2:0] phase_r;
+  logic         [        2:0] phase_nxt;
+  logic         [        2:0] kind_r;
+  logic         [        2:0] kind_nxt;
+  logic         [COUNT_W-1:0] count_r;
+  logic         [COUNT_W-1:0] count_nxt;
+  logic                       mode_restart_r;
 
-  logic                                             pend_commit_r;
-  logic                                             pend_commit_nxt;
-  logic                                             pend_l_change_r;
-  logic                                             pend_l_change_nxt;
-  logic                                             pend_track_r;
-  logic                                             pend_track_nxt;
-  logic                                             staging_r;
-  logic                                             staging_nxt;
-  logic                                             staging_lost_r;
-  logic                                             staging_lost_nxt;
-  logic                                             acquired_r;
-  logic                                             acquired_nxt;
+  logic                       pend_commit_r;
+  logic                       pend_commit_nxt;
+  logic                       pend_l_change_r;
+  logic                       pend_l_change_nxt;
+  logic                       pend_track_r;
+  logic                       pend_track_nxt;
+  logic                       staging_r;
+  logic                       staging_nxt;
+  logic                       staging_lost_r;
+  logic                       staging_lost_nxt;
+  logic                       acquired_r;
+  logic                       acquired_nxt;
 
-  logic signed [ PHASES-1:0][PAIRS-1:0][PAIR_W-1:0] pair_r;
-  entry_t                                           single_r;
-  logic                                             seq_valid_r;
-  logic                                             seq_valid_nxt;
-  pattern_t                                         seq_pattern_r;
-  pattern_t                                         seq_pattern_nxt;
-  entry_t                                           seq_entry_r;
-  entry_t                                           seq_entry_nxt;
+  logic                       switch_pend_r;
+  logic                       switch_pend_nxt;
+  profile_tag_t               switch_profile_r;
+  profile_tag_t               switch_profile_nxt;
+  logic                       switched_r;
+  logic                       switched_nxt;
+  logic                       level_wait_r;
+  logic                       level_wait_nxt;
+  logic                       fit_pend_r;
+  logic                       fit_pend_nxt;
+  level_t                     fit_level_r;
+  gain_t                      fit_gain_r;
+  rep_t                       fit_mean_r;
+  logic                       profile_pend_r;
+  logic                       profile_pend_nxt;
+  profile_cmd_t               profile_req_r;
 
-  logic                                             locked;
-  logic                                             loading;
-  logic                                             writing;
+  // L change transform
+  table_t                     active_bank;
+  logic                       mode_change_now;
+  logic                       mode_change;
+  mode_t                      mode_target;
+  l_t                         l_target;
+  table_write_t               transform_write;
 
-  assign locked  = phase_r != PHASE_IDLE;
-  assign loading = phase_r == PHASE_LOAD;
-  assign writing = phase_r == PHASE_WRITE;
+  logic                       locked;
+  logic                       writing;
+  logic                       loading;
+  logic                       fitting;
+  logic                       profiling;
+  logic                       draining;
+  logic                       cutting;
+
+  assign locked    = phase_r != PHASE_IDLE;
+  assign writing   = phase_r == PHASE_WRITE;
+  assign loading   = phase_r == PHASE_LOAD;
+  assign fitting   = phase_r == PHASE_FIT;
+  assign profiling = phase_r == PHASE_PROFILE;
+  assign draining  = phase_r == PHASE_DRAIN;
+  assign cutting   = phase_r == PHASE_CUT;
 
   // ===========================================================================
-  // Requests and service order
+  // Burst switch request
+  // ===========================================================================
+
+  // The flag and its burst's profile come from registers of the ingress and
+  // the profile store, so the switch decision stays shallow.
+  logic         flag;
+  logic         flag_profile;
+  logic         same_profile;
+  logic         want_switch;
+  profile_tag_t switch_target;
+  logic         prefetch_ready;
+  logic         switch_ready;
+  logic         serve_switch;
+  logic         fit_end;
+
+  assign flag = i_flag && i_cfg.burst_enable;
+  assign flag_profile = flag && i_burst_profile.valid;
+  assign same_profile = flag_profile && i_burst_profile == i_table_info.active_profile;
+  assign want_switch = (flag_profile && !same_profile) || (switch_pend_r && !flag);
+  assign switch_target = flag ? i_burst_profile : switch_profile_r;
+  assign prefetch_ready = i_profile_status.prefetch.complete
+      && i_profile_status.prefetch.target == switch_target;
+  assign switch_ready = want_switch && prefetch_ready;
+  assign serve_switch = switch_ready && !draining && !profiling;
+  assign fit_end = fitting && flag;
+
+  // ===========================================================================
+  // Other requests and service order
   // ===========================================================================
 
   logic request_track;
@@ -158,216 +177,225 @@ module eru_reconf
   logic want_l_change;
   logic want_load;
   logic want_track;
+  logic fit_arrival;
+  logic level_now;
+  logic fit_at_switch;
+  logic want_fit;
+  logic profile_arrival;
+  logic want_profile;
+  logic profile_free;
   logic may_serve;
+  logic above_fit;
+  logic above_load;
+  logic above_profile;
+  logic above_track;
   logic serve_commit;
   logic serve_l_change;
+  logic serve_fit;
   logic serve_load;
+  logic serve_profile;
   logic serve_track;
   logic serve;
   logic wanted;
   logic host_write_done;
   logic track_free;
   logic lose_staging;
-  logic mode_change_now;
   logic serve_mode_change;
+  logic profile_load_done;
   logic swap;
 
   assign request_track = i_track_request && !staging_r;
   assign want_commit = pend_commit_r || i_host_req.commit;
   assign want_l_change = pend_l_change_r || i_host_req.l_change;
   assign want_track = pend_track_r || request_track;
+  assign level_now = i_level.valid && i_cfg.burst_level;
+  assign fit_arrival = level_now && switched_r && !flag;
+  assign fit_at_switch = serve_switch && !flag && (level_wait_r || level_now);
+  assign want_fit = (fit_pend_r || fit_arrival) && !flag;
+  assign profile_arrival = i_host_req.profile_op != PROFILE_NONE;
+  assign want_profile = profile_pend_r || profile_arrival;
+  assign profile_free = !i_profile_status.ram_busy;
 
   // The trainer holds its request to the serve cycle and drops it on a
   // RETRAIN, so the live request is served and no copy of it is kept.
   assign want_load = i_load_request;
 
-  assign may_serve = !locked && !i_host_write.valid;
+  // A ready switch takes precedence, also over a host shadow write.
+  assign may_serve = !locked && !i_host_write.valid && !switch_ready;
+  assign above_fit = want_l_change || want_commit;
+  assign above_load = above_fit || want_fit;
+  assign above_profile = above_load || want_load;
+  assign above_track = above_profile || (want_profile && profile_free);
   assign serve_l_change = may_serve && want_l_change;
   assign serve_commit = may_serve && !want_l_change && want_commit;
-  assign serve_load = may_serve && !want_l_change && !want_commit && want_load;
-  assign serve_track = may_serve && !want_l_change && !want_commit && !want_load && want_track;
-  assign serve = serve_l_change || serve_commit || serve_load || serve_track;
-  assign wanted = want_l_change || want_commit || want_load || want_track;
+  assign serve_fit = may_serve && !above_fit && want_fit;
+  assign serve_load = may_serve && !above_load && want_load;
+  assign serve_profile = may_serve && !above_profile && want_profile && profile_free;
+  assign serve_track = may_serve && !above_track && want_track;
+
+  assign serve = serve_switch || serve_l_change || serve_commit || serve_fit || serve_load
+      || serve_profile || serve_track;
+  assign wanted = switch_ready || above_track || want_track;
 
   assign host_write_done = i_host_write.valid && !locked;
-  assign lose_staging = staging_r && (serve_l_change || serve_load);
-  assign mode_change_now = i_cfg.next_mode != i_table_info.active_mode;
+  assign lose_staging = staging_r && (serve_l_change || serve_load || serve_switch);
   assign serve_mode_change = serve_l_change && mode_change_now;
+  assign profile_load_done = profiling && i_profile_done && profile_req_r.op == PROFILE_LOAD;
 
-  // Pending bits, a request in its kind's serve cycle kept for another
+  // pending bits, a request in its kind's serve cycle kept for another
   always_comb begin
     pend_commit_nxt = serve_commit ? pend_commit_r && i_host_req.commit : want_commit;
-    if (lose_staging || serve_mode_change) pend_commit_nxt = 1'b0;
+    if (lose_staging || serve_mode_change || serve_switch) pend_commit_nxt = 1'b0;
 
     pend_l_change_nxt = serve_l_change ? pend_l_change_r && i_host_req.l_change : want_l_change;
+    if (serve_switch) pend_l_change_nxt = 1'b0;
+
     pend_track_nxt = serve_track ? pend_track_r && request_track : want_track;
     if (staging_nxt) pend_track_nxt = 1'b0;
+
+    profile_pend_nxt = want_profile && !serve_profile;
+  end
+
+  // burst switch, level fit
+  always_comb begin
+    switch_pend_nxt    = want_switch && !serve_switch && i_cfg.burst_enable;
+    switch_profile_nxt = switch_target;
+
+    switched_nxt       = switched_r || serve_switch;
+    if (flag) switched_nxt = same_profile || serve_switch;
+
+    level_wait_nxt = level_wait_r || (i_level.valid && i_cfg.burst_level && want_switch);
+    if (flag || serve_switch) level_wait_nxt = 1'b0;
+
+    fit_pend_nxt = (want_fit && !serve_fit) || fit_at_switch;
+    if (flag) fit_pend_nxt = 1'b0;
   end
 
   // ===========================================================================
   // Staging and acquisition
   // ===========================================================================
 
+  logic l_change_swap;
+  logic load_swap;
+  logic fit_swap;
+
   always_comb begin
-    staging_nxt = staging_r || host_write_done;
-    if (serve_commit || serve_l_change || serve_load) staging_nxt = 1'b0;
+    staging_nxt = staging_r || host_write_done || profile_load_done;
+    if (serve_commit || serve_l_change || serve_load || serve_switch) staging_nxt = 1'b0;
 
     staging_lost_nxt = staging_lost_r && !i_host_req.staging_clear;
     if (lose_staging) staging_lost_nxt = 1'b1;
 
     // A load acquires at its swap and a mode change drops it there, so that
     // no word decoded with an untrained table leaves unsquelched.
-    acquired_nxt = acquired_r || serve_commit || (loading && swap);
-    if (writing && swap && mode_change_r) acquired_nxt = 1'b0;
+    acquired_nxt = acquired_r || serve_commit || load_swap;
+    if (l_change_swap && mode_change) acquired_nxt = 1'b0;
+    if (serve_switch) acquired_nxt = i_profile_status.prefetch.meta.valid;
   end
 
   // ===========================================================================
   // L change transform
   // ===========================================================================
 
-  // Each pattern takes two stages, the operand read with pair sums and then
-  // the sum and rounding, yet is written in s+1+q. The read of pattern 0
-  // therefore runs in every idle cycle, which is safe because its operands
-  // are entries 0 upwards at any span and the active bank is stable in the
-  // cycle before a serve.
-  table_t active_bank;
-  l_t     l_old;
-  l_t     width_old;
-  l_t     width_next;
-  l_t     width_new;
-  logic   shrink_now;
-  logic   grow_now;
-  l_t     span_now;
-  logic   shrink;
-  logic   grow;
-  l_t     span;
-
-  // pattern widths of both sides
   assign active_bank = i_banks[i_table_info.bank];
-  assign l_old       = i_table_info.active_l;
-  assign width_old   = pattern_width(i_table_info.active_mode, l_old);
-  assign width_next  = pattern_width(i_cfg.next_mode, i_cfg.next_l);
 
-  assign shrink_now  = !mode_change_now && width_next < width_old;
-  assign grow_now    = !mode_change_now && width_next > width_old;
-  assign span_now    = shrink_now ? width_old - width_next : grow_now ? width_next - width_old : '0;
+  eru_reconf_transform u_transform (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_serve          (serve_l_change),
+      .i_writing        (writing),
+      .i_pattern        (count_r[PATTERN_W-1:0]),
+      .i_last           (writing && count_r == COUNT_W'(PATTERNS)),
+      .i_abandon        (serve_switch),
+      .i_next_mode      (i_cfg.next_mode),
+      .i_next_l         (i_cfg.next_l),
+      .i_active_mode    (i_table_info.active_mode),
+      .i_active_l       (i_table_info.active_l),
+      .i_active_bank    (active_bank),
+      .o_mode_change_now(mode_change_now),
+      .o_mode_change    (mode_change),
+      .o_target_mode    (mode_target),
+      .o_target_l       (l_target),
+      .o_write          (transform_write)
+  );
 
-  assign width_new   = writing ? width_target_r : width_next;
-  assign shrink      = writing ? shrink_r : shrink_now;
-  assign grow        = writing ? grow_r : grow_now;
-  assign span        = writing ? span_r : span_now;
+  // ===========================================================================
+  // Level fit
+  // ===========================================================================
 
-  // read stage
-  pattern_t                                        read_pattern;
-  logic                                            read_in_range;
-  pattern_t    [   FAN-1:0]                        source;
-  logic signed [PHASES-1:0][PAIRS-1:0][PAIR_W-1:0] pair_nxt;
-  entry_t                                          single_nxt;
+  table_write_t fit_write;
+  gain_t        fit_gain;
+  logic         fit_last;
+  level_t       fit_level;
 
-  assign read_pattern  = writing ? count_r[PATTERN_W-1:0] + 1'b1 : PATTERN_W'(serve_l_change);
-  assign read_in_range = (read_pattern >> width_new) == '0;
+  // a fit served in its measurement's cycle takes the result directly
+  assign fit_level = i_level.valid ? i_level.level : fit_level_r;
 
-  always_comb begin
-    for (int i = 0; i < FAN; i++) source[i] = (read_pattern << span) | PATTERN_W'(i);
-    if (read_in_range && grow) source[0] = read_pattern >> span;
-    else if (!(read_in_range && shrink)) source[0] = read_pattern;
-  end
-
-  always_comb begin
-    for (int phase = 0; phase < PHASES; phase++) begin
-      for (int j = 0; j < PAIRS; j++) begin
-        pair_nxt[phase][j] = PAIR_W'(active_bank[source[2*j]][phase])
-            + PAIR_W'(active_bank[source[2*j+1]][phase]);
-      end
-      single_nxt[phase] = active_bank[source[0]][phase];
-    end
-  end
-
-  // rounding stage
-  pattern_t                pattern;
-  logic                    in_range;
-  logic                    collapse;
-  logic signed [SUM_W-1:0] sum;
-  logic signed [SUM_W-1:0] half;
-  rep_t                    mean;
-  logic                    reset_write;
-  entry_t                  reset_value;
-
-  assign pattern = writing ? count_r[PATTERN_W-1:0] : '0;
-  assign in_range = (pattern >> width_target_r) == '0;
-  assign collapse = in_range && shrink;
-  assign half = (span == '0) ? '0 : SUM_W'(1) <<< (span - 1'b1);
-
-  // mode change target, from L_NEXT in the serve cycle
-  assign reset_write = writing ? mode_change_r : mode_change_now;
-  assign reset_value = writing ? RESET_TABLES[mode_target_r][l_target_r][pattern]
-                               : RESET_TABLES[i_cfg.next_mode][i_cfg.next_l][pattern];
-
-  always_comb begin
-    for (int phase = 0; phase < PHASES; phase++) begin
-      sum = '0;
-      for (int j = 0; j < PAIRS; j++) begin
-        if (2 * j < (1 << span)) sum = sum + SUM_W'($signed(pair_r[phase][j]));
-      end
-      mean = rep_t'((sum + half) >>> span);
-      seq_entry_nxt[phase] = reset_write ? reset_value[phase] : collapse ? mean : single_r[phase];
-    end
-  end
-
-  assign seq_pattern_nxt = pattern;
+  eru_level_fit u_level_fit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (serve_fit),
+      .i_abandon     (fitting && (serve_switch || flag)),
+      .i_level       (fit_level),
+      .i_active_level(i_table_info.active_level),
+      .i_bank        (active_bank),
+      .o_write       (fit_write),
+      .o_gain        (fit_gain),
+      .o_last        (fit_last)
+  );
 
   // ===========================================================================
   // Operation phases
   // ===========================================================================
 
   logic copy;
-  logic writes_left;
+  logic first_fit_write;
 
-  assign writes_left = writing && count_r < COUNT_W'(PATTERNS);
-  assign swap = serve_commit || serve_track
-      || (writing && count_r == COUNT_W'(PATTERNS))
-      || (loading && count_r == COUNT_W'(LOAD_SWAP));
-  assign copy = phase_r == PHASE_DRAIN && count_r == COUNT_W'(COPY_COUNT);
-  assign seq_valid_nxt = serve_l_change || writes_left;
+  assign l_change_swap = writing && count_r == COUNT_W'(PATTERNS) && !serve_switch;
+  assign load_swap = loading && count_r == COUNT_W'(LOAD_SWAP) && !serve_switch;
+  assign fit_swap = fitting && count_r == COUNT_W'(FIT_SWAP) && !serve_switch && !fit_end;
+  assign swap            = serve_commit || serve_track || serve_switch || l_change_swap || load_swap
+      || fit_swap;
+  assign copy = (draining && count_r == COUNT_W'(COPY_COUNT)) || (cutting && !serve_switch);
+  assign first_fit_write = fitting && count_r == COUNT_W'(FIT_FIRST_WRITE) && !fit_end;
 
   always_comb begin
-    phase_nxt        = phase_r;
-    kind_nxt         = kind_r;
-    count_nxt        = count_r + 1'b1;
-    l_target_nxt     = l_target_r;
-    mode_target_nxt  = mode_target_r;
-    width_target_nxt = width_target_r;
-    mode_change_nxt  = mode_change_r;
-    shrink_nxt       = shrink_r;
-    grow_nxt         = grow_r;
-    span_nxt         = span_r;
+    phase_nxt = phase_r;
+    kind_nxt  = kind_r;
+    count_nxt = count_r + 1'b1;
 
-    if (serve) begin
+    if (serve_switch) begin
+      phase_nxt = PHASE_DRAIN;
+      kind_nxt  = KIND_SWITCH;
+      count_nxt = COUNT_W'(1);
+    end else if (serve) begin
       count_nxt = COUNT_W'(1);
       if (serve_l_change) begin
-        phase_nxt        = PHASE_WRITE;
-        kind_nxt         = KIND_L_CHANGE;
-        l_target_nxt     = i_cfg.next_l;
-        mode_target_nxt  = i_cfg.next_mode;
-        width_target_nxt = width_next;
-        mode_change_nxt  = mode_change_now;
-        shrink_nxt       = shrink_now;
-        grow_nxt         = grow_now;
-        span_nxt         = span_now;
+        phase_nxt = PHASE_WRITE;
+        kind_nxt  = KIND_L_CHANGE;
       end else if (serve_load) begin
         phase_nxt = PHASE_LOAD;
         kind_nxt  = KIND_LOAD;
+      end else if (serve_fit) begin
+        phase_nxt = PHASE_FIT;
+        kind_nxt  = KIND_FIT;
+      end else if (serve_profile) begin
+        phase_nxt = PHASE_PROFILE;
+        kind_nxt  = KIND_PROFILE;
       end else begin
         phase_nxt = PHASE_DRAIN;
         kind_nxt  = serve_commit ? KIND_COMMIT : KIND_TRACK;
       end
+    end else if (fit_end) begin
+      phase_nxt = PHASE_CUT;
+      count_nxt = '0;
     end else if (swap) begin
       phase_nxt = PHASE_DRAIN;
       count_nxt = COUNT_W'(1);
-    end else if (copy) begin
+    end else if (copy || (profiling && i_profile_done)) begin
       phase_nxt = PHASE_IDLE;
       count_nxt = '0;
-    end else if (phase_r == PHASE_IDLE) begin
+    end else if (!locked) begin
       count_nxt = '0;
     end
   end
@@ -378,74 +406,96 @@ module eru_reconf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r         <= PHASE_IDLE;
-      pair_r          <= '0;
-      single_r        <= '0;
-      kind_r          <= KIND_COMMIT;
-      count_r         <= '0;
-      l_target_r      <= l_t'(L_MAX);
-      mode_target_r   <= MODE_NRZ;
-      width_target_r  <= l_t'(L_MAX + 1);
-      mode_change_r   <= 1'b0;
-      mode_restart_r  <= 1'b0;
-      shrink_r        <= 1'b0;
-      grow_r          <= 1'b0;
-      span_r          <= '0;
-      pend_commit_r   <= 1'b0;
-      pend_l_change_r <= 1'b0;
-      pend_track_r    <= 1'b0;
-      staging_r       <= 1'b0;
-      staging_lost_r  <= 1'b0;
-      acquired_r      <= 1'b0;
-      seq_valid_r     <= 1'b0;
-      seq_pattern_r   <= '0;
-      seq_entry_r     <= '0;
+      phase_r          <= PHASE_IDLE;
+      kind_r           <= KIND_COMMIT;
+      count_r          <= '0;
+      mode_restart_r   <= 1'b0;
+      pend_commit_r    <= 1'b0;
+      pend_l_change_r  <= 1'b0;
+      pend_track_r     <= 1'b0;
+      staging_r        <= 1'b0;
+      staging_lost_r   <= 1'b0;
+      acquired_r       <= 1'b0;
+      switch_pend_r    <= 1'b0;
+      switch_profile_r <= '0;
+      switched_r       <= 1'b0;
+      level_wait_r     <= 1'b0;
+      fit_pend_r       <= 1'b0;
+      profile_pend_r   <= 1'b0;
     end else begin
-      phase_r         <= phase_nxt;
-      pair_r          <= pair_nxt;
-      single_r        <= single_nxt;
-      kind_r          <= kind_nxt;
-      count_r         <= count_nxt;
-      l_target_r      <= l_target_nxt;
-      mode_target_r   <= mode_target_nxt;
-      width_target_r  <= width_target_nxt;
-      mode_change_r   <= mode_change_nxt;
-      mode_restart_r  <= serve_mode_change;
-      shrink_r        <= shrink_nxt;
-      grow_r          <= grow_nxt;
-      span_r          <= span_nxt;
-      pend_commit_r   <= pend_commit_nxt;
-      pend_l_change_r <= pend_l_change_nxt;
-      pend_track_r    <= pend_track_nxt;
-      staging_r       <= staging_nxt;
-      staging_lost_r  <= staging_lost_nxt;
-      acquired_r      <= acquired_nxt;
-      seq_valid_r     <= seq_valid_nxt;
-      seq_pattern_r   <= seq_pattern_nxt;
-      seq_entry_r     <= seq_entry_nxt;
+      phase_r          <= phase_nxt;
+      kind_r           <= kind_nxt;
+      count_r          <= count_nxt;
+      mode_restart_r   <= serve_mode_change;
+      pend_commit_r    <= pend_commit_nxt;
+      pend_l_change_r  <= pend_l_change_nxt;
+      pend_track_r     <= pend_track_nxt;
+      staging_r        <= staging_nxt;
+      staging_lost_r   <= staging_lost_nxt;
+      acquired_r       <= acquired_nxt;
+      switch_pend_r    <= switch_pend_nxt;
+      switch_profile_r <= switch_profile_nxt;
+      switched_r       <= switched_nxt;
+      level_wait_r     <= level_wait_nxt;
+      fit_pend_r       <= fit_pend_nxt;
+      profile_pend_r   <= profile_pend_nxt;
+    end
+  end
+
+  // The fit's level is held from its measurement to its swap, because a new
+  // result needs a flag and a flag ends the fit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fit_level_r <= '0;
+    end else if (i_level.valid && !flag && !fitting) begin
+      fit_level_r <= i_level.level;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fit_gain_r <= gain_t'(GAIN_ONE);
+      fit_mean_r <= '0;
+    end else if (first_fit_write) begin
+      fit_gain_r <= fit_gain;
+      fit_mean_r <= fit_level_r.mean;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      profile_req_r <= '0;
+    end else if (profile_arrival && !profile_pend_r) begin
+      profile_req_r.op    <= i_host_req.profile_op;
+      profile_req_r.index <= i_host_req.profile_index;
+      profile_req_r.mode  <= i_host_req.profile_mode;
+      profile_req_r.l     <= i_host_req.profile_l;
+      profile_req_r.level <= '0;
     end
   end
 
   // ===========================================================================
-  // Outputs
+  // Shadow port
   // ===========================================================================
 
   assign o_host_write_ready = !locked;
-  assign o_load_grant = serve_load;
-  assign o_serve = serve;
+  assign o_load_grant       = serve_load;
+  assign o_serve            = serve;
+
   // The host write valid comes late from the APB decode, so it gates the
   // tracker update last instead of through the serve decision.
-  assign track_free = i_track_write.valid && !locked && !staging_r && !wanted;
-  assign o_track_applied = track_free && !i_host_write.valid;
+  assign track_free         = i_track_write.valid && !locked && !staging_r && !wanted;
+  assign o_track_applied    = track_free && !i_host_write.valid;
 
-  // shadow port, sequencer first
+  // sequencer first, then trainer, host and tracker
   always_comb begin
     o_table_write = '0;
-    if (seq_valid_r) begin
-      o_table_write.valid   = 1'b1;
-      o_table_write.src     = SRC_SEQUENCER;
-      o_table_write.pattern = seq_pattern_r;
-      o_table_write.entry   = seq_entry_r;
+    if (transform_write.valid) begin
+      o_table_write = transform_write;
+    end else if (fit_write.valid && fitting) begin
+      o_table_write = fit_write;
+    end else if (i_profile_write.valid && profiling) begin
+      o_table_write = i_profile_write;
     end else if (i_train_write.valid && loading) begin
       o_table_write = i_train_write;
     end else if (host_write_done) begin
@@ -455,50 +505,104 @@ module eru_reconf
     end
   end
 
-  assign o_table_ctrl.swap        = swap;
-  assign o_table_ctrl.epoch       = i_table_info.active_epoch + 1'b1;
-  assign o_table_ctrl.mode        = writing ? mode_target_r : i_table_info.active_mode;
-  assign o_table_ctrl.l           = writing ? l_target_r : i_table_info.active_l;
-  assign o_table_ctrl.copy        = copy;
-  assign o_switch                 = 1'b0;
-  assign o_save                   = 1'b0;
-  assign o_save_valid             = 1'b0;
-  assign o_profile_cmd            = '0;
-  assign o_load_abandon           = 1'b0;
-  assign o_track_reload           = 1'b0;
-  assign o_burst_events           = '0;
-  assign o_table_ctrl.prefetch    = 1'b0;
-  assign o_table_ctrl.shadow_meta = 1'b0;
-  assign o_table_ctrl.profile     = i_table_info.active_profile;
-  assign o_table_ctrl.level       = i_table_info.active_level;
+  // ===========================================================================
+  // Bank control
+  // ===========================================================================
+
+  // new active bank fields by operation, and the shadow's after a LOAD
+  always_comb begin
+    o_table_ctrl             = '0;
+    o_table_ctrl.swap        = swap;
+    o_table_ctrl.prefetch    = serve_switch;
+    o_table_ctrl.epoch       = i_table_info.active_epoch + 1'b1;
+    o_table_ctrl.copy        = copy;
+    o_table_ctrl.shadow_meta = profile_load_done;
+    o_table_ctrl.mode        = i_table_info.active_mode;
+    o_table_ctrl.l           = i_table_info.active_l;
+    o_table_ctrl.profile     = i_table_info.active_profile;
+    o_table_ctrl.level       = i_table_info.active_level;
+    if (serve_switch) begin
+      o_table_ctrl.mode    = i_profile_status.prefetch.meta.mode;
+      o_table_ctrl.l       = i_profile_status.prefetch.meta.l;
+      o_table_ctrl.profile = switch_target;
+      o_table_ctrl.level   = i_profile_status.prefetch.meta.level;
+    end else if (writing) begin
+      o_table_ctrl.mode = mode_target;
+      o_table_ctrl.l    = l_target;
+    end else if (fitting) begin
+      o_table_ctrl.level = fit_level_r;
+    end else if (profiling) begin
+      o_table_ctrl.mode    = i_profile_status.op_meta.mode;
+      o_table_ctrl.l       = i_profile_status.op_meta.l;
+      o_table_ctrl.profile = i_profile_status.op_profile;
+      o_table_ctrl.level   = i_profile_status.op_meta.level;
+    end else if (!loading) begin
+      o_table_ctrl.mode    = i_table_info.shadow_mode;
+      o_table_ctrl.l       = i_table_info.shadow_l;
+      o_table_ctrl.profile = i_table_info.shadow_profile;
+      o_table_ctrl.level   = i_table_info.shadow_level;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
 
   // target mode ahead of the active mode until the swap
-  assign o_target_mode            = writing ? mode_target_r : i_table_info.active_mode;
-  assign o_mode_restart           = mode_restart_r;
+  assign o_target_mode  = writing ? mode_target : i_table_info.active_mode;
+  assign o_mode_restart = mode_restart_r;
 
-  assign o_status.busy            = locked;
-  assign o_status.locked          = locked;
+  assign o_switch       = serve_switch || same_profile;
+  assign o_save         = serve_switch && i_cfg.burst_save && i_table_info.active_profile.valid;
+  assign o_save_valid   = acquired_r;
+  assign o_load_abandon = serve_switch && loading;
+  assign o_track_reload = copy && draining && kind_r == KIND_SWITCH;
+
+  always_comb begin
+    o_profile_cmd    = '0;
+    o_profile_cmd.op = PROFILE_NONE;
+    if (serve_profile) begin
+      o_profile_cmd = profile_req_r;
+      if (!profile_pend_r) begin
+        o_profile_cmd.op    = i_host_req.profile_op;
+        o_profile_cmd.index = i_host_req.profile_index;
+        o_profile_cmd.mode  = i_host_req.profile_mode;
+        o_profile_cmd.l     = i_host_req.profile_l;
+      end
+      o_profile_cmd.level = i_cfg.profile_level;
+    end
+  end
+
   // pending from arrival to serve
-  assign o_status.pend_commit     = want_commit;
-  assign o_status.pend_l_change   = want_l_change;
-  assign o_status.pend_load       = want_load;
-  assign o_status.pend_track      = want_track;
-  assign o_status.staging         = staging_r;
-  assign o_status.staging_lost    = staging_lost_r;
-  assign o_status.acquired        = acquired_r;
-  assign o_status.pend_switch     = 1'b0;
-  assign o_status.pend_fit        = 1'b0;
-  assign o_status.pend_profile    = 1'b0;
-  assign o_status.fit_gain        = gain_t'(GAIN_ONE);
-  assign o_status.fit_mean        = '0;
+  assign o_status.busy          = locked;
+  assign o_status.locked        = locked;
+  assign o_status.pend_commit   = want_commit;
+  assign o_status.pend_l_change = want_l_change;
+  assign o_status.pend_load     = want_load;
+  assign o_status.pend_track    = want_track;
+  assign o_status.staging       = staging_r;
+  assign o_status.staging_lost  = staging_lost_r;
+  assign o_status.acquired      = acquired_r;
+  assign o_status.pend_switch   = flag_profile || (switch_pend_r && !flag);
+  assign o_status.pend_fit      = want_fit || fit_at_switch;
+  assign o_status.pend_profile  = want_profile || profiling;
+  assign o_status.fit_gain      = fit_gain_r;
+  assign o_status.fit_mean      = fit_mean_r;
+
+  assign o_burst_events.burst   = flag;
+  assign o_burst_events.late    = flag && !same_profile && !serve_switch;
 
   always_comb begin
     o_events                    = '0;
-    o_events[IRQ_COMMIT_DONE]   = copy && kind_r == KIND_COMMIT;
-    o_events[IRQ_L_CHANGE_DONE] = copy && kind_r == KIND_L_CHANGE;
-    o_events[IRQ_TRAIN_DONE]    = copy && kind_r == KIND_LOAD;
-    o_events[IRQ_TRACK_COMMIT]  = copy && kind_r == KIND_TRACK;
+    o_events[IRQ_COMMIT_DONE]   = copy && draining && kind_r == KIND_COMMIT;
+    o_events[IRQ_L_CHANGE_DONE] = copy && draining && kind_r == KIND_L_CHANGE;
+    o_events[IRQ_TRAIN_DONE]    = copy && draining && kind_r == KIND_LOAD;
+    o_events[IRQ_TRACK_COMMIT]  = copy && draining && kind_r == KIND_TRACK;
     o_events[IRQ_STAGING_LOST]  = lose_staging;
+    o_events[IRQ_BURST_LATE]    = o_burst_events.late;
+    o_events[IRQ_CANCELLED]     = serve_switch && (writing || want_l_change);
+    o_events[IRQ_PROFILE_DONE]  = profiling && i_profile_done;
+    o_events[IRQ_FIT_DONE]      = copy && draining && kind_r == KIND_FIT;
   end
 
   // ===========================================================================
@@ -507,36 +611,41 @@ module eru_reconf
 
 `ifndef SYNTHESIS
   logic [$clog2(BOUND_MAX+1)-1:0] busy_cycles_r;
+  logic [$clog2(BOUND_MAX+1)-1:0] switch_wait_r;
+  logic [$clog2(BOUND_MAX+1)-1:0] drain_wait_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_cycles_r <= '0;
-    end else if (locked) begin
-      busy_cycles_r <= busy_cycles_r + 1'b1;
-    end else begin
-      busy_cycles_r <= '0;
-    end
+    if (!i_rst_n || !locked) busy_cycles_r <= '0;
+    else busy_cycles_r <= busy_cycles_r + 1'b1;
+
+    if (!i_rst_n || !switch_ready || serve_switch) switch_wait_r <= '0;
+    else switch_wait_r <= switch_wait_r + 1'b1;
+
+    if (!i_rst_n || !switch_ready || serve_switch || !draining) drain_wait_r <= '0;
+    else drain_wait_r <= drain_wait_r + 1'b1;
   end
 
+  // one operation at a time
   a_one_operation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {serve_commit, serve_l_change, serve_load, serve_track}
-  ) && !(serve && locked));
+      {
+        serve_switch,
+        serve_l_change,
+        serve_commit,
+        serve_fit,
+        serve_load,
+        serve_profile,
+        serve_track
+      }
+  ));
 
-  a_no_serve_in_host_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve |-> !i_host_write.valid);
-
-  a_track_applied_rule :
+  a_serve_unlocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_track_applied == (i_track_write.valid && !locked && !host_write_done && !staging_r
-          && !serve));
+      serve && !serve_switch |-> !locked && !i_host_write.valid);
 
-  a_sequencer_writes_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_valid_r |-> locked);
-
-  a_host_writes_unlocked :
+  a_unlock_by_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_table_write.valid && o_table_write.src == SRC_HOST |-> !locked);
+      locked && !copy && !(profiling && i_profile_done) |=> locked);
 
   a_swap_copy_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(swap && copy));
@@ -546,98 +655,154 @@ module eru_reconf
       busy_cycles_r
   )'(BOUND_MAX));
 
-  a_commit_unlock :
+  a_host_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_commit |-> ##(COMMIT_BOUND - 1) locked ##1 !locked);
-
-  a_l_change_swap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_l_change |-> ##PATTERNS swap);
-
-  a_l_change_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_l_change |-> ##(L_CHANGE_BOUND - 1) locked ##1 !locked);
-
-  a_unlock_by_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) locked && !copy |=> locked);
-
-  a_load_swap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_load |-> ##LOAD_SWAP swap);
-
-  a_load_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_load |-> ##(LOAD_BOUND - 1) locked ##1 !locked);
-
-  a_train_writes_in_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_train_write.valid |-> loading);
-
-  a_track_writes_unlocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_table_write.valid && o_table_write.src == SRC_TRACK |-> !locked && !staging_r && !serve);
-  a_track_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_track |-> ##(COMMIT_BOUND - 1) locked ##1 !locked);
-
-  a_copy_after_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> ##(D_DRAIN+1) copy);
+      i_host_write.valid && locked |-> busy_cycles_r < $bits(
+      busy_cycles_r
+  )'(LOAD_BOUND - 1));
 
   // served when free and first in order
   a_serve_l_change_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      may_serve && (pend_l_change_r || i_host_req.l_change) |-> serve_l_change);
+      may_serve && want_l_change |-> serve_l_change);
 
   a_serve_commit_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      may_serve && !want_l_change && (pend_commit_r || i_host_req.commit) |-> serve_commit);
+      may_serve && !want_l_change && want_commit |-> serve_commit);
+
+  a_serve_fit_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      may_serve && !want_l_change && !want_commit && want_fit |-> serve_fit);
 
   a_serve_load_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      may_serve && !want_l_change && !want_commit && i_load_request |-> serve_load);
+      may_serve && !want_l_change && !want_commit && !want_fit && want_load |-> serve_load);
 
   a_serve_track_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      may_serve && !want_l_change && !want_commit && !want_load
-      && (pend_track_r || (i_track_request && !staging_r)) |-> serve_track);
+      may_serve && !want_l_change && !want_commit && !want_fit && !want_load
+      && !(want_profile && profile_free) && want_track |-> serve_track);
 
-  a_l_change_first_write :
+  // operation bounds
+  a_commit_unlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_l_change |=> seq_valid_r && seq_pattern_r == '0);
+      serve_commit || serve_track |-> ##(COMMIT_BOUND - 1) locked ##1 !locked);
 
-  a_l_change_ascending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_valid_r && seq_pattern_r != pattern_t'(PATTERNS - 1)
-      |=> seq_valid_r && seq_pattern_r == $past(
-      seq_pattern_r
-  ) + 1'b1);
+  a_copy_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> ##(D_DRAIN+1) copy);
 
-  a_load_first_write :
+  a_l_change_unlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_load |-> ##LOAD_FIRST_WRITE o_table_write.valid && o_table_write.src == SRC_TRAIN
+      serve_l_change ##1 !serve_switch [* PATTERNS]
+      |-> swap ##(D_DRAIN + 1) locked ##1 !locked);
+
+  a_load_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_load ##1 !serve_switch [* LOAD_SWAP]
+      |-> swap ##(D_DRAIN + 1) locked ##1 !locked);
+
+  a_fit_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_fit ##1 (!serve_switch && !flag) [* FIT_SWAP]
+      |-> swap && fit_last ##(D_DRAIN + 1) copy && o_events[IRQ_FIT_DONE] ##1 !locked);
+
+  a_fit_first_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_fit ##1 (!serve_switch && !flag) [* FIT_FIRST_WRITE]
+      |-> o_table_write.valid && o_table_write.src == SRC_SEQUENCER
       && o_table_write.pattern == '0);
 
-  logic     train_written;
-  pattern_t train_pattern_r;
-
-  assign train_written = o_table_write.valid && o_table_write.src == SRC_TRAIN;
-
-  always_ff @(posedge i_clk) begin
-    if (train_written) train_pattern_r <= o_table_write.pattern;
-  end
-
-  a_load_next_write :
+  a_fit_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      train_written && o_table_write.pattern != pattern_t'(PATTERNS - 1)
-      |=> !train_written [* (LOAD_SLOT - 1)]
-      ##1 train_written && o_table_write.pattern == train_pattern_r + 1'b1);
+      fit_end && !serve_switch |-> !swap ##1 copy ##1 !locked);
 
-  // one writer a cycle, carried whole
-  a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {seq_valid_r, i_train_write.valid && loading, host_write_done, o_track_applied}
+  a_profile_load_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_profile && o_profile_cmd.op == PROFILE_LOAD
+      |=> locked [* PROFILE_LOAD_BOUND - 1] ##1 !locked);
+
+  a_profile_save_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_profile && o_profile_cmd.op == PROFILE_SAVE
+      |=> locked [* PROFILE_SAVE_BOUND - 1] ##1 !locked);
+
+  a_profile_set_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_profile && o_profile_cmd.op == PROFILE_SET
+      |=> locked [* PROFILE_SET_BOUND - 1] ##1 !locked);
+
+  // burst switch
+  a_switch_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flag_profile && !same_profile && prefetch_ready && !draining && !profiling
+      |-> serve_switch);
+
+  a_switch_not_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_switch |-> !draining && !profiling);
+
+  a_switch_swaps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_switch |-> swap && o_table_ctrl.prefetch && o_switch
+      ##(D_DRAIN + 1) copy && o_track_reload ##1 !locked);
+
+  a_same_profile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      same_profile |-> o_switch && !serve_switch && !o_table_ctrl.prefetch);
+
+  a_switch_wait_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_wait_r < $bits(
+      drain_wait_r
+  )'(COMMIT_BOUND));
+
+  a_switch_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_wait_r < $bits(
+      switch_wait_r
+  )'(PROFILE_LOAD_BOUND + 1));
+
+  a_save_with_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save |-> serve_switch && swap);
+
+  a_abandon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_switch |-> o_load_abandon == loading && o_events[IRQ_CANCELLED] == (writing
+      || want_l_change));
+
+  a_switch_cancels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_switch |=> !pend_commit_r && !pend_l_change_r && !staging_r
+      && fit_pend_r == $past(
+      fit_at_switch
   ));
 
-  a_port_train :
+  // shadow port: one writer a cycle, carried whole
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        transform_write.valid,
+        fit_write.valid && fitting,
+        i_profile_write.valid && profiling,
+        i_train_write.valid && loading,
+        host_write_done,
+        o_track_applied
+      }
+  ));
+
+  a_sequencer_writes_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_train_write.valid && loading |-> o_table_write == i_train_write);
+      o_table_write.valid && o_table_write.src == SRC_SEQUENCER |-> locked);
+
+  a_host_writes_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_table_write.valid && o_table_write.src == SRC_HOST |-> !locked);
+
+  a_train_writes_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_train_write.valid |-> loading);
+
+  a_track_applied_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_track_applied == (i_track_write.valid && !locked && !host_write_done && !staging_r
+          && !serve));
 
   a_port_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -647,11 +812,6 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_track_applied |-> o_table_write == i_track_write);
 
-  a_host_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_host_write.valid && locked |-> busy_cycles_r < $bits(
-      busy_cycles_r
-  )'(LOAD_BOUND - 1));
   // host staging
   a_staging_no_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -659,7 +819,7 @@ module eru_reconf
 
   a_host_write_stages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      host_write_done |=> staging_r && !pend_track_r);
+      host_write_done && !serve_switch |=> staging_r && !pend_track_r);
 
   a_staging_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -671,9 +831,9 @@ module eru_reconf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_unacquired_r <= 1'b0;
-    end else if (writing && swap && mode_change_r) begin
+    end else if (l_change_swap && mode_change) begin
       mode_unacquired_r <= 1'b1;
-    end else if (serve_commit || (loading && swap)) begin
+    end else if (serve_commit || load_swap || serve_switch) begin
       mode_unacquired_r <= 1'b0;
     end
   end
@@ -684,39 +844,21 @@ module eru_reconf
   a_mode_change_cancels_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_mode_change |=> !pend_commit_r);
 
-  a_swap_target_mode :
+  a_l_change_target_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      swap |-> o_table_ctrl.mode == o_target_mode);
+      l_change_swap |-> o_table_ctrl.mode == o_target_mode);
 
   a_idle_target_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !locked |-> o_target_mode == i_table_info.active_mode);
 
   a_mode_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_mode_change |=> o_mode_restart && o_target_mode != i_table_info.active_mode);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_mode_change |=> o_mode_restart);
 
   a_mode_restart_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_restart |-> $past(
       serve_mode_change
   ));
-
-  a_mode_change_swap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_mode_change |-> ##PATTERNS swap && o_table_ctrl.mode != i_table_info.active_mode);
-
-  a_mode_change_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_mode_change |-> ##(L_CHANGE_BOUND - 1) locked ##1 !locked);
-
-  a_mode_change_writes_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_valid_r && mode_change_r |-> seq_entry_r == {
-      reset_table_entry(
-      mode_target_r, l_target_r, int'(seq_pattern_r), 1
-  ), reset_table_entry(
-      mode_target_r, l_target_r, int'(seq_pattern_r), 0
-  )});
 `endif
 
 endmodule

@@ -127,11 +127,12 @@ module reconf_proof
 
   // The register file's outputs are cut to free values. It accepts only an
   // allowed mode and L pair in L_NEXT, and its host shadow write names its
-  // own source.
+  // own source. Burst mode and host profile operations stay off.
   always_comb begin
     if (first_r) assume (!i_rst_n);
     assume (l_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
     assume (host_write.src == SRC_HOST);
+    assume (!u_top.cfg.burst_enable && host_req.profile_op == PROFILE_NONE);
   end
 
   // ===========================================================================
@@ -309,7 +310,8 @@ module reconf_proof
       end
       if (!status.busy) a_target_idle : assert (u_top.target_mode == u_top.table_info.active_mode);
       if (mode_operation) begin
-        if (age_r == AGE_W'(1)) a_mode_commit_cancelled : assert (!status.pend_commit || host_req.commit);
+        if (age_r == AGE_W'(1))
+          a_mode_commit_cancelled : assert (!status.pend_commit || host_req.commit);
         if (age_r <= swap_age) a_mode_target : assert (u_top.target_mode == mode_target_r);
         if (age_r == swap_age)
           a_mode_swap : assert (table_ctrl.swap && table_ctrl.mode == mode_target_r);
@@ -439,6 +441,11 @@ module reconf_proof
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
+      // burst mode stays off
+      h_burst_off :
+      assert (!u_top.u_reconf.switch_pend_r && !u_top.u_reconf.switched_r
+          && !u_top.u_reconf.level_wait_r && !u_top.u_reconf.fit_pend_r
+          && !u_top.u_reconf.profile_pend_r && u_top.u_reconf.phase_r < 3'd4);
       h_age : assert (!operating_r || (age_r != '0 && age_r <= bound));
       if (in_operation) begin
         h_kind : assert (u_top.u_reconf.kind_r == kind_r);
@@ -454,15 +461,15 @@ module reconf_proof
         end
         if (kind_r == KIND_L_CHANGE) begin
           h_mode_change :
-          assert (u_top.u_reconf.mode_change_r == mode_change_r
-              && u_top.u_reconf.mode_target_r == mode_target_r
-              && u_top.u_reconf.l_target_r == l_target_r);
+          assert (u_top.u_reconf.u_transform.mode_change_r == mode_change_r
+              && u_top.u_reconf.u_transform.mode_target_r == mode_target_r
+              && u_top.u_reconf.u_transform.l_target_r == l_target_r);
         end
         h_sequencer_write :
-        assert (u_top.u_reconf.seq_valid_r == (kind_r == KIND_L_CHANGE && age_r <= AGE_W'(PATTERNS)));
+        assert (u_top.u_reconf.u_transform.seq_valid_r == (kind_r == KIND_L_CHANGE && age_r <= AGE_W'(PATTERNS)));
       end else begin
         h_idle_phase :
-        assert (u_top.u_reconf.phase_r == PHASE_IDLE && u_top.u_reconf.count_r == '0 && !u_top.u_reconf.seq_valid_r);
+        assert (u_top.u_reconf.phase_r == PHASE_IDLE && u_top.u_reconf.count_r == '0 && !u_top.u_reconf.u_transform.seq_valid_r);
       end
 
       if (in_load) begin

@@ -10,6 +10,7 @@ module reconf_target_check
     input logic  i_clk,
     input logic  i_rst_n,
     input logic  i_serve_l_change,
+    input logic  i_abandon,
     input mode_t i_next_mode,
     input l_t    i_next_l,
     input logic  i_swap,
@@ -24,7 +25,7 @@ module reconf_target_check
   l_t                l_target_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abandon) begin
       age_r         <= '0;
       mode_target_r <= MODE_NRZ;
       l_target_r    <= '0;
@@ -41,7 +42,7 @@ module reconf_target_check
 
   a_l_change_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      age_r == AGE_W'(PATTERNS) |-> i_swap && i_swap_mode == mode_target_r && i_swap_l == l_target_r);
+      age_r == AGE_W'(PATTERNS) && !i_abandon |-> i_swap && i_swap_mode == mode_target_r && i_swap_l == l_target_r);
 
 endmodule
 
@@ -49,6 +50,7 @@ bind eru_reconf reconf_target_check u_reconf_target_check (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_serve_l_change(serve_l_change),
+    .i_abandon       (serve_switch),
     .i_next_mode     (i_cfg.next_mode),
     .i_next_l        (i_cfg.next_l),
     .i_swap          (o_table_ctrl.swap),

@@ -11,6 +11,7 @@ module shadow_mode_check
     input logic         i_clk,
     input logic         i_rst_n,
     input logic         i_serve_l_change,
+    input logic         i_abandon,
     input mode_t        i_next_mode,
     input l_t           i_next_l,
     input mode_t        i_active_mode,
@@ -29,7 +30,7 @@ module shadow_mode_check
   assign mode_serve = i_serve_l_change && i_next_mode != i_active_mode;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abandon) begin
       age_r         <= '0;
       mode_target_r <= MODE_NRZ;
       l_target_r    <= '0;
@@ -63,6 +64,7 @@ bind eru_reconf shadow_mode_check u_shadow_mode_check (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_serve_l_change(serve_l_change),
+    .i_abandon       (serve_switch),
     .i_next_mode     (i_cfg.next_mode),
     .i_next_l        (i_cfg.next_l),
     .i_active_mode   (i_table_info.active_mode),

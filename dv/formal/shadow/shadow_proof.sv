@@ -114,19 +114,25 @@ module shadow_proof
     setup_r        <= i_psel && !(i_penable && !pready);
   end
 
-  // APB4 master: a setup cycle before every access, and an access that is
-  // not ready is held unchanged. The outputs of the trainer and tracker are
-  // cut to free values, and each names its own source.
+  // APB4 master: a setup cycle before every access, the transfer held
+  // unchanged from its setup through its access. The outputs of the trainer
+  // and tracker are cut to free values, and each names its own source. Burst
+  // mode and host profile operations stay off.
   always_comb begin
     if (first_r) assume (!i_rst_n);
     if (i_penable) assume (i_psel);
     if (i_psel && i_penable && !held_r) assume (setup_r && !first_r);
+    if (i_psel && i_penable) begin
+      assume (i_paddr == held_addr_r && i_pwdata == held_data_r && i_pstrb == held_strobes_r
+              && i_pwrite == held_write_r);
+    end
     if (held_r) begin
       assume (i_psel && i_penable && i_paddr == held_addr_r && i_pwdata == held_data_r
               && i_pstrb == held_strobes_r && i_pwrite == held_write_r);
     end
     assume (train_write.src == SRC_TRAIN);
     assume (track_write.src == SRC_TRACK);
+    assume (!u_top.cfg.burst_enable && u_top.host_req.profile_op == PROFILE_NONE);
   end
 
   // ===========================================================================
@@ -145,7 +151,7 @@ module shadow_proof
   assign shadow_write = access && i_pwrite && i_paddr[1:0] == 2'b00 && &i_pstrb
       && i_paddr >= SHADOW_BASE && i_paddr < SHADOW_BASE + APB_ADDR_W'(4 * PATTERNS);
 
-  assign sequencer_writes = u_top.u_reconf.seq_valid_r;
+  assign sequencer_writes = u_top.u_reconf.u_transform.seq_valid_r;
   assign train_writes = train_write.valid && u_top.u_reconf.loading;
   assign host_writes = host_write.valid && pready;
   assign track_writes = track_applied;
@@ -337,18 +343,25 @@ module shadow_proof
         h_drain : assert (u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= DRAIN_LAST);
       endcase
       h_sequencer_write :
-      assert (u_top.u_reconf.seq_valid_r == (u_top.u_reconf.phase_r == PHASE_WRITE));
+      assert (u_top.u_reconf.u_transform.seq_valid_r == (u_top.u_reconf.phase_r == PHASE_WRITE));
+      // burst mode stays off
+      h_burst_off :
+      assert (!u_top.u_reconf.switch_pend_r && !u_top.u_reconf.switched_r
+          && !u_top.u_reconf.level_wait_r && !u_top.u_reconf.fit_pend_r
+          && !u_top.u_reconf.profile_pend_r && u_top.u_reconf.phase_r < 3'd4);
       h_wait : assert (wait_r <= (locked_r ? elapsed_r : '0));
       // the register file takes only an allowed pair into L_NEXT
       h_allowed_next : assert (pair_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
       h_allowed_target :
-      assert (pair_allowed(u_top.u_reconf.mode_target_r, u_top.u_reconf.l_target_r));
+      assert (pair_allowed(
+          u_top.u_reconf.u_transform.mode_target_r, u_top.u_reconf.u_transform.l_target_r
+      ));
       if (mode_age_r != '0) begin
         h_mode_write :
         assert (u_top.u_reconf.phase_r == PHASE_WRITE
-            && 32'(u_top.u_reconf.count_r) == 32'(mode_age_r) && u_top.u_reconf.mode_change_r
-            && u_top.u_reconf.mode_target_r == mode_target_r
-            && u_top.u_reconf.l_target_r == l_target_r);
+            && 32'(u_top.u_reconf.count_r) == 32'(mode_age_r) && u_top.u_reconf.u_transform.mode_change_r
+            && u_top.u_reconf.u_transform.mode_target_r == mode_target_r
+            && u_top.u_reconf.u_transform.l_target_r == l_target_r);
       end
     end
   end
