@@ -1360,7 +1360,8 @@ takes the shadow:
   at the end of cycle s;
 - a training load is withdrawn. The trainer keeps its sums and its load
   state and presents its request again from cycle s + 1, to be merged and
-  divided anew when it is served;
+  divided anew when it is served. A RETRAIN kept during that load (Section
+  8.3) takes effect in cycle s instead;
 - a level fit is dropped.
 
 A swapping switch also cancels a pending host commit and a pending L or mode
@@ -1433,7 +1434,8 @@ then the drain and the copy follow, so the bound is 121 cycles and BUSY reads
 0 from cycle t + 121. The fit sets neither ACQUIRED nor the profile tag. Its
 writes set the tracker's copies of the entries they write, as every
 sequencer write does. At the end of the last busy cycle the FIT_DONE event is
-raised, and BURST_FIT shows g and m from the end of cycle t + 16.
+raised, and BURST_FIT shows g and m from the end of cycle t + 16, also when
+a flag ends the fit in that cycle or later.
 
 A flag that arrives in a cycle in which a served fit has not passed its swap
 cycle ends the fit. When the flag's switch is served in that cycle, the
@@ -1497,8 +1499,8 @@ of a word in that cycle is discarded.
 
 The monitor unseeds its checker at every flagged word, before the word is
 used, so the flagged word may be a seed word, and the unseeding counts no
-lock loss. MON_BURSTS counts flags that arrive in burst mode and
-MON_LATE_BURSTS counts BURST_LATE events, with the snapshot and saturation of
+lock loss. MON_BURSTS counts every flag and MON_LATE_BURSTS counts
+BURST_LATE events, with the snapshot and saturation of
 Section 8.5.
 
 15.9 Host profile operations
@@ -1511,7 +1513,8 @@ operation's last busy cycle. A write of PROFILE_CMD with a nonzero OP while
 PEND_PROFILE is 1, with OP = SET and a MODE and L pair that L_NEXT would
 refuse, or with OP = SAVE while STAGING_LOST is 1, is refused with PSLVERR
 and has no effect, and so is any write of PROFILE_CMD with a PROFILE of
-PROFILES or more. A write with OP = 0 only sets PROFILE, L and MODE. An idle sequencer serves it in cycle h, when nothing of
+PROFILES or more. A write with OP = 0 only sets PROFILE, L and MODE. An
+operation uses the PROFILE, MODE and L of the write that requested it. An idle sequencer serves it in cycle h, when nothing of
 higher rank wants service and no save or prefetch holds or waits for the RAM
 port. The shadow is locked from cycle h to the last busy cycle, and the
 PROFILE_DONE event is raised at the end of that cycle.
@@ -1553,7 +1556,8 @@ A write that clears BURST_CTRL.ENABLE in access cycle w drops, at the end of
 cycle w + 1, the latest announcement, the queue, the prefetch (running or
 complete) and a pending switch. A switch served before then completes with
 its save, and the banks are left as they are. Announcements are not taken
-while ENABLE is 0. The flag of a word accepted in burst mode acts even when
+while ENABLE is 0, and an announcement that arrives while ENABLE is 0 is
+ignored. The flag of a word accepted in burst mode acts even when
 it arrives after the clearing write. Its burst then has no profile, so it
 gets no switch, raises BURST_LATE and is squelched. Setting ENABLE again
 starts with no announcement.
