@@ -556,7 +556,7 @@ module eru_reconf
   assign o_save         = serve_switch && i_cfg.burst_save && i_table_info.active_profile.valid;
   assign o_save_valid   = acquired_r;
   assign o_load_abandon = serve_switch && loading;
-  assign o_track_reload = copy && draining && kind_r == KIND_SWITCH;
+  assign o_track_reload = copy && ((draining && kind_r == KIND_SWITCH) || cutting);
 
   always_comb begin
     o_profile_cmd    = '0;
