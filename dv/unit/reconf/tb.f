@@ -2,6 +2,8 @@ rtl/eru_pkg.sv
 rtl/eru_clock_gate.sv
 rtl/eru_table.sv
 rtl/eru_regs.sv
+rtl/eru_reconf_transform.sv
+rtl/eru_level_fit.sv
 rtl/eru_reconf.sv
 dv/unit/reconf/tb_reconf.sv
 dv/formal/reconf/reconf_target_check.sv

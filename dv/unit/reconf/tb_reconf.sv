@@ -127,6 +127,7 @@ module tb_reconf;
       .i_banks           (banks),
       .i_table_info      (table_info),
       .i_reconf_status   (status),
+      .i_profile_status  (profile_status),
       .i_train_status    (train_status),
       .i_mon_counters    (mon_counters),
       .i_mon_locked      (mon_locked),
@@ -135,11 +136,49 @@ module tb_reconf;
       .i_events          (tb_events | reconf_events)
   );
 
+  // Burst settings and profile requests are driven here, not through the
+  // register file, so that the sequencer is tested alone.
+  cfg_t            dut_cfg;
+  host_req_t       dut_req;
+  logic            burst_enable;
+  logic            burst_level;
+  logic            burst_save;
+  level_t          profile_level;
+  profile_cmd_t    profile_request;
+
+  logic            flag;
+  profile_tag_t    burst_profile;
+  profile_status_t profile_status;
+  level_result_t   level;
+  table_write_t    profile_write;
+  logic            profile_done;
+  table_t          prefetch_table;
+  logic            switch_served;
+  logic            save;
+  logic            save_valid;
+  profile_cmd_t    profile_cmd;
+  logic            load_abandon;
+  logic            track_reload;
+  burst_events_t   burst_events;
+
+  always_comb begin
+    dut_cfg               = cfg;
+    dut_cfg.burst_enable  = burst_enable;
+    dut_cfg.burst_level   = burst_level;
+    dut_cfg.burst_save    = burst_save;
+    dut_cfg.profile_level = profile_level;
+    dut_req               = host_req;
+    dut_req.profile_op    = profile_request.op;
+    dut_req.profile_index = profile_request.index;
+    dut_req.profile_mode  = profile_request.mode;
+    dut_req.profile_l     = profile_request.l;
+  end
+
   eru_reconf u_reconf (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
-      .i_cfg             (cfg),
-      .i_host_req        (host_req),
+      .i_cfg             (dut_cfg),
+      .i_host_req        (dut_req),
       .i_host_write      (host_write),
       .o_host_write_ready(host_write_ready),
       .i_load_request    (load_request),
@@ -156,18 +195,32 @@ module tb_reconf;
       .o_serve           (reconf_serve),
       .o_target_mode     (target_mode),
       .o_mode_restart    (mode_restart),
+      .i_flag            (flag),
+      .i_burst_profile   (burst_profile),
+      .i_profile_status  (profile_status),
+      .i_level           (level),
+      .i_profile_write   (profile_write),
+      .i_profile_done    (profile_done),
+      .o_switch          (switch_served),
+      .o_save            (save),
+      .o_save_valid      (save_valid),
+      .o_profile_cmd     (profile_cmd),
+      .o_load_abandon    (load_abandon),
+      .o_track_reload    (track_reload),
+      .o_burst_events    (burst_events),
       .o_events          (reconf_events)
   );
 
   eru_table u_table (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_test_en(1'b0),
-      .i_write  (table_write),
-      .i_ctrl   (table_ctrl),
-      .o_banks  (banks),
-      .o_epochs (bank_epochs),
-      .o_info   (table_info)
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_test_en (1'b0),
+      .i_write   (table_write),
+      .i_ctrl    (table_ctrl),
+      .i_prefetch(prefetch_table),
+      .o_banks   (banks),
+      .o_epochs  (bank_epochs),
+      .o_info    (table_info)
   );
 
   // ===========================================================================
@@ -300,13 +353,14 @@ module tb_reconf;
 
   // Tests schedule this traffic by cycle. The trainer holds its request up
   // to the serve cycle, then writes pattern q in cycle s + 24 + 12q.
-  bit           load_raise    [int unsigned];
-  bit           load_drop     [int unsigned];
-  bit           track_pulse   [int unsigned];
-  table_write_t track_offer   [int unsigned];
-  entry_t       train_entries [PATTERNS];
+  bit           load_raise      [int unsigned];
+  bit           load_drop       [int unsigned];
+  bit           track_pulse     [int unsigned];
+  table_write_t track_offer     [int unsigned];
+  entry_t       train_entries   [PATTERNS];
   bit           train_granted;
   bit           train_running;
+  bit           train_abandoned;
   int unsigned  train_grant;
   int           train_next;
 
@@ -317,18 +371,26 @@ module tb_reconf;
         train_grant   = cycle;
         train_granted = 1'b1;
       end
+      if (rst_n && load_abandon) train_abandoned = 1'b1;
 
       @(negedge clk);
       train_write   = '0;
       track_request = track_pulse.exists(cycle);
       track_write   = track_offer.exists(cycle) ? track_offer[cycle] : '0;
       if (!rst_n) begin
-        load_request  = 1'b0;
-        train_granted = 1'b0;
-        train_running = 1'b0;
+        load_request    = 1'b0;
+        train_granted   = 1'b0;
+        train_running   = 1'b0;
+        train_abandoned = 1'b0;
       end else begin
         if (load_raise.exists(cycle)) load_request = 1'b1;
         if (load_drop.exists(cycle)) load_request = 1'b0;
+        // an abandoned load is requested again from the next cycle
+        if (train_abandoned) begin
+          train_abandoned = 1'b0;
+          train_running   = 1'b0;
+          load_request    = 1'b1;
+        end
         if (train_granted) begin
           load_request  = 1'b0;
           train_granted = 1'b0;
@@ -343,6 +405,61 @@ module tb_reconf;
           train_write.entry   = train_entries[train_next];
           train_next++;
           if (train_next == PATTERNS) train_running = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Profile store stand-in
+  // ===========================================================================
+
+  // A host LOAD writes pattern q in h + 2 + q and ends in h + 65, a SAVE
+  // ends in h + 32 and a SET in h + 1.
+  entry_t       load_entries[PATTERNS];
+  profile_op_t  op_running;
+  int unsigned  op_serve;
+  int unsigned  op_cycles   [       $];
+  profile_cmd_t op_cmds     [       $];
+  int unsigned  done_at     [       $];
+
+  function automatic int op_last(input profile_op_t op);
+    case (op)
+      PROFILE_LOAD: return PATTERNS + 1;
+      PROFILE_SAVE: return PATTERNS / 2;
+      default:      return 1;
+    endcase
+  endfunction
+
+  initial begin : profile_agent
+    op_running = PROFILE_NONE;
+    forever begin
+      @(posedge clk);
+      if (rst_n && profile_cmd.op != PROFILE_NONE) begin
+        check(op_running == PROFILE_NONE, "profile operation served while one runs");
+        op_serve   = cycle;
+        op_running = profile_cmd.op;
+        op_cycles.push_back(cycle);
+        op_cmds.push_back(profile_cmd);
+      end
+
+      @(negedge clk);
+      profile_write = '0;
+      profile_done  = 1'b0;
+      if (!rst_n) begin
+        op_running = PROFILE_NONE;
+      end else if (op_running != PROFILE_NONE) begin
+        if (op_running == PROFILE_LOAD && cycle >= op_serve + 2
+            && cycle <= op_serve + 1 + PATTERNS) begin
+          profile_write.valid   = 1'b1;
+          profile_write.src     = SRC_SEQUENCER;
+          profile_write.pattern = pattern_t'(cycle - op_serve - 2);
+          profile_write.entry   = load_entries[cycle-op_serve-2];
+        end
+        if (cycle == op_serve + op_last(op_running)) begin
+          profile_done = 1'b1;
+          op_running   = PROFILE_NONE;
+          done_at.push_back(cycle);
         end
       end
     end
@@ -447,7 +564,8 @@ module tb_reconf;
     count = 0;
     repeat (2) @(negedge clk);
     while (status.busy || status.pend_commit || status.pend_l_change || status.pend_load
-           || status.pend_track || load_request || train_running) begin
+           || status.pend_track || load_request || train_running || status.pend_switch
+           || status.pend_fit || status.pend_profile || op_running != PROFILE_NONE) begin
       @(negedge clk);
       count++;
       if (count > IDLE_LIMIT) $fatal(1, "tb_reconf: sequencer never idle");
@@ -459,15 +577,17 @@ module tb_reconf;
   // Expected tables
   // ===========================================================================
 
-  entry_t exp_active       [PATTERNS];
-  entry_t exp_shadow       [PATTERNS];
-  int     exp_bank;
-  int     exp_epoch;
-  int     exp_l;
-  int     exp_mode;
-  bit     exp_acquired;
-  bit     exp_staging;
-  bit     exp_staging_lost;
+  entry_t       exp_active       [PATTERNS];
+  entry_t       exp_shadow       [PATTERNS];
+  int           exp_bank;
+  int           exp_epoch;
+  int           exp_l;
+  int           exp_mode;
+  bit           exp_acquired;
+  bit           exp_staging;
+  bit           exp_staging_lost;
+  profile_tag_t exp_profile;
+  level_t       exp_level;
 
   function automatic int width_of(input int mode, input int l);
     return (mode == PAM4) ? 2 * l + 2 : l + 1;
@@ -594,6 +714,8 @@ module tb_reconf;
     exp_acquired     = 1'b0;
     exp_staging      = 1'b0;
     exp_staging_lost = 1'b0;
+    exp_profile      = '0;
+    exp_level        = '{mean: rep_t'(0), dev: dev_t'(96)};
   endtask
 
   function automatic logic [31:0] word_of(input entry_t entry);
@@ -996,6 +1118,735 @@ module tb_reconf;
   endtask
 
   // ===========================================================================
+  // Burst mode
+  // ===========================================================================
+
+
+  int unsigned switch_cycles  [$];
+  int unsigned prefetch_cycles[$];
+  int unsigned reload_cycles  [$];
+  int unsigned save_cycles    [$];
+  bit          save_valids    [$];
+  int unsigned abandon_cycles [$];
+  int unsigned late_cycles    [$];
+  int unsigned burst_cycles   [$];
+  int unsigned cancel_cycles  [$];
+  int unsigned op_done_cycles [$];
+  int unsigned fit_done_cycles[$];
+  int unsigned pend_fit_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (switch_served) switch_cycles.push_back(cycle);
+      if (table_ctrl.prefetch) begin
+        prefetch_cycles.push_back(cycle);
+        check(table_ctrl.swap, "prefetch write without a swap");
+      end
+      if (track_reload) reload_cycles.push_back(cycle);
+      if (save) begin
+        save_cycles.push_back(cycle);
+        save_valids.push_back(save_valid);
+      end
+      if (load_abandon) abandon_cycles.push_back(cycle);
+      if (burst_events.late) begin
+        late_cycles.push_back(cycle);
+        check(reconf_events[IRQ_BURST_LATE], "late burst without its event");
+      end
+      if (burst_events.burst) burst_cycles.push_back(cycle);
+      if (reconf_events[IRQ_CANCELLED]) cancel_cycles.push_back(cycle);
+      if (reconf_events[IRQ_PROFILE_DONE]) op_done_cycles.push_back(cycle);
+      if (reconf_events[IRQ_FIT_DONE]) fit_done_cycles.push_back(cycle);
+      if (status.pend_fit) pend_fit_cycles.push_back(cycle);
+    end
+  end
+
+  task automatic clear_burst_logs();
+    clear_logs();
+    switch_cycles.delete();
+    prefetch_cycles.delete();
+    reload_cycles.delete();
+    save_cycles.delete();
+    save_valids.delete();
+    abandon_cycles.delete();
+    late_cycles.delete();
+    burst_cycles.delete();
+    cancel_cycles.delete();
+    op_done_cycles.delete();
+    fit_done_cycles.delete();
+    pend_fit_cycles.delete();
+    op_cycles.delete();
+    op_cmds.delete();
+    done_at.delete();
+  endtask
+
+  function automatic string cycles_of(input int unsigned cycles[$]);
+    string text;
+    text = "";
+    foreach (cycles[i]) text = {text, $sformatf(" %0d", cycles[i])};
+    return (cycles.size() == 0) ? " none" : text;
+  endfunction
+
+  task automatic expect_cycles(input string name, input int unsigned cycles[$],
+                               input int unsigned expected[$]);
+    check(cycles == expected, $sformatf(
+          "%s in%s, expected%s", name, cycles_of(cycles), cycles_of(expected)));
+  endtask
+
+  // A profile's metadata with an allowed mode and L and random references
+  function automatic profile_meta_t random_meta(input bit valid);
+    profile_meta_t meta;
+    meta.valid = valid;
+    if ($urandom_range(3) == 0) begin
+      meta.mode = MODE_PAM4;
+      meta.l    = l_t'($urandom_range(PAM4_LONGEST, PAM4_SHORTEST));
+    end else begin
+      meta.mode = MODE_NRZ;
+      meta.l    = l_t'($urandom_range(L_MAX, L_MIN));
+    end
+    meta.level.mean = rep_t'(int'($urandom_range(80)) - 40);
+    meta.level.dev  = dev_t'($urandom_range(160, 40));
+    return meta;
+  endfunction
+
+  entry_t next_entries[PATTERNS];
+
+  task automatic random_table_into(output entry_t entries[PATTERNS]);
+    /*verilator unroll_disable*/
+    for (int p = 0; p < PATTERNS; p++) begin
+      entries[p] = random_entry();
+    end
+  endtask
+
+  // The prefetch bank as the profile store presents it
+  task automatic set_prefetch(input int profile, input bit complete, input profile_meta_t meta,
+                              input entry_t entries[PATTERNS]);
+    profile_status.prefetch.complete = complete;
+    profile_status.prefetch.target   = '{valid: 1'b1, index: profile_t'(profile)};
+    profile_status.prefetch.meta     = meta;
+    /*verilator unroll_disable*/
+    for (int p = 0; p < PATTERNS; p++) begin
+      prefetch_table[p] = entries[p];
+    end
+  endtask
+
+  // Called at a falling edge, the flag arrives in the current cycle.
+  task automatic raise_flag(input bit has_profile, input int profile);
+    flag          = 1'b1;
+    burst_profile = '{valid: has_profile, index: profile_t'(profile)};
+    @(negedge clk);
+    flag          = 1'b0;
+    burst_profile = '0;
+  endtask
+
+  task automatic raise_level(input level_t measured);
+    level.valid = 1'b1;
+    level.level = measured;
+    @(negedge clk);
+    level = '0;
+  endtask
+
+  task automatic request_profile(input profile_op_t op, input int profile, input int mode,
+                                 input int l);
+    profile_request.op    = op;
+    profile_request.index = profile_t'(profile);
+    profile_request.mode  = mode_t'(mode);
+    profile_request.l     = l_t'(l);
+    @(negedge clk);
+    profile_request = '0;
+  endtask
+
+  task automatic model_switch(input entry_t entries[PATTERNS], input profile_meta_t meta,
+                              input int profile);
+    model_swap(entries, int'(meta.l));
+    exp_mode     = int'(meta.mode);
+    exp_acquired = meta.valid;
+    exp_profile  = '{valid: 1'b1, index: profile_t'(profile)};
+    exp_level    = meta.level;
+    if (exp_staging) begin
+      exp_staging      = 1'b0;
+      exp_staging_lost = 1'b1;
+    end
+  endtask
+
+  task automatic check_bank_tags();
+    check(table_info.active_profile == exp_profile && table_info.shadow_profile == exp_profile,
+          $sformatf(
+          "profile tags %0d:%0d and %0d:%0d, expected %0d:%0d",
+          table_info.active_profile.valid,
+          table_info.active_profile.index,
+          table_info.shadow_profile.valid,
+          table_info.shadow_profile.index,
+          exp_profile.valid,
+          exp_profile.index
+          ));
+    check(table_info.active_level == exp_level && table_info.shadow_level == exp_level,
+          "bank level references differ from the model");
+  endtask
+
+  // Checks a swapping switch served in cycle serve and its drain.
+  task automatic check_switch(input int unsigned serve, input int epoch, input profile_meta_t meta);
+    int unsigned expected[$];
+    expected = '{serve};
+    expect_cycles("switch", switch_cycles, expected);
+    expect_cycles("prefetch write", prefetch_cycles, expected);
+    expect_cycles("swap", swap_cycles, expected);
+    expected = '{serve + DRAIN + 1};
+    expect_cycles("copy", copy_cycles, expected);
+    expect_cycles("tracker reload", reload_cycles, expected);
+    expected = '{serve + COMMIT_CYCLES};
+    expect_cycles("BUSY fall", busy_falls, expected);
+    if (swap_epochs.size() == 1) begin
+      check(
+          swap_epochs[0] == epoch && swap_ls[0] == int'(meta.l) && swap_modes[0] == int'(meta.mode),
+          "switch swapped the wrong epoch, L or mode");
+    end
+    check(done_cycles.size() == 0, "switch raised a done event");
+  endtask
+
+  // A switch to profile, ready in its flag's cycle, with the save bit given
+  task automatic switch_in_time(input int profile, input bit save_on);
+    int unsigned   arrival;
+    int            epoch;
+    int unsigned   expected        [$];
+    profile_meta_t meta;
+    bit            acquired_before;
+    profile_tag_t  outgoing;
+    meta = random_meta($urandom_range(3) != 0);
+    random_table_into(next_entries);
+    set_prefetch(profile, 1'b1, meta, next_entries);
+    burst_save = save_on;
+    outgoing = exp_profile;
+    acquired_before = exp_acquired;
+    epoch = (exp_epoch + 1) % 16;
+    clear_burst_logs();
+    arrival = cycle;
+    raise_flag(1'b1, profile);
+    check(table_info.active_profile == '{valid: 1'b1, index: profile_t'(profile)},
+          "profile tag not active in the cycle after the switch");
+    wait_idle();
+    check_switch(arrival, epoch, meta);
+    check(late_cycles.size() == 0, "switch in time reported late");
+    expected = '{arrival};
+    expect_cycles("burst event", burst_cycles, expected);
+    if (save_on && outgoing.valid) begin
+      expect_cycles("save", save_cycles, expected);
+      check(save_valids.size() == 1 && save_valids[0] == acquired_before,
+            "save valid bit is not ACQUIRED before the switch");
+    end else begin
+      check(save_cycles.size() == 0, "save without SAVE or without an outgoing profile");
+    end
+    model_switch(next_entries, meta, profile);
+    check_tables();
+    check_bank_tags();
+  endtask
+
+  task automatic test_switch();
+    int unsigned   arrival;
+    int unsigned   serve;
+    int unsigned   expected[$];
+    int            epoch;
+    profile_meta_t meta;
+
+    burst_enable = 1'b1;
+
+    // ready switches, without and with the save
+    switch_in_time(1, 1'b0);
+    switch_in_time(2, 1'b1);
+    switch_in_time(1, 1'b1);
+
+    // the prefetch completes five cycles after the flag
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(3, 1'b0, meta, next_entries);
+    epoch = (exp_epoch + 1) % 16;
+    clear_burst_logs();
+    arrival = cycle;
+    raise_flag(1'b1, 3);
+    check(status.pend_switch, "late switch not pending");
+    wait_until_end_of(arrival + 4);
+    profile_status.prefetch.complete = 1'b1;
+    wait_idle();
+    check_switch(arrival + 5, epoch, meta);
+    expected = '{arrival};
+    expect_cycles("late burst", late_cycles, expected);
+    model_switch(next_entries, meta, 3);
+    check_tables();
+    check_bank_tags();
+
+    // a flag during a commit's drain waits for the copy
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(2, 1'b1, meta, next_entries);
+    clear_burst_logs();
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    serve = last_access + 1;
+    model_commit();
+    wait_until_end_of(serve + 9);
+    arrival = cycle;
+    raise_flag(1'b1, 2);
+    epoch = (exp_epoch + 1) % 16;
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("late burst", late_cycles, expected);
+    expected = '{serve + COMMIT_CYCLES};
+    expect_cycles("switch after a drain", switch_cycles, expected);
+    check(swap_cycles.size() == 2 && swap_cycles[1] == serve + COMMIT_CYCLES,
+          "switch swap not after the drain");
+    model_switch(next_entries, meta, 2);
+    check_tables();
+    check_bank_tags();
+
+    // a burst without a profile gets no switch and is late
+    clear_burst_logs();
+    arrival = cycle;
+    raise_flag(1'b0, 0);
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("late burst", late_cycles, expected);
+    check(switch_cycles.size() == 0 && swap_cycles.size() == 0,
+          "switch for a burst without profile");
+
+    // the active profile again: served in its cycle without a swap
+    clear_burst_logs();
+    arrival = cycle;
+    raise_flag(1'b1, 2);
+    check(!status.busy, "same-profile switch locked the shadow");
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("same-profile switch", switch_cycles, expected);
+    check(swap_cycles.size() == 0 && late_cycles.size() == 0 && save_cycles.size() == 0,
+          "same-profile switch swapped, saved or was late");
+    check_tables();
+    check_bank_tags();
+
+    // a later flag replaces a waiting switch
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(1, 1'b0, meta, next_entries);
+    clear_burst_logs();
+    arrival = cycle;
+    raise_flag(1'b1, 1);
+    repeat (3) @(negedge clk);
+    set_prefetch(3, 1'b0, meta, next_entries);
+    raise_flag(1'b1, 3);
+    profile_status.prefetch.target   = '{valid: 1'b1, index: profile_t'(1)};
+    profile_status.prefetch.complete = 1'b1;
+    repeat (4) @(negedge clk);
+    check(switch_cycles.size() == 0 && status.pend_switch, "replaced switch served");
+    arrival = cycle;
+    profile_status.prefetch.target = '{valid: 1'b1, index: profile_t'(3)};
+    epoch = (exp_epoch + 1) % 16;
+    wait_idle();
+    check_switch(arrival, epoch, meta);
+    check(late_cycles.size() == 2, "both waiting bursts not late");
+    model_switch(next_entries, meta, 3);
+    check_tables();
+    check_bank_tags();
+
+    // clearing ENABLE drops a waiting switch
+    set_prefetch(1, 1'b0, meta, next_entries);
+    clear_burst_logs();
+    raise_flag(1'b1, 1);
+    burst_enable = 1'b0;
+    @(negedge clk);
+    profile_status.prefetch.complete = 1'b1;
+    repeat (3) @(negedge clk);
+    check(switch_cycles.size() == 0 && !status.pend_switch, "switch kept after ENABLE cleared");
+    burst_enable = 1'b1;
+    wait_idle();
+    check(switch_cycles.size() == 0, "dropped switch served");
+  endtask
+
+  // ===========================================================================
+  // Burst switch against other operations
+  // ===========================================================================
+
+  task automatic test_switch_abandon();
+    int unsigned   serve;
+    int unsigned   arrival;
+    int unsigned   request;
+    int unsigned   expected[$];
+    int            l_to;
+    int            epoch;
+    profile_meta_t meta;
+
+    burst_enable = 1'b1;
+
+    // an L change before its swap is cancelled
+    l_to = (exp_mode == NRZ) ? ((exp_l == L_MAX) ? L_MIN : L_MAX)
+                             : ((exp_l == PAM4_LONGEST) ? PAM4_SHORTEST : PAM4_LONGEST);
+    write_reg(ADDR_L_NEXT, 32'(exp_mode << 8 | l_to));
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(2, 1'b1, meta, next_entries);
+    clear_burst_logs();
+    write_reg(ADDR_CTRL, BIT_L_CHANGE);
+    serve = last_access + 1;
+    wait_until_end_of(serve + 9);
+    arrival = cycle;
+    epoch   = (exp_epoch + 1) % 16;
+    raise_flag(1'b1, 2);
+    wait_idle();
+    check_switch(arrival, epoch, meta);
+    expected = '{arrival};
+    expect_cycles("cancelled event", cancel_cycles, expected);
+    check(seq_cycles.size() == 10 && seq_cycles[9] == arrival,
+          "L change writes not stopped by the switch");
+    check(late_cycles.size() == 0, "switch over an L change reported late");
+    model_switch(next_entries, meta, 2);
+    check_tables();
+    check_bank_tags();
+
+    // a training load before its swap is withdrawn and requested again
+    prepare_load();
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(1, 1'b1, meta, next_entries);
+    clear_burst_logs();
+    request = cycle + 1;
+    load_raise[request] = 1'b1;
+    wait_until_end_of(request + 99);
+    arrival = cycle;
+    epoch   = (exp_epoch + 1) % 16;
+    raise_flag(1'b1, 1);
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("load abandon", abandon_cycles, expected);
+    expected = '{request, arrival + COMMIT_CYCLES};
+    expect_cycles("load grant", grant_cycles, expected);
+    check(train_cycles.size() >= 7 && train_cycles[6] < arrival,
+          "trainer writes before the switch missing");
+    check(
+        swap_cycles.size() == 2 && swap_cycles[0] == arrival
+          && swap_cycles[1] == arrival + COMMIT_CYCLES + LOAD_SWAP_AT,
+        "switch and repeated load swaps misplaced");
+    model_switch(next_entries, meta, 1);
+    model_load();
+    check_tables();
+    check_bank_tags();
+
+    // pending host commit and L change are cancelled, a tracker commit waits
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(3, 1'b1, meta, next_entries);
+    clear_burst_logs();
+    serve = cycle + 1;
+    track_pulse[serve] = 1'b1;
+    wait_until_end_of(serve + 2);
+    write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
+    track_pulse[cycle+1] = 1'b1;
+    wait_until_end_of(serve + 19);
+    arrival = cycle;
+    raise_flag(1'b1, 3);
+    model_track_commit();
+    epoch = (exp_epoch + 1) % 16;
+    wait_idle();
+    expected = '{serve + COMMIT_CYCLES};
+    expect_cycles("switch after the tracker drain", switch_cycles, expected);
+    expect_cycles("cancelled event", cancel_cycles, expected);
+    check(
+        swap_cycles.size() == 3 && serve_cycles.size() == 3
+          && serve_cycles[2] == serve + 2 * COMMIT_CYCLES,
+        "pending commit or L change served after the switch, or tracker commit lost");
+    model_switch(next_entries, meta, 3);
+    model_track_commit();
+    check_tables();
+    check_bank_tags();
+
+    // host staging is lost at a switch
+    write_shadow(4, random_entry());
+    meta = random_meta(1'b0);
+    random_table_into(next_entries);
+    set_prefetch(2, 1'b1, meta, next_entries);
+    clear_burst_logs();
+    arrival = cycle;
+    raise_flag(1'b1, 2);
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("staging lost", lost_cycles, expected);
+    model_switch(next_entries, meta, 2);
+    check_tables();
+    write_reg(ADDR_CTRL, BIT_STAGING_CLEAR);
+    exp_staging_lost = 1'b0;
+    expect_status();
+  endtask
+
+  // ===========================================================================
+  // Level fit
+  // ===========================================================================
+
+  function automatic int fit_gain_of(input int deviation, input int reference);
+    int gain;
+    if (reference == 0) return 512;
+    gain = (256 * deviation) / reference;
+    return (gain < 128) ? 128 : (gain > 512) ? 512 : gain;
+  endfunction
+
+  function automatic entry_t fitted(input entry_t entry, input level_t measured,
+                                    input level_t reference, input int gain);
+    entry_t result;
+    int     value;
+    for (int phase = 0; phase < PHASES; phase++) begin
+      value = int'(measured.mean) +
+          floor_div(gain * (int'(entry[phase]) - int'(reference.mean)) + 128, 256);
+      value = (value < -256) ? -256 : (value > 255) ? 255 : value;
+      result[phase] = rep_t'(value);
+    end
+    return result;
+  endfunction
+
+  // A fit served in cycle serve with the given level, its writes, swap,
+  // unlock, done event and BURST_FIT.
+  task automatic check_fit(input int unsigned serve, input level_t measured);
+    int          gain;
+    int unsigned expected[       $];
+    entry_t      result  [PATTERNS];
+    gain = fit_gain_of(int'(measured.dev), int'(exp_level.dev));
+    if (seq_cycles.size() != PATTERNS) begin
+      check(1'b0, $sformatf("%0d fit writes, expected %0d", seq_cycles.size(), PATTERNS));
+      return;
+    end
+    /*verilator unroll_disable*/
+    for (int q = 0; q < PATTERNS; q++) begin
+      result[q] = fitted(exp_active[q], measured, exp_level, gain);
+      check(seq_cycles[q] == serve + FIT_FIRST_WRITE + q && seq_patterns[q] == q, $sformatf(
+            "fit write %0d in %0d to pattern %0d", q, seq_cycles[q], seq_patterns[q]));
+      check(seq_entries[q] == result[q], $sformatf(
+            "fit pattern %0d: 0x%05h, expected 0x%05h", q, seq_entries[q], result[q]));
+    end
+    expected = '{serve + FIT_SWAP};
+    expect_cycles("fit swap", swap_cycles, expected);
+    expected = '{serve + FIT_SWAP + DRAIN + 1};
+    expect_cycles("fit done", fit_done_cycles, expected);
+    expected = '{serve + FIT_SWAP + DRAIN + 2};
+    expect_cycles("BUSY fall after a fit", busy_falls, expected);
+    check(status.fit_gain == gain_t'(gain) && status.fit_mean == measured.mean,
+          "BURST_FIT gain or mean differs");
+    model_swap(result, exp_l);
+    exp_level = measured;
+  endtask
+
+  task automatic test_level_fit();
+    int unsigned   serve;
+    int unsigned   arrival;
+    int unsigned   expected    [$];
+    level_t        measured;
+    profile_meta_t meta;
+    gain_t         gain_before;
+
+    burst_enable = 1'b1;
+    burst_level  = 1'b1;
+
+    // measurement after the switch: served in the cycle it is done
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 4; i++) begin
+      switch_in_time(i % 2 + 1, 1'b0);
+      measured.mean = rep_t'(int'($urandom_range(100)) - 50);
+      measured.dev  = dev_t'(i == 3 ? 511 : $urandom_range(200, 20));
+      if (i == 2) measured.dev = dev_t'(exp_level.dev / 4);
+      clear_burst_logs();
+      gain_before = status.fit_gain;
+      serve = cycle;
+      raise_level(measured);
+      wait_until_end_of(serve + FIT_FIRST_WRITE - 1);
+      check(status.fit_gain == gain_before, "BURST_FIT changed before the end of t + 16");
+      wait_idle();
+      check_fit(serve, measured);
+      check_tables();
+      check_bank_tags();
+    end
+
+    // measurement before a late switch: pending from the switch, served
+    // after its drain
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(3, 1'b0, meta, next_entries);
+    clear_burst_logs();
+    arrival = cycle;
+    raise_flag(1'b1, 3);
+    measured.mean = rep_t'(int'($urandom_range(100)) - 50);
+    measured.dev  = dev_t'($urandom_range(200, 20));
+    raise_level(measured);
+    check(!status.pend_fit, "fit pending before its switch");
+    wait_until_end_of(arrival + 8);
+    profile_status.prefetch.complete = 1'b1;
+    serve = cycle;
+    wait_until_end_of(serve + COMMIT_CYCLES);
+    expected = '{serve};
+    expect_cycles("switch", switch_cycles, expected);
+    check(pend_fit_cycles.size() != 0 && pend_fit_cycles[0] == serve,
+          "fit not pending from the switch cycle");
+    model_switch(next_entries, meta, 3);
+    clear_burst_logs();
+    wait_idle();
+    check_fit(serve + COMMIT_CYCLES, measured);
+    check_tables();
+    check_bank_tags();
+
+    // LEVEL off: no fit
+    burst_level = 1'b0;
+    clear_burst_logs();
+    raise_level(measured);
+    wait_idle();
+    check(serve_cycles.size() == 0, "fit served with LEVEL off");
+    burst_level = 1'b1;
+
+    // a flag before the fit's swap: with a switch it takes the shadow, and
+    // without one the active bank is copied back in the next cycle
+    clear_burst_logs();
+    serve = cycle;
+    raise_level(measured);
+    wait_until_end_of(serve + 28);
+    arrival = cycle;
+    raise_flag(1'b0, 0);
+    wait_idle();
+    expected = '{arrival + 1};
+    expect_cycles("copy after an ended fit", copy_cycles, expected);
+    expected = '{arrival + 2};
+    expect_cycles("BUSY fall after an ended fit", busy_falls, expected);
+    check(swap_cycles.size() == 0 && fit_done_cycles.size() == 0, "ended fit swapped");
+    check_tables();
+    check_bank_tags();
+
+    switch_in_time(1, 1'b0);
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(2, 1'b1, meta, next_entries);
+    clear_burst_logs();
+    serve = cycle;
+    raise_level(measured);
+    wait_until_end_of(serve + 28);
+    arrival = cycle;
+    raise_flag(1'b1, 2);
+    wait_idle();
+    check_switch(arrival, (exp_epoch + 1) % 16, meta);
+    check(seq_cycles.size() == 30 - FIT_FIRST_WRITE, "fit writes not stopped by the switch");
+    check(fit_done_cycles.size() == 0, "abandoned fit raised its done event");
+    model_switch(next_entries, meta, 2);
+    check_tables();
+    check_bank_tags();
+    burst_level = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Host profile operations
+  // ===========================================================================
+
+  task automatic test_profile_ops();
+    int unsigned   request;
+    int unsigned   expected[$];
+    int unsigned   arrival;
+    profile_meta_t meta;
+    int            index;
+
+    burst_enable = 1'b1;
+
+    // LOAD, then COMMIT makes the profile active as loaded
+    meta = random_meta(1'b1);
+    index = 3;
+    random_table_into(load_entries);
+    profile_status.op_profile = '{valid: 1'b1, index: profile_t'(index)};
+    profile_status.op_meta    = meta;
+    clear_burst_logs();
+    request = cycle;
+    request_profile(PROFILE_LOAD, index, 0, 0);
+    check(status.pend_profile, "PEND_PROFILE low after the request");
+    wait_until_end_of(request + PATTERNS);
+    check(status.pend_profile && status.busy, "PEND_PROFILE or BUSY low in the LOAD");
+    @(negedge clk);
+    check(!status.pend_profile && !status.busy && status.staging,
+          "PEND_PROFILE or BUSY high, or staging off, after the LOAD");
+    @(negedge clk);
+    expected = '{request};
+    expect_cycles("LOAD serve", op_cycles, expected);
+    check(op_cmds.size() == 1 && op_cmds[0].op == PROFILE_LOAD && int'(op_cmds[0].index) == index,
+          "LOAD command differs");
+    expected = '{request + PATTERNS + 1};
+    expect_cycles("profile done", op_done_cycles, expected);
+    expected = '{request + PATTERNS + 2};
+    expect_cycles("BUSY fall after a LOAD", busy_falls, expected);
+    check(
+        table_info.shadow_profile == profile_status.op_profile
+          && table_info.shadow_mode == meta.mode && table_info.shadow_l == meta.l
+          && table_info.shadow_level == meta.level,
+        "shadow metadata not the loaded profile's");
+    /*verilator unroll_disable*/
+    for (int p = 0; p < PATTERNS; p++) begin
+      exp_shadow[p] = load_entries[p];
+    end
+    exp_staging = 1'b1;
+    write_reg(ADDR_CTRL, BIT_COMMIT);
+    wait_idle();
+    model_commit();
+    exp_mode    = int'(meta.mode);
+    exp_l       = int'(meta.l);
+    exp_profile = '{valid: 1'b1, index: profile_t'(index)};
+    exp_level   = meta.level;
+    check_tables();
+    check_bank_tags();
+
+    // a request waits while the profile store holds its port
+    clear_burst_logs();
+    profile_status.ram_busy = 1'b1;
+    request = cycle;
+    request_profile(PROFILE_SET, 5, PAM4, PAM4_SHORTEST);
+    repeat (5) @(negedge clk);
+    check(op_cycles.size() == 0 && status.pend_profile && !status.busy,
+          "profile operation served while the port is held");
+    profile_status.ram_busy = 1'b0;
+    arrival = cycle;
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("SET serve", op_cycles, expected);
+    check(
+        op_cmds.size() == 1 && op_cmds[0].op == PROFILE_SET && op_cmds[0].index == 5
+          && op_cmds[0].mode == MODE_PAM4 && int'(op_cmds[0].l) == PAM4_SHORTEST,
+        "SET command differs");
+    expected = '{arrival + PROFILE_SET_BOUND};
+    expect_cycles("BUSY fall after a SET", busy_falls, expected);
+
+    // SAVE carries PROFILE_LEVEL
+    clear_burst_logs();
+    profile_level = '{mean: rep_t'(-7), dev: dev_t'(123)};
+    request = cycle;
+    request_profile(PROFILE_SAVE, 2, 0, 0);
+    wait_idle();
+    expected = '{request};
+    expect_cycles("SAVE serve", op_cycles, expected);
+    check(op_cmds.size() == 1 && op_cmds[0].op == PROFILE_SAVE && op_cmds[0].level == profile_level,
+          "SAVE command differs");
+    expected = '{request + PATTERNS / 2};
+    expect_cycles("profile done", op_done_cycles, expected);
+    expected = '{request + PROFILE_SAVE_BOUND};
+    expect_cycles("BUSY fall after a SAVE", busy_falls, expected);
+
+    // a flag during a LOAD waits for its end
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(1, 1'b1, meta, next_entries);
+    clear_burst_logs();
+    request = cycle;
+    request_profile(PROFILE_LOAD, 6, 0, 0);
+    wait_until_end_of(request + 9);
+    arrival = cycle;
+    raise_flag(1'b1, 1);
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("late burst", late_cycles, expected);
+    expected = '{request + PROFILE_LOAD_BOUND};
+    expect_cycles("switch after a LOAD", switch_cycles, expected);
+    expect_cycles("staging lost", lost_cycles, expected);
+    exp_staging = 1'b1;
+    model_switch(next_entries, meta, 1);
+    check_tables();
+    check_bank_tags();
+    write_reg(ADDR_CTRL, BIT_STAGING_CLEAR);
+    exp_staging_lost = 1'b0;
+    expect_status();
+    burst_enable = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -1010,7 +1861,7 @@ module tb_reconf;
   task automatic test_reset_values();
     logic [31:0] config_value;
     config_value = {8'd0, 8'(SYMBOLS == 128 ? 41 : 37), 4'(SYMBOLS / 32), 4'(L_MAX), 8'(SYMBOLS)}
-        | BIT_CONFIG_PAM4;
+        | BIT_CONFIG_PAM4 | 32'(PROFILES) << 25;
     expect_reg(ADDR_ID, 32'h4552_554D);
     check(last_waits == 0, "first access after reset waited");
     expect_reg(ADDR_VERSION, 32'h0001_0001);
@@ -1123,7 +1974,6 @@ module tb_reconf;
         12'h03C,
         12'h054,
         12'h05C,
-        12'h084,
         12'h08C,
         12'h098,
         12'h09C,
@@ -2293,25 +3143,35 @@ module tb_reconf;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors        = 0;
-    cycle         = 0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-    pprot         = '0;
-    tb_events     = '0;
-    ingress_los   = 1'b0;
-    ingress_stuck = 1'b0;
-    train_status  = '0;
-    mon_counters  = '0;
-    mon_locked    = 1'b0;
-    load_request  = 1'b0;
-    train_granted = 1'b0;
-    train_running = 1'b0;
-    rst_n         = 1'b0;
+    errors          = 0;
+    cycle           = 0;
+    psel            = 1'b0;
+    penable         = 1'b0;
+    pwrite          = 1'b0;
+    paddr           = '0;
+    pwdata          = '0;
+    pstrb           = '0;
+    pprot           = '0;
+    tb_events       = '0;
+    ingress_los     = 1'b0;
+    ingress_stuck   = 1'b0;
+    train_status    = '0;
+    mon_counters    = '0;
+    mon_locked      = 1'b0;
+    load_request    = 1'b0;
+    train_granted   = 1'b0;
+    train_running   = 1'b0;
+    burst_enable    = 1'b0;
+    burst_level     = 1'b0;
+    burst_save      = 1'b0;
+    profile_level   = '0;
+    profile_request = '0;
+    flag            = 1'b0;
+    burst_profile   = '0;
+    profile_status  = '0;
+    level           = '0;
+    prefetch_table  = '0;
+    rst_n           = 1'b0;
 
     if (SYMBOLS == 128) begin
       check(
@@ -2355,6 +3215,15 @@ module tb_reconf;
     test_mode_pending();
     $display("tb_reconf: reset in operation");
     test_reset_in_operation();
+    apply_reset(2);
+    $display("tb_reconf: burst switch");
+    test_switch();
+    $display("tb_reconf: burst switch against other operations");
+    test_switch_abandon();
+    $display("tb_reconf: level fit");
+    test_level_fit();
+    $display("tb_reconf: host profile operations");
+    test_profile_ops();
 
     if (errors != 0) $fatal(1, "tb_reconf: %0d errors", errors);
     $display("PASS tb_reconf (%0d cycles, seed %0d)", cycle, seed);
