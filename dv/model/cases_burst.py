@@ -220,7 +220,7 @@ def four_transmitters_case(folder):
     case.streaming = True
     for profile in profile_of:
         case.info(profile)
-    case.probe()
+    case.probe((m.ADDR_STATUS, m.ADDR_IRQ_STATUS))
     return close_case(case, folder)
 
 

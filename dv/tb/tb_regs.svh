@@ -630,10 +630,13 @@ class tb_regs extends tb_base;
   // an announcement of profile A (NRZ at L = 3, invalid) and its flag well
   // after the prefetch. The switch is served in the flag's arrival cycle,
   // saves the outgoing profile B with ACQUIRED as its valid bit, and leaves
-  // R(NRZ, 3) active with ACQUIRED 0.
+  // R(NRZ, 3) active with ACQUIRED 0. A late switch to a third profile
+  // follows.
   task check_burst_switch(int profile_a, int profile_b, level_t level_b);
     data_t expected;
     longint switch_cycle;
+    longint announce_cycle;
+    int profile_c;
     traffic_flags = 1'b0;
     traffic_gap_percent = 0;
     write_model(ADDR_BURST_CTRL, BURST_CTRL_RESET | 32'h0000_0005, 4'b1111, "burst mode on");
@@ -678,13 +681,39 @@ class tb_regs extends tb_base;
     check_profile_info(profile_b, "saved B");
     check_profile_info(profile_a, "A after the switch");
 
+    // Late switch to profile C, still in its reset state: PEND_SWITCH while
+    // its prefetch runs, and A saved with ACQUIRED 0 as its valid bit
+    profile_c = other_profile(profile_a);
+    if (profile_c == profile_b) profile_c = other_profile(profile_b);
+    announce_cycle = vif.cycle;
+    announce(profile_c);
+    idle_cycles(2);
+    flag_word("late flag of C");
+    idle_cycles(4);
+    read_masked(ADDR_STATUS, 32'h0010_0000, 32'h0010_0000, "PEND_SWITCH of a late switch");
+    active_epoch_model = (active_epoch_model + 1) % 16;
+    epoch_changes.push_back('{announce_cycle + 2 + PREFETCH_CYCLES + 1, active_epoch_model});
+    idle_cycles(int'(PREFETCH_CYCLES + COMMIT_CYCLES) + 4);
+    for (int p = 0; p < PATTERNS; p++) active_model[p] = reset_entry(p);
+    shadow_model = active_model;
+    active_l_model = L_RESET;
+    shadow_l_model = l_t'(L_RESET);
+    bank_model = !bank_model;
+    shadow_epoch_model = epoch_t'(active_epoch_model);
+    profile_model[profile_a] = '{1'b0, MODE_NRZ, l_t'(L_RESET - 2), table_level(0, L_RESET - 2)};
+    burst_status_model = data_t'(profile_c) | 32'h0000_0040;
+    read_model(ADDR_BURST_STATUS, "after the late switch");
+    read_model(ADDR_STATUS, "after the late switch");
+    read_model(ADDR_IRQ_STATUS, "after the late switch");
+    check_profile_info(profile_a, "A saved at the late switch");
+
     write_model(ADDR_CTRL, 32'h0000_0000, 4'b1111, "disable in burst mode");
     wait_drained("burst switch");
     write_model(ADDR_CTRL, 32'h0000_0800, 4'b1111, "SNAPSHOT after bursts");
     reg_model[ADDR_MON_CLIPPED] = data_t'(clip_total);
     reg_model[ADDR_MON_SQUELCHED] = data_t'(squelch_total);
-    reg_model[ADDR_MON_BURSTS] = 32'd2;
-    reg_model[ADDR_MON_LATE_BURSTS] = 32'd1;
+    reg_model[ADDR_MON_BURSTS] = 32'd3;
+    reg_model[ADDR_MON_LATE_BURSTS] = 32'd2;
     clip_total = 0;
     squelch_total = 0;
     check_all("after bursts");
