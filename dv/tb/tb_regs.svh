@@ -389,6 +389,9 @@ class tb_regs extends tb_base;
   // Burst registers
   // ===========================================================================
 
+  // L of the profile that the burst tests store, below the reset L
+  localparam int L_SHORT = (L_RESET - 2 < NRZ_L_LOW) ? NRZ_L_LOW : L_RESET - 2;
+
   function data_t profile_cmd_data(int op, int profile, int mode, int l);
     return data_t'(op) << PROFILE_CMD_OP_LSB | data_t'(mode) << PROFILE_CMD_MODE_LSB |
         data_t'(l) << PROFILE_CMD_L_LSB | data_t'(profile) << PROFILE_CMD_PROFILE_LSB;
@@ -557,7 +560,7 @@ class tb_regs extends tb_base;
     int     l_short;
     data_t  level_word;
     table_t saved;
-    l_short = L_RESET - 2;
+    l_short = L_SHORT;
     profile_a = rng_below(PROFILES);
     profile_b = other_profile(profile_a);
 
@@ -663,13 +666,13 @@ class tb_regs extends tb_base;
     active_epoch_model = (active_epoch_model + 1) % 16;
     epoch_changes.push_back('{switch_cycle + 1, active_epoch_model});
     idle_cycles(int'(COMMIT_CYCLES) + 4);
-    for (int p = 0; p < PATTERNS; p++) active_model[p] = mode_reset_entry(1'b0, L_RESET - 2, p);
+    for (int p = 0; p < PATTERNS; p++) active_model[p] = mode_reset_entry(1'b0, L_SHORT, p);
     shadow_model = active_model;
-    active_l_model = L_RESET - 2;
-    shadow_l_model = l_t'(L_RESET - 2);
+    active_l_model = L_SHORT;
+    shadow_l_model = l_t'(L_SHORT);
     bank_model = !bank_model;
     shadow_epoch_model = epoch_t'(active_epoch_model);
-    profile_model[profile_b] = '{1'b1, MODE_NRZ, l_t'(L_RESET - 2), level_b};
+    profile_model[profile_b] = '{1'b1, MODE_NRZ, l_t'(L_SHORT), level_b};
     acquired_model = 1'b0;
 
     // PREFETCH, its flags and NEXT are not given after the switch
@@ -700,7 +703,7 @@ class tb_regs extends tb_base;
     shadow_l_model = l_t'(L_RESET);
     bank_model = !bank_model;
     shadow_epoch_model = epoch_t'(active_epoch_model);
-    profile_model[profile_a] = '{1'b0, MODE_NRZ, l_t'(L_RESET - 2), table_level(0, L_RESET - 2)};
+    profile_model[profile_a] = '{1'b0, MODE_NRZ, l_t'(L_SHORT), table_level(0, L_SHORT)};
     burst_status_model = data_t'(profile_c) | 32'h0000_0040;
     read_model(ADDR_BURST_STATUS, "after the late switch");
     read_model(ADDR_STATUS, "after the late switch");
