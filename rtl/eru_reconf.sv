@@ -157,7 +157,7 @@ module eru_reconf
   logic         serve_switch;
   logic         fit_end;
 
-  assign flag = i_flag && i_cfg.burst_enable;
+  assign flag = i_flag;
   assign flag_profile = flag && i_burst_profile.valid;
   assign same_profile = flag_profile && i_burst_profile == i_table_info.active_profile;
   assign want_switch = (flag_profile && !same_profile) || (switch_pend_r && !flag);
@@ -357,7 +357,7 @@ module eru_reconf
   assign swap            = serve_commit || serve_track || serve_switch || l_change_swap || load_swap
       || fit_swap;
   assign copy = (draining && count_r == COUNT_W'(COPY_COUNT)) || (cutting && !serve_switch);
-  assign first_fit_write = fitting && count_r == COUNT_W'(FIT_FIRST_WRITE) && !fit_end;
+  assign first_fit_write = fitting && count_r == COUNT_W'(FIT_FIRST_WRITE);
 
   always_comb begin
     phase_nxt = phase_r;

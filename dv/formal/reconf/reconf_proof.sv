@@ -132,7 +132,8 @@ module reconf_proof
     if (first_r) assume (!i_rst_n);
     assume (l_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
     assume (host_write.src == SRC_HOST);
-    assume (!u_top.cfg.burst_enable && host_req.profile_op == PROFILE_NONE);
+    assume (!u_top.cfg.burst_enable && !u_top.word_flag);
+    assume (host_req.profile_op == PROFILE_NONE);
   end
 
   // ===========================================================================

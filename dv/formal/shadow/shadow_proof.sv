@@ -132,7 +132,8 @@ module shadow_proof
     end
     assume (train_write.src == SRC_TRAIN);
     assume (track_write.src == SRC_TRACK);
-    assume (!u_top.cfg.burst_enable && u_top.host_req.profile_op == PROFILE_NONE);
+    assume (!u_top.cfg.burst_enable && !u_top.word_flag);
+    assume (u_top.host_req.profile_op == PROFILE_NONE);
   end
 
   // ===========================================================================

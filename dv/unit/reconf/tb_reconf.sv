@@ -1455,6 +1455,17 @@ module tb_reconf;
     burst_enable = 1'b1;
     wait_idle();
     check(switch_cycles.size() == 0, "dropped switch served");
+
+    // a flag arriving after ENABLE is cleared still acts, without a profile
+    burst_enable = 1'b0;
+    clear_burst_logs();
+    arrival = cycle;
+    raise_flag(1'b0, 0);
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("burst event with ENABLE clear", burst_cycles, expected);
+    expect_cycles("late burst with ENABLE clear", late_cycles, expected);
+    burst_enable = 1'b1;
   endtask
 
   // ===========================================================================
