@@ -1363,6 +1363,9 @@ module tb_reconf;
     arrival = cycle;
     raise_flag(1'b1, 3);
     check(status.pend_switch, "late switch not pending");
+    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
+    check(last_access == arrival + 2 && last_rdata[STATUS_PEND_SWITCH] && !last_rdata[8],
+          "STATUS.PEND_SWITCH low or BUSY high while a late switch waits");
     wait_until_end_of(arrival + 4);
     profile_status.prefetch.complete = 1'b1;
     wait_idle();
@@ -1716,6 +1719,9 @@ module tb_reconf;
     expected = '{arrival + 2};
     expect_cycles("BUSY fall after an ended fit", busy_falls, expected);
     check(swap_cycles.size() == 0 && fit_done_cycles.size() == 0, "ended fit swapped");
+    check(status.fit_gain == gain_t'(fit_gain_of(int'(measured.dev), int'(exp_level.dev)
+          )) && status.fit_mean == measured.mean,
+          "BURST_FIT not taken by a fit ended after t + 16");
     check_tables();
     check_bank_tags();
 
@@ -1736,6 +1742,30 @@ module tb_reconf;
     model_switch(next_entries, meta, 2);
     check_tables();
     check_bank_tags();
+
+    // a fit to a zero deviation, then a flag of the same profile and a fit
+    // against that reference, which takes the largest gain
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 2; i++) begin
+      measured.mean = rep_t'(int'($urandom_range(60)) - 30);
+      measured.dev  = (i == 0) ? '0 : dev_t'($urandom_range(200, 20));
+      if (i == 1) begin
+        clear_burst_logs();
+        arrival = cycle;
+        raise_flag(1'b1, 2);
+        expected = '{arrival};
+        expect_cycles("same-profile switch", switch_cycles, expected);
+        check(int'(exp_level.dev) == 0, "reference deviation not zero");
+      end
+      clear_burst_logs();
+      serve = cycle;
+      raise_level(measured);
+      wait_idle();
+      check_fit(serve, measured);
+      check_tables();
+      check_bank_tags();
+    end
+    check(status.fit_gain == gain_t'(GAIN_MAX), "zero reference did not give the largest gain");
     burst_level = 1'b0;
   endtask
 
