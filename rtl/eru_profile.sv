@@ -194,7 +194,7 @@ module eru_profile
     if (i_flag) begin
       pending_nxt        = next_r.valid;
       switch_profile_nxt = next_r;
-      next_nxt           = '0;
+      next_nxt.valid     = 1'b0;
       queued_nxt         = 1'b0;
     end else if (release_r && queued_r) begin
       queued_nxt = 1'b0;
@@ -214,9 +214,10 @@ module eru_profile
       release_nxt = queued_nxt;
     end
 
+    // BURST_STATUS.NEXT keeps the index of a taken or dropped announcement.
     if (drop) begin
-      next_nxt    = '0;
-      queued_nxt  = 1'b0;
+      next_nxt.valid = 1'b0;
+      queued_nxt = 1'b0;
       release_nxt = 1'b0;
       pending_nxt = 1'b0;
     end

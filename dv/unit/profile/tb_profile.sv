@@ -508,7 +508,7 @@ module tb_profile;
       start_request = m_queued;
       m_pending = m_next.valid;
       m_switch_profile = m_next;
-      m_next = '0;
+      m_next.valid = 1'b0;
       m_queued = 1'b0;
     end else if (m_release && m_queued) begin
       hit(COV_QUEUE_RELEASED, 1'b1);
@@ -618,7 +618,7 @@ module tb_profile;
       hit(COV_DROP_PREFETCH, fetch_runs() || m_waiting);
       hit(COV_DROP_PENDING, m_pending);
       hit(COV_DROP_DURING_SAVE, m_save);
-      m_next = '0;
+      m_next.valid = 1'b0;
       m_queued = 1'b0;
       m_release = 1'b0;
       m_pending = 1'b0;
