@@ -24,7 +24,9 @@ HEADER = [
     "# except rows whose test is formal_<proof>: these are placed by hand on the property that the",
     "# proof covers, and only a counterexample of that proof kills them.",
 ]
-EXCLUDED = {"rtl/eru_pkg.sv", "rtl/eru_top.sv", "rtl/eru_clock_gate.sv"}
+# The RAM model stands for the macro, which is what the layout takes, so a
+# fault in it is no fault of the design.
+EXCLUDED = {"rtl/eru_pkg.sv", "rtl/eru_top.sv", "rtl/eru_clock_gate.sv", "rtl/eru_ram_model.sv"}
 
 # Words that mark a line as control logic
 CONTROL_WORDS = {
@@ -327,8 +329,12 @@ def default_test(file):
         return "unit_bmu"
     if name in ("eru_trellis", "eru_acs4", "eru_merge"):
         return "unit_trellis"
-    if name in ("eru_reconf", "eru_regs"):
+    if name in ("eru_reconf", "eru_reconf_transform", "eru_regs"):
         return "unit_reconf"
+    if name in ("eru_profile", "eru_ram"):
+        return "unit_profile"
+    if name == "eru_level_fit":
+        return "unit_level_fit"
     if name in ("eru_ingress", "eru_window", "eru_egress") and (ROOT / "dv/unit/edge/tb.f").is_file():
         return "unit_edge"
     if name.startswith("eru_train") or name == "eru_prbs31":
