@@ -16,7 +16,10 @@ acquisition study of the channel model added C4, and a review of the known
 issues of the first complete design added C5 to C7. The PAM4 mode was
 reviewed in the same way before its design work, against the requirements
 and the released interface specification, and gave P1 to P6. The PAM4
-channel model's check of the reset key added P7. The following
+channel model's check of the reset key added P7. Burst mode was reviewed in the
+same way against the requirements, the plan and the interface specification
+of release 1.1 and gave B1 to B8. Its first plan prefetched the next profile
+into the shadow bank and held it armed until the burst flag. The following
 table gives each finding with its severity, its fix and the test or run that
 covers it. Section numbers in the table are those of the Erubescite-MLSE
 Interface Specification. A figure in a failing case was worked out on the
@@ -316,3 +319,102 @@ the target that measured it.
        fiber lengths and three noise levels in the model tests, and the
        top-level cases ``pam4_train_cold_12km``, ``pam4_train_cold_15km``
        and ``mode_retrain_pam4_l1`` (``make test``)
+   * - B1
+     - Transmitters send 10 us bursts in turn and each burst is announced
+       just after the previous flag. The prefetch arms the shadow for the
+       rest of the burst, so the level fit waits and is dropped, every
+       tracker update is discarded, and a save taken at prefetch time holds
+       none of the burst's refinements.
+     - high
+     - The prefetch fills a third, prefetch bank that no decoder reads and
+       that locks neither the shadow nor the sequencer. The switch writes it
+       into the shadow and swaps in one cycle, and the outgoing bank is
+       saved during the switch's drain (Sections 15.3 to 15.5).
+     - top-level case ``burst_save_reload`` with tracking on and early
+       announcements, the saved table compared with the model, and the
+       profile store's unit test (``make test``)
+   * - B2
+     - The MAC flags burst B and announces the next burst in the same cycle.
+       The announcement reaches the sequencer before the flag and replaces
+       B's profile, so B is decoded with the next transmitter's table and is
+       not squelched.
+     - high
+     - Announcements are delayed by the ingress depth and handled after a
+       flag of the same cycle, an announcement behind an unserved switch
+       waits in a one-entry queue, and each flag latches its burst's
+       profile, which decides the profile squelch (Sections 15.2, 15.3 and
+       15.7).
+     - top-level cases ``burst_announce_in_flag_cycle``,
+       ``burst_announce_queued`` and ``burst_late_and_missing``, the edge
+       unit test's profile squelch, and the profile store's unit test of
+       the queue (``make test``)
+   * - B3
+     - A host COMMIT meant for transmitter X is served after the switch to
+       Y's invalid profile, sets ACQUIRED on Y's reset table, and Y's words
+       leave unsquelched. An L change meant for X is likewise served on Y.
+     - high
+     - A swapping switch cancels a pending host commit and a pending L or
+       mode change, abandons an L or mode change before its swap with the
+       CANCELLED event, and discards host staging (Section 15.4).
+     - top-level cases ``burst_commit_l_change_pending``,
+       ``burst_flag_in_l_change``, ``burst_flag_in_mode_change`` and
+       ``burst_staging_across_switch``, and the reconf unit test
+       (``make test``)
+   * - B4
+     - A host shadow write meets the shadow locked by a prefetch and waits
+       with PREADY low. The shadow stays armed until a flag that may never
+       come, so the APB is held and the host cannot clear ENABLE.
+     - high
+     - With the prefetch bank a prefetch never locks the shadow, so no host
+       access waits longer than in release 1.1 (Section 15.3).
+     - top-level cases ``burst_staging_across_switch`` and
+       ``burst_profile_op_races`` (``make test``)
+   * - B5
+     - ENABLE is cleared while a prefetch waits behind a training load, which
+       then arms the shadow for good. Or ENABLE is cleared while armed, the
+       disarm copies the active bank, and the tracker still holds the other
+       profile's estimates, which its next commit makes active.
+     - high
+     - No armed state remains. Clearing ENABLE drops the queue, the prefetch
+       and a pending switch and leaves the banks alone, and at a switch's
+       copy the tracker reloads every estimate from the new active bank
+       (Sections 15.8 and 15.10).
+     - top-level case ``burst_enable_clear``, the tracker unit test of the
+       reload at a switch's copy, and the profile store's unit test of
+       ENABLE cleared in every phase (``make test``)
+   * - B6
+     - A swap served in the cycle that releases the flagged word's
+       predecessor first reaches the word after the flagged one, so the
+       flagged word is squelched in every burst. After a guard gap the
+       predecessor may have left at the hold limit, and that cycle never
+       comes.
+     - medium
+     - The switch is served in the flag's arrival cycle c(N) + 2, which
+       stamps the flagged word with the new bank and its predecessor with
+       the old one in every case of Section 5.1 (Section 15.4).
+     - top-level cases ``burst_four_transmitters`` (continuous input) and
+       ``burst_stamp_hold_limit`` (a predecessor released at the hold
+       limit), and the cover point ``c_burst_switch_in_time``
+       (``make test``, ``make coverage``)
+   * - B7
+     - Words of a late or unannounced burst carry the old bank's profile
+       tag, so a run for profile P takes another transmitter's samples.
+       Every guard word clears the sums, so a run cannot span bursts, and a
+       load waiting for its profile suspends the tracker of every profile.
+     - medium
+     - Profile-squelched words, words of another profile and guard words
+       pause the run with its sums kept and count no timeout, the load is
+       requested only while its profile is active, and the run suspends the
+       tracker only then (Section 15.8).
+     - top-level case ``burst_train_interleaved``, a new transmitter
+       trained over interleaved bursts with a late burst among them, and
+       the trainer unit test of every pause kind (``make test``)
+   * - B8
+     - With the shadow prefetch ranked below the training load, the
+       announcement lead had to cover a second load, about 1,870 cycles.
+     - low
+     - With the prefetch bank the lead is the longest RAM use plus a
+       prefetch, BURST_LEAD = 98 cycles, and a switch waits at most for a
+       drain or a host profile operation (Section 15.11).
+     - top-level case ``burst_least_spacing``, bursts at the least spacing
+       with announcements at the least lead (``make test``)
