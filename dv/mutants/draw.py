@@ -360,13 +360,25 @@ def changed_lines(since, rtl_files):
     return result
 
 
-def relocated(rows):
-    """Rows at the line where their text now stands; a row whose text is gone leaves."""
+def relocated(rows, rtl_files):
+    """Rows at the line where their text now stands. Text that left its file
+    for exactly one other file, as when a block moves into a sub-module, is
+    followed there; a row whose text is gone leaves."""
+    def places(file, old):
+        lines = (ROOT / file).read_text().splitlines()
+        return [index + 1 for index, text in enumerate(lines) if " ".join(text.split()) == old]
+
     kept = []
     for row in rows:
-        lines = (ROOT / row["file"]).read_text().splitlines()
         old = " ".join(row["old"].split())
-        hits = [index + 1 for index, text in enumerate(lines) if " ".join(text.split()) == old]
+        hits = places(row["file"], old)
+        if not hits:
+            others = [file for file in rtl_files
+                      if file != row["file"] and file not in EXCLUDED and places(file, old)]
+            if len(others) == 1:
+                print(f"draw: row {row['id']} follows its text from {row['file']} to {others[0]}")
+                row["file"] = others[0]
+                hits = places(row["file"], old)
         if not hits:
             print(f"draw: row {row['id']} leaves, its line is gone from {row['file']}")
             continue
@@ -426,7 +438,7 @@ def main():
 
     rows = read_table()
     if args.relocate:
-        rows = relocated(rows)
+        rows = relocated(rows, rtl_files)
         write_table(rows)
         print(f"draw: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
         return 0
