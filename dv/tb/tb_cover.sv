@@ -294,6 +294,7 @@ module tb_cover
   logic            save;
   profile_status_t profile_status;
   profile_op_t     profile_op;
+  logic            sequencer_busy;
   logic            apb_done;
   logic            apb_write_done;
   logic            apb_read_done;
@@ -309,6 +310,7 @@ module tb_cover
   assign save           = tb_top.u_dut.u_profile.i_save;
   assign profile_status = tb_top.u_dut.u_profile.o_status;
   assign profile_op     = tb_top.u_dut.u_profile.i_cmd.op;
+  assign sequencer_busy = tb_top.u_dut.u_reconf.o_status.busy;
 
   assign apb_done       = live && i_psel && i_penable && i_pready && !i_pslverr;
   assign apb_write_done = apb_done && i_pwrite;
@@ -363,7 +365,7 @@ module tb_cover
   cover property (@(posedge i_clk) live && serve_switch && phase != PHASE_IDLE
       && phase != PHASE_DRAIN && kind_r == KIND_LOAD);
   c_burst_abandon_fit :
-  cover property (@(posedge i_clk) live && flag_arrival && phase != PHASE_IDLE
+  cover property (@(posedge i_clk) live && flag_arrival && sequencer_busy
       && phase != PHASE_DRAIN && kind_r == KIND_FIT);
 
   // announcements and prefetch
