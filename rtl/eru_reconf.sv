@@ -119,6 +119,7 @@ module eru_reconf
 
   // L change transform
   table_t                     active_bank;
+  logic                       l_change_due;
   logic                       mode_change_now;
   logic                       mode_change;
   mode_t                      mode_target;
@@ -297,12 +298,14 @@ module eru_reconf
   // L change transform
   // ===========================================================================
 
-  assign active_bank = i_banks[i_table_info.bank];
+  assign active_bank  = i_banks[i_table_info.bank];
+  assign l_change_due = !locked && !i_host_write.valid && want_l_change;
 
   eru_reconf_transform u_transform (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_serve          (serve_l_change),
+      .i_read_ahead     (l_change_due),
       .i_writing        (writing),
       .i_pattern        (count_r[PATTERN_W-1:0]),
       .i_last           (writing && count_r == COUNT_W'(PATTERNS)),

@@ -8,6 +8,7 @@ module eru_reconf_transform
     input  logic         i_clk,
     input  logic         i_rst_n,
     input  logic         i_serve,
+    input  logic         i_read_ahead,
     input  logic         i_writing,
     input  pattern_t     i_pattern,
     input  logic         i_last,
@@ -117,7 +118,9 @@ module eru_reconf_transform
   // the sum and rounding, yet is written in s+1+q. The read of pattern 0
   // therefore runs in every idle cycle, which is safe because its operands
   // are entries 0 upwards at any span and the active bank is stable in the
-  // cycle before a serve.
+  // cycle before a serve. The serve cycle reads pattern 1 whenever an L
+  // change is due, also when a burst switch wins the cycle, so that the
+  // switch decision stays off this path.
   pattern_t                                        read_pattern;
   logic                                            read_in_range;
   pattern_t    [   FAN-1:0]                        source;
@@ -126,7 +129,7 @@ module eru_reconf_transform
   entry_t                                          single_nxt;
   entry_t                                          single_r;
 
-  assign read_pattern  = i_writing ? i_pattern + 1'b1 : PATTERN_W'(i_serve);
+  assign read_pattern  = i_writing ? i_pattern + 1'b1 : PATTERN_W'(i_read_ahead);
   assign read_in_range = (read_pattern >> width_new) == '0;
 
   always_comb begin
