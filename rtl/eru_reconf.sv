@@ -239,7 +239,7 @@ module eru_reconf
   assign wanted = switch_ready || above_track || want_track;
 
   assign host_write_done = i_host_write.valid && !locked;
-  assign lose_staging = staging_r && (serve_l_change || serve_load || serve_switch);
+  assign lose_staging = staging_r && (serve_l_change || serve_load || serve_switch || serve_fit);
   assign serve_mode_change = serve_l_change && mode_change_now;
   assign profile_load_done = profiling && i_profile_done && profile_req_r.op == PROFILE_LOAD;
 
@@ -282,7 +282,8 @@ module eru_reconf
 
   always_comb begin
     staging_nxt = staging_r || host_write_done || profile_load_done;
-    if (serve_commit || serve_l_change || serve_load || serve_switch) staging_nxt = 1'b0;
+    if (serve_commit || serve_l_change || serve_load || serve_switch || serve_fit)
+      staging_nxt = 1'b0;
 
     staging_lost_nxt = staging_lost_r && !i_host_req.staging_clear;
     if (lose_staging) staging_lost_nxt = 1'b1;
