@@ -34,7 +34,7 @@ TRAIN_SYMBOLS = 2 ** 15
 # mode-change cases add 20,000 each, because every mode change is followed by
 # a training load of 822 cycles even at a short TRAIN_COUNT.
 CYCLE_BUDGET = 100000
-CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst")
+CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending")
 REDUCED_MODULE = "cases_pam4_reduced"
 
 TrainStatus = collections.namedtuple("TrainStatus", "state failed done count")
