@@ -2002,6 +2002,102 @@ module tb_reconf;
     write_reg(ADDR_CTRL, 32'h0);
   endtask
 
+  // ===========================================================================
+  // Burst and profile register fields
+  // ===========================================================================
+
+  int unsigned profile_req_cycles[$];
+  host_req_t   profile_reqs      [$];
+
+  always @(posedge clk) begin
+    if (rst_n && host_req.profile_op != PROFILE_NONE) begin
+      profile_req_cycles.push_back(cycle);
+      profile_reqs.push_back(host_req);
+    end
+  end
+
+  task automatic profile_cmd_check(input profile_op_t op, input int index, input int mode,
+                                   input int l, input logic [31:0] noise);
+    logic [31:0] data;
+    host_req_t   request;
+    data = noise & ~32'h0003_3F3F | 32'(op) << 16 | 32'(mode) << 12 | 32'(l) << 8 | 32'(index);
+    profile_req_cycles.delete();
+    profile_reqs.delete();
+    write_reg(ADDR_PROFILE_CMD, data);
+    @(negedge clk);
+    @(negedge clk);
+    if (op == PROFILE_NONE) begin
+      check(profile_reqs.size() == 0, $sformatf("PROFILE_CMD 0x%08h requested an operation", data));
+    end else if (profile_reqs.size() != 1 || profile_req_cycles[0] != last_access + 1) begin
+      check(0, $sformatf("PROFILE_CMD 0x%08h gave %0d requests, expected one in %0d", data,
+                         profile_reqs.size(), last_access + 1));
+    end else begin
+      request = profile_reqs[0];
+      check(request.profile_op == op && int'(request.profile_index) == index, $sformatf(
+            "PROFILE_CMD 0x%08h requested op %0d profile %0d", data, request.profile_op,
+            request.profile_index));
+      if (op == PROFILE_SET) begin
+        check(int'(request.profile_mode) == mode && int'(request.profile_l) == l, $sformatf(
+              "PROFILE_CMD 0x%08h requested SET mode %0d L %0d", data, request.profile_mode,
+              request.profile_l));
+      end
+    end
+    check(int'(cfg.profile_select) == index, "PROFILE_CMD.PROFILE not selected");
+    expect_reg(ADDR_PROFILE_CMD, 32'(mode) << 12 | 32'(l) << 8 | 32'(index));
+  endtask
+
+  task automatic test_profile_fields();
+    logic [31:0] data;
+    int          words;
+    int          mode;
+    int          l;
+
+    // PROFILE_CMD
+    profile_cmd_check(PROFILE_SET, 5, PAM4, 2, $urandom);
+    profile_cmd_check(PROFILE_SET, PROFILES - 1, PAM4, 1, $urandom);
+    profile_cmd_check(PROFILE_SET, 0, PAM4, 2, '0);
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 12; i++) begin
+      l = L_MIN + 1 + i % 3;
+      profile_cmd_check(PROFILE_SET, $urandom_range(PROFILES - 1), NRZ, l, $urandom);
+    end
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 8; i++) begin
+      mode = i % 2;
+      l = (mode == PAM4) ? $urandom_range(PAM4_LONGEST, PAM4_SHORTEST) :
+          $urandom_range(L_MAX, L_MIN);
+      profile_cmd_check(i < 4 ? PROFILE_LOAD : PROFILE_SAVE, $urandom_range(PROFILES - 1), mode,
+                        l, $urandom);
+      profile_cmd_check(PROFILE_NONE, $urandom_range(PROFILES - 1), mode, l, $urandom);
+    end
+
+    // BURST_CTRL
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 10; i++) begin
+      words = LEVEL_WORDS_MIN << (i % 5);
+      data  = $urandom & ~32'h7F00 | 32'(words) << 8;
+      rw_check(ADDR_BURST_CTRL, data, 32'h7F07);
+      check(
+          cfg.burst_enable == data[0] && cfg.burst_level == data[1] && cfg.burst_save == data[2]
+            && int'(cfg.level_words) == words,
+          $sformatf("BURST_CTRL 0x%08h fields", data));
+    end
+    rw_check(ADDR_BURST_CTRL, 32'(LEVEL_WORDS_RESET) << 8, 32'h7F07);
+
+    // PROFILE_LEVEL
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 10; i++) begin
+      data = $urandom;
+      rw_check(ADDR_PROFILE_LEVEL, data, 32'h01FF_01FF);
+      check(
+          cfg.profile_level.mean == data[8:0]
+            && int'(cfg.profile_level.dev) == int'(data[24:16]),
+          $sformatf("PROFILE_LEVEL 0x%08h fields", data));
+    end
+    write_reg(ADDR_PROFILE_LEVEL, 32'd96 << 16);
+    write_reg(ADDR_PROFILE_CMD, 32'(L_MAX) << 8);
+  endtask
+
   task automatic test_errors();
     logic [11:0] unmapped [$];
     logic [11:0] read_only[$];
@@ -3230,6 +3326,8 @@ module tb_reconf;
     test_reset_values();
     $display("tb_reconf: read and write");
     test_read_write();
+    $display("tb_reconf: burst and profile fields");
+    test_profile_fields();
     $display("tb_reconf: errors");
     test_errors();
     $display("tb_reconf: interrupts");
