@@ -302,8 +302,7 @@ module epoch_proof
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       h_allowed_next : assert (word_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
-      h_allowed_target :
-      assert (word_allowed(u_top.u_reconf.mode_target_r, u_top.u_reconf.l_target_r));
+      h_allowed_target : assert (word_allowed(u_top.u_reconf.mode_target, u_top.u_reconf.l_target));
       h_allowed_active :
       assert (word_allowed(u_top.table_info.active_mode, u_top.table_info.active_l));
       h_allowed_shadow :
