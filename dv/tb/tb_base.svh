@@ -46,26 +46,26 @@ class tb_base;
   // Host register model
   // ===========================================================================
 
-  reg_spec_t specs              [     $];
-  data_t     reg_model          [addr_t];
+  reg_spec_t     specs              [       $];
+  data_t         reg_model          [  addr_t];
 
   // Tables and status
-  table_t    active_model;
-  table_t    shadow_model;
-  int        active_epoch_model;
-  int        active_l_model;
-  epoch_t    shadow_epoch_model;
-  l_t        shadow_l_model;
-  bit        bank_model;
-  bit        staging_model;
-  bit        staging_lost_model;
-  bit        acquired_model;
-  bit        los_model;
-  bit        stuck_model;
-  irq_t      irq_model;
+  table_t        active_model;
+  table_t        shadow_model;
+  int            active_epoch_model;
+  int            active_l_model;
+  epoch_t        shadow_epoch_model;
+  l_t            shadow_l_model;
+  bit            bank_model;
+  bit            staging_model;
+  bit            staging_lost_model;
+  bit            acquired_model;
+  bit            los_model;
+  bit            stuck_model;
+  irq_t          irq_model;
 
   // Profile metadata and the burst status
-  profile_meta_t profile_model[PROFILES];
+  profile_meta_t profile_model      [PROFILES];
   data_t         burst_status_model;
   bit            pend_profile_model;
 
@@ -90,7 +90,7 @@ class tb_base;
     irq_model = '0;
     for (int p = 0; p < PROFILES; p++) profile_model[p] = profile_reset();
     burst_status_model = '0;
-    burst_status_mask = '1;
+    burst_status_mask  = '1;
     pend_profile_model = 1'b0;
   endfunction
 
@@ -154,7 +154,9 @@ class tb_base;
       ADDR_IRQ_STATUS: return data_t'(irq_model);
       ADDR_BURST_STATUS: return burst_status_model;
       ADDR_PROFILE_INFO:
-      return profile_info(profile_model[reg_model[ADDR_PROFILE_CMD][PROFILE_CMD_PROFILE_LSB+:PROFILE_W]]);
+      return profile_info(
+          profile_model[reg_model[ADDR_PROFILE_CMD][PROFILE_CMD_PROFILE_LSB+:PROFILE_W]]
+      );
       ADDR_ACTIVE_INFO:
       return {23'd0, bank_model, 1'b0, 3'(active_l_model), 4'(active_epoch_model)};
       ADDR_SHADOW_INFO: return {23'd0, !bank_model, 1'b0, shadow_l_model, shadow_epoch_model};
@@ -412,8 +414,8 @@ class tb_base;
   virtual function void traffic_step();
     if (traffic_on && traffic_gap_left == 0) begin
       vif.adc_valid = 1'b1;
-      vif.adc_data  = traffic_railed ? '0 : rng_adc_data();
-      vif.adc_los   = traffic_los;
+      vif.adc_data = traffic_railed ? '0 : rng_adc_data();
+      vif.adc_los = traffic_los;
       vif.adc_burst = traffic_flag_request || (traffic_flags && rng_below(8) == 0);
       traffic_flag_request = 1'b0;
       if (rng_below(100) < traffic_gap_percent) traffic_gap_left = pick_gap();

@@ -5,20 +5,20 @@
 module tb_cover
   import eru_pkg::*;
 (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_psel,
-    input logic                  i_penable,
-    input logic                  i_pwrite,
-    input logic [APB_ADDR_W-1:0] i_paddr,
-    input logic [APB_DATA_W-1:0] i_pwdata,
-    input logic                  i_pready,
-    input logic [APB_DATA_W-1:0] i_prdata,
-    input logic                  i_pslverr,
-    input logic                  i_adc_valid,
-    input logic                  i_adc_burst,
-    input logic                  i_burst_next_valid,
-    input profile_t              i_burst_next_profile
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_psel,
+    input logic                      i_penable,
+    input logic                      i_pwrite,
+    input logic     [APB_ADDR_W-1:0] i_paddr,
+    input logic     [APB_DATA_W-1:0] i_pwdata,
+    input logic                      i_pready,
+    input logic     [APB_DATA_W-1:0] i_prdata,
+    input logic                      i_pslverr,
+    input logic                      i_adc_valid,
+    input logic                      i_adc_burst,
+    input logic                      i_burst_next_valid,
+    input profile_t                  i_burst_next_profile
 );
 
   localparam logic [1:0] PHASE_IDLE = 2'd0;

@@ -265,11 +265,11 @@ package tb_pkg;
     specs.push_back('{"BURST_CTRL", ADDR_BURST_CTRL, ACCESS_RW, BURST_CTRL_RESET, BURST_CTRL_MASK});
     specs.push_back('{"BURST_STATUS", ADDR_BURST_STATUS, ACCESS_RO, 32'h0, 32'h0});
     specs.push_back('{"BURST_FIT", ADDR_BURST_FIT, ACCESS_RO, BURST_FIT_RESET, 32'h0});
-    specs.push_back('{"PROFILE_CMD", ADDR_PROFILE_CMD, ACCESS_PROFILE_CMD, 32'h0000_0000 | data_t'(L_RESET) << 8,
-                      PROFILE_CMD_MASK});
+    specs.push_back('{"PROFILE_CMD", ADDR_PROFILE_CMD, ACCESS_PROFILE_CMD,
+                    32'h0000_0000 | data_t'(L_RESET) << 8, PROFILE_CMD_MASK});
     specs.push_back('{"PROFILE_INFO", ADDR_PROFILE_INFO, ACCESS_RO, PROFILE_INFO_RESET, 32'h0});
     specs.push_back('{"PROFILE_LEVEL", ADDR_PROFILE_LEVEL, ACCESS_RW, PROFILE_LEVEL_RESET,
-                      PROFILE_LEVEL_MASK});
+                    PROFILE_LEVEL_MASK});
   endfunction
 
   function automatic bit is_table(addr_t addr);

@@ -497,8 +497,8 @@ class tb_regs extends tb_base;
           profile_model[profile].l = l_t'(l);
           profile_model[profile].level = table_level(mode, l);
         end else begin
-          write_model(ADDR_PROFILE_CMD, profile_cmd_data(int'(PROFILE_SET), profile, mode, l), 4'b1111,
-                      what);
+          write_model(ADDR_PROFILE_CMD, profile_cmd_data(int'(PROFILE_SET), profile, mode, l),
+                      4'b1111, what);
           read_model(ADDR_STATUS, what);
         end
         check_profile_info(profile, what);
@@ -560,7 +560,7 @@ class tb_regs extends tb_base;
     int     l_short;
     data_t  level_word;
     table_t saved;
-    l_short = L_SHORT;
+    l_short   = L_SHORT;
     profile_a = rng_below(PROFILES);
     profile_b = other_profile(profile_a);
 
@@ -572,12 +572,12 @@ class tb_regs extends tb_base;
     profile_op(int'(PROFILE_LOAD), profile_a, 3, 7, "LOAD A");
     for (int p = 0; p < PATTERNS; p++) shadow_model[p] = mode_reset_entry(1'b0, l_short, p);
     shadow_l_model = l_t'(l_short);
-    staging_model = 1'b1;
+    staging_model  = 1'b1;
     check_all("LOAD A");
 
-    level_word = rng_next() & PROFILE_LEVEL_MASK;
+    level_word   = rng_next() & PROFILE_LEVEL_MASK;
     level_b.mean = rep_t'(level_word[PROFILE_LEVEL_MEAN_LSB+:REP_W]);
-    level_b.dev = dev_t'(level_word[PROFILE_LEVEL_DEV_LSB+:DEV_W]);
+    level_b.dev  = dev_t'(level_word[PROFILE_LEVEL_DEV_LSB+:DEV_W]);
     write_model(ADDR_PROFILE_LEVEL, level_word, 4'b1111, "PROFILE_LEVEL for SAVE B");
     profile_op(int'(PROFILE_SAVE), profile_b, 3, 0, "SAVE B");
     profile_model[profile_b] = '{1'b1, MODE_NRZ, l_t'(l_short), level_b};
@@ -602,9 +602,9 @@ class tb_regs extends tb_base;
     write_model(ADDR_SHADOW_TABLE + 4, 32'h0055_01AA, 4'b1111, "shadow write before COMMIT");
     host_commit("COMMIT of a written table");
     profile_op(int'(PROFILE_LOAD), profile_b, 0, 0, "LOAD B");
-    shadow_model = saved;
+    shadow_model   = saved;
     shadow_l_model = l_t'(l_short);
-    staging_model = 1'b1;
+    staging_model  = 1'b1;
     check_all("LOAD B");
     host_commit("COMMIT after LOAD B");
     burst_status_model = data_t'(profile_b) | 32'h0000_0040;
@@ -614,10 +614,10 @@ class tb_regs extends tb_base;
 
   // Announcement driven for one cycle from the current falling edge
   task announce(int profile);
-    vif.burst_next_valid = 1'b1;
+    vif.burst_next_valid   = 1'b1;
     vif.burst_next_profile = profile_t'(profile);
     @(negedge vif.clk);
-    vif.burst_next_valid = 1'b0;
+    vif.burst_next_valid   = 1'b0;
     vif.burst_next_profile = profile_t'(rng_next());
   endtask
 

@@ -122,7 +122,7 @@ class tb_replay extends tb_base;
     if (!parse_hex(next, 2, value) || value >= PROFILES) begin
       format_error(stim_path, line, $sformatf("bad announced profile '%s'", next));
     end
-    stim.next_valid = 1'b1;
+    stim.next_valid   = 1'b1;
     stim.next_profile = profile_t'(value);
   endfunction
 
@@ -147,7 +147,7 @@ class tb_replay extends tb_base;
       if (fields.size() != 5 && fields.size() != 6) begin
         format_error(exp_path, line, $sformatf("cannot parse '%s'", text));
       end
-      word.line = line;
+      word.line  = line;
       word.burst = 1'b0;
       if (fields.size() == 6 && !parse_bit(fields[5], word.burst)) begin
         format_error(exp_path, line, "bad burst flag");
