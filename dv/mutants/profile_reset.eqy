@@ -2,6 +2,9 @@
 # profile_reset.eqy : row 83 against the unchanged profile store
 # =============================================================================
 
+# Run from the repository root after dv/mutants/run.py 83 has written the
+# faulty copy: eqy -d build/eqy/row83 -f dv/mutants/profile_reset.eqy
+
 [gold]
 read_slang -DERU_REDUCED rtl/eru_pkg.sv rtl/eru_ram_model.sv rtl/eru_ram.sv rtl/eru_profile.sv --top eru_profile
 prep -top eru_profile
