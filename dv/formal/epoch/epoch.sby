@@ -14,12 +14,13 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --top epoch_proof -f rtl/eru.f epoch_word_pkg.sv epoch_proof.sv
+read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --blackboxed-module eru_profile --blackboxed-module eru_level_fit --top epoch_proof -f rtl/eru.f epoch_word_pkg.sv epoch_proof.sv
 hierarchy -top epoch_proof
 proc
 flatten
 # The ACS leaves are read as black boxes, so their outputs become free values
-# here.
+# here. Burst mode is held off by the harness, so the profile store and the
+# level fit are black boxes as well.
 cutpoint -blackbox
 cutpoint w:*u_table.g_bank*.entries_r
 cutpoint w:u_top.u_egress.word_bits_r

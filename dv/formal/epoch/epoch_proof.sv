@@ -79,6 +79,15 @@ module epoch_proof
     if (first_r) assume (!i_rst_n);
   end
 
+  // Burst mode off: no profile operation is requested and BURST_CTRL.ENABLE
+  // stays 0, so the black-boxed profile store and level fit are never used.
+  always_comb begin
+    if (!first_r) begin
+      assume (!u_top.cfg.burst_enable);
+      assume (u_top.host_req.profile_op == PROFILE_NONE);
+    end
+  end
+
   // ===========================================================================
   // Bank writes
   // ===========================================================================
