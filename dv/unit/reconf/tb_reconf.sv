@@ -2019,7 +2019,7 @@ module tb_reconf;
   task automatic profile_cmd_check(input profile_op_t op, input int index, input int mode,
                                    input int l, input logic [31:0] noise);
     logic [31:0] data;
-    host_req_t   request;
+    host_req_t request;
     data = noise & ~32'h0003_3F3F | 32'(op) << 16 | 32'(mode) << 12 | 32'(l) << 8 | 32'(index);
     profile_req_cycles.delete();
     profile_reqs.delete();
@@ -2029,17 +2029,27 @@ module tb_reconf;
     if (op == PROFILE_NONE) begin
       check(profile_reqs.size() == 0, $sformatf("PROFILE_CMD 0x%08h requested an operation", data));
     end else if (profile_reqs.size() != 1 || profile_req_cycles[0] != last_access + 1) begin
-      check(0, $sformatf("PROFILE_CMD 0x%08h gave %0d requests, expected one in %0d", data,
-                         profile_reqs.size(), last_access + 1));
+      check(0, $sformatf(
+            "PROFILE_CMD 0x%08h gave %0d requests, expected one in %0d",
+            data,
+            profile_reqs.size(),
+            last_access + 1
+            ));
     end else begin
       request = profile_reqs[0];
       check(request.profile_op == op && int'(request.profile_index) == index, $sformatf(
-            "PROFILE_CMD 0x%08h requested op %0d profile %0d", data, request.profile_op,
-            request.profile_index));
+            "PROFILE_CMD 0x%08h requested op %0d profile %0d",
+            data,
+            request.profile_op,
+            request.profile_index
+            ));
       if (op == PROFILE_SET) begin
         check(int'(request.profile_mode) == mode && int'(request.profile_l) == l, $sformatf(
-              "PROFILE_CMD 0x%08h requested SET mode %0d L %0d", data, request.profile_mode,
-              request.profile_l));
+              "PROFILE_CMD 0x%08h requested SET mode %0d L %0d",
+              data,
+              request.profile_mode,
+              request.profile_l
+              ));
       end
     end
     check(int'(cfg.profile_select) == index, "PROFILE_CMD.PROFILE not selected");
@@ -2066,8 +2076,8 @@ module tb_reconf;
       mode = i % 2;
       l = (mode == PAM4) ? $urandom_range(PAM4_LONGEST, PAM4_SHORTEST) :
           $urandom_range(L_MAX, L_MIN);
-      profile_cmd_check(i < 4 ? PROFILE_LOAD : PROFILE_SAVE, $urandom_range(PROFILES - 1), mode,
-                        l, $urandom);
+      profile_cmd_check(i < 4 ? PROFILE_LOAD : PROFILE_SAVE, $urandom_range(PROFILES - 1), mode, l,
+                        $urandom);
       profile_cmd_check(PROFILE_NONE, $urandom_range(PROFILES - 1), mode, l, $urandom);
     end
 
@@ -2089,10 +2099,8 @@ module tb_reconf;
     for (int i = 0; i < 10; i++) begin
       data = $urandom;
       rw_check(ADDR_PROFILE_LEVEL, data, 32'h01FF_01FF);
-      check(
-          cfg.profile_level.mean == data[8:0]
-            && int'(cfg.profile_level.dev) == int'(data[24:16]),
-          $sformatf("PROFILE_LEVEL 0x%08h fields", data));
+      check(cfg.profile_level.mean == data[8:0] && int'(cfg.profile_level.dev) == int'(data[24:16]),
+            $sformatf("PROFILE_LEVEL 0x%08h fields", data));
     end
     write_reg(ADDR_PROFILE_LEVEL, 32'd96 << 16);
     write_reg(ADDR_PROFILE_CMD, 32'(L_MAX) << 8);
