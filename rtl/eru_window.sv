@@ -37,7 +37,6 @@ module eru_window
   logic                          head_stuck_r;
   seq_t                          seq_r;
   profile_tag_t                  burst_profile_r;
-  profile_tag_t                  word_profile_r;
   profile_tag_t                  in_profile;
 
   logic                          release_normal;
@@ -69,10 +68,6 @@ module eru_window
     end else if (i_valid) begin
       burst_profile_r <= in_profile;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) word_profile_r <= in_profile;
   end
 
   always_ff @(posedge i_clk) begin
@@ -153,7 +148,7 @@ module eru_window
   logic profile_held;
 
   assign burst_word   = word_flags_r.burst_mode;
-  assign profile_held = word_profile_r.valid & (word_profile_r == i_table_info.active_profile);
+  assign profile_held = burst_profile_r.valid & (burst_profile_r == i_table_info.active_profile);
 
   always_comb begin
     squelch.absent = word_flags_r.start | ~tail_present;
@@ -323,7 +318,7 @@ module eru_window
 
   always_ff @(posedge i_clk) begin
     if (release_word) begin
-      released_profile_r <= word_profile_r;
+      released_profile_r <= burst_profile_r;
       released_flags_r   <= word_flags_r;
     end
   end
@@ -351,7 +346,7 @@ module eru_window
   a_flag_latches_profile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && burst_flag(
       i_flags
-  ) |=> word_profile_r == $past(
+  ) |=> burst_profile_r == $past(
       i_burst_profile
   ));
 
