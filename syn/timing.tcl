@@ -53,6 +53,7 @@ array set instance_of {
   eru_train     u_train
   eru_track     u_track
   eru_mon       u_mon
+  eru_profile   u_profile
 }
 
 # Every hierarchical instance must be a unit, so that each leaf cell belongs
