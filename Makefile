@@ -38,6 +38,7 @@ help:
 	@echo "make pnr-units  layout of the widest units alone, slow and fast corners"
 	@echo "make mutants  deliberate one-line faults against their catching tests"
 	@echo "make ber      fixed-point against floating-point BER in the model"
+	@echo "make burst-ber  BER after the burst level fit against own-level tables"
 	@echo "make test-reduced  reduced build against its replay case and the register test"
 	@echo "make sva      every testbench and replay case in the second simulator, for the release"
 	@echo "make formal   proofs of the metric compare, epochs, egress and reconfiguration bounds"
@@ -385,14 +386,17 @@ NEIGHBOURHOODS   = $(shell sed -e 's/\#.*//' $(TIMING_HOODS) | awk 'NF {print $$
 
 # Units run in parallel, then the hierarchical runs and the neighbourhoods
 # one at a time to bound memory.
-.PHONY: synth synth-timing
+.PHONY: synth synth-timing synth-summary
 synth:
 	@rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
 	@$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS))
 	@for top in $(SYN_TOPS); do $(MAKE) --no-print-directory synth-top-$$top || true; done
 	@rc=0; $(MAKE) --no-print-directory synth-timing || rc=1; \
-	  $(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS) --tops $(SYN_TOPS) --whole-path shipped=$(TIMING_DIR) \
-	    || rc=1; exit $$rc
+	  $(MAKE) --no-print-directory synth-summary || rc=1; exit $$rc
+
+synth-summary:
+	@$(PYTHON) syn/summary.py $(SYN_DIR) $(SYN_UNITS) --tops $(SYN_TOPS) --whole-path shipped=$(TIMING_DIR) \
+	  $(foreach top,$(SYN_TOPS),$(if $(SYN_BOUNDARIES_$(top)),--borders $(top)=$(SYN_BOUNDARIES_$(top))))
 
 synth-timing:
 	@rm -rf $(TIMING_DIR) && mkdir -p $(TIMING_DIR)
@@ -555,6 +559,25 @@ acquire:
 	  $(PYTHON) dv/model/$$study.py --mode $$mode 2>&1 | tee $(ACQUIRE_DIR)/$${study}_$$mode.log \
 	    || { echo "acquire: $$study --mode $$mode FAILED"; rc=1; }; \
 	done; done; exit $$rc
+
+# Error rate after the burst level fit against a table learned at the
+# burst's own level, at burst gains and offsets, in each mode, both fiber
+# lengths in parallel. Every mode runs even after one fails, and the target
+# then fails.
+BURST_BER_MODES ?= nrz pam4
+BURST_BER_JOBS  ?= 2
+BURST_BER_DIR   := $(BUILD)/burst-ber
+
+.PHONY: burst-ber
+burst-ber:
+	@test -n "$(strip $(BURST_BER_MODES))" || { echo "burst-ber: no mode given"; exit 1; }
+	@rm -rf $(BURST_BER_DIR) && mkdir -p $(BURST_BER_DIR)
+	@rc=0; for mode in $(BURST_BER_MODES); do \
+	  echo "burst-ber: burst_ber --mode $$mode"; \
+	  $(PYTHON) dv/model/burst_ber.py --mode $$mode --jobs $(BURST_BER_JOBS) 2>&1 \
+	    | tee $(BURST_BER_DIR)/burst_ber_$$mode.log \
+	    || { echo "burst-ber: burst_ber --mode $$mode FAILED"; rc=1; }; \
+	done; exit $$rc
 
 # Error rate under PMD drift of three periods, frozen, tracked and instant
 # tables, in each mode and on three seeds. The first seed of each mode also
