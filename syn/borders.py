@@ -91,6 +91,28 @@ def read_borders(lines, borders):
     return rows
 
 
+def read_unbordered(lines):
+    """Unit ports whose pins no border names."""
+    ports = []
+    for line in lines:
+        words = line.split()
+        if len(words) != 1 or "/" not in words[0]:
+            raise ValueError(f"unparsed unbordered line {line!r}")
+        ports.append(words[0])
+    return ports
+
+
+def read_macros(lines):
+    """Worst path into and out of each macro, None where untimed."""
+    rows = {}
+    for line in lines:
+        words = line.split()
+        if len(words) != 6 or words[1] not in ("in", "out") or (words[0], words[1]) in rows:
+            raise ValueError(f"unparsed macro line {line!r}")
+        rows[(words[0], words[1])] = None if words[2] == "none" else read_path(words[2:])
+    return rows
+
+
 def read_run(folder, borders):
     """Figures of one neighbourhood, or a reason."""
     status = folder / "status.txt"
@@ -105,7 +127,8 @@ def read_run(folder, borders):
         parts, outside = sections(report.read_text())
     except ValueError as error:
         return None, f"timing report unparsed ({error})"
-    for name in ("design", "borders", "ports", "routed_design", "routed_borders"):
+    for name in ("design", "borders", "ports", "routed_design", "routed_borders", "unbordered", "macros",
+                 "routed_macros"):
         if name not in parts:
             return None, f"timing report has no {name} section"
 
@@ -115,9 +138,14 @@ def read_run(folder, borders):
             "routed_design": read_design(parts["routed_design"]),
             "borders": read_borders(parts["borders"], borders),
             "routed_borders": read_borders(parts["routed_borders"], borders),
+            "unbordered": read_unbordered(parts["unbordered"]),
+            "macros": read_macros(parts["macros"]),
+            "routed_macros": read_macros(parts["routed_macros"]),
         }
     except ValueError as error:
         return None, str(error)
+    if list(run["macros"]) != list(run["routed_macros"]):
+        return None, "macro sections differ"
 
     ports = {}
     for line in parts["ports"]:
@@ -126,7 +154,7 @@ def read_run(folder, borders):
             return None, f"unparsed port line {line!r}"
         unit, port, kind, pins, slack, figure, budget = words
         try:
-            budget = float(budget)
+            budget = None if budget == "-" else float(budget)
             if slack in ("none", "untimed"):
                 ports[(unit, port)] = (kind, budget, slack)
             else:
@@ -250,9 +278,48 @@ def main():
     else:
         text += "\ntop: FAIL not every neighbourhood was timed\n"
 
+    # Unit ports that no border names
+    unbordered = sorted({port for run in runs.values() for port in run["unbordered"]})
+    if unbordered:
+        text += "\nUnit ports that cross a border and are named by no line of the border file\n"
+        text += table(["port", "result"], [[port, "FAIL not in the border file"] for port in unbordered])
+        failures += len(unbordered)
+
+    # Macros, worst path into and out of each over the neighbourhoods
+    keys = []
+    for run in runs.values():
+        for key in run["macros"]:
+            if key not in keys:
+                keys.append(key)
+    rows = []
+    for key in keys:
+        worst = [path for run in runs.values() if (path := run["macros"].get(key)) is not None]
+        binding = [path for run in runs.values() if (path := run["routed_macros"].get(key)) is not None]
+        if not worst or not binding:
+            rows.append([*key, "-", "-", "-", "-", "-", "FAIL untimed"])
+            failures += 1
+            continue
+        worst = min(worst, key=lambda path: path[0])
+        binding = min(binding, key=lambda path: path[0])
+        if worst[1] is None or binding[1] is None:
+            verdict = "FAIL borders crossed unknown"
+        elif binding[0] < 0:
+            verdict = "FAIL negative slack after routes"
+        else:
+            verdict = "met"
+        failures += verdict != "met"
+        rows.append([*key, f"{worst[0]:.1f}", f"{binding[0]:.1f}", "?" if binding[1] is None else binding[1],
+                     label(worst), label(binding), verdict])
+    if len(runs) == len(hoods) and not rows:
+        rows.append(["-", "-", "-", "-", "-", "-", "-", "FAIL no macro in the netlist"])
+        failures += 1
+    text += "\nMacros, worst path in and out over the neighbourhoods\n"
+    text += table(["macro", "side", "worst slack (ps)", "least after routes (ps)", "crossed", "worst path",
+                   "binding path", "result"], rows)
+
     # Layout budgets of the unit ports against the top. A port with no pin in
-    # any neighbourhood fails, and one whose loads are all untimed (a port read
-    # only by assertions, say) is listed as such.
+    # any neighbourhood or with no budget fails, and one whose loads are all
+    # untimed (a port read only by assertions, say) is listed as such.
     keys = []
     for run in runs.values():
         for key in run["ports"]:
@@ -262,29 +329,35 @@ def main():
     for key in keys:
         entries = [run["ports"][key] for run in runs.values() if key in run["ports"]]
         kind, budget = entries[0][0], entries[0][1]
+        shown = "-" if budget is None else f"{budget:.0f}"
         timed = [entry for entry in entries if len(entry) == 4]
         if all(entry[2] == "none" for entry in entries):
-            rows.append([*key, kind, "-", "-", f"{budget:.0f}", "FAIL no pins"])
+            rows.append([*key, kind, "-", "-", shown, "FAIL no pins"])
             failures += 1
             continue
         if not timed:
-            rows.append([*key, kind, "-", "-", f"{budget:.0f}", "untimed"])
+            rows.append([*key, kind, "-", "-", shown, "untimed"])
             continue
         slack = min(entry[2] for entry in timed)
         figure = max(entry[3] for entry in timed)
         # An equalizer port keeps the specification's delay, and what its
         # figure adds is the driving cell's delay into the unit's own load.
-        if figure <= budget:
+        if budget is None:
+            verdict = "FAIL no layout budget"
+            failures += 1
+        elif figure <= budget:
             verdict = "within budget"
         elif kind == "host":
             verdict = "specification's delay"
         else:
             verdict = "budget below the top"
-        rows.append([*key, kind, f"{slack:.1f}", f"{figure:.1f}", f"{budget:.0f}", verdict])
-    if rows:
-        text += "\nLayout port budgets against the top\n"
-        text += table(["unit", "port", "kind", "worst slack (ps)", "top figure (ps)", "budget (ps)", "result"],
-                      sorted(rows))
+        rows.append([*key, kind, f"{slack:.1f}", f"{figure:.1f}", shown, verdict])
+    if len(runs) == len(hoods) and not rows:
+        rows.append(["-", "-", "-", "-", "-", "-", "FAIL no port figures"])
+        failures += 1
+    text += "\nTop figures of the unit ports against their layout budgets\n"
+    text += table(["unit", "port", "kind", "worst slack (ps)", "top figure (ps)", "budget (ps)", "result"],
+                  sorted(rows))
 
     verdict = f"fail: {failures} failed" if failures else "pass"
     (args.folder / "summary.txt").write_text(text)

@@ -67,7 +67,17 @@ def read_run(folder, name, fields):
     return values, ""
 
 
-def read_boundaries(folder):
+def border_names(path):
+    """First word of every line of a border file that is not a comment."""
+    names = []
+    for line in path.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if words:
+            names.append(words[0])
+    return names
+
+
+def read_boundaries(folder, expected):
     path = folder / "boundaries.txt"
     if not path.is_file():
         return None, "boundary report missing"
@@ -79,6 +89,8 @@ def read_boundaries(folder):
         rows.append((words[0], int(words[1]), int(words[2]), float(words[3])))
     if not rows:
         return None, "boundary report empty"
+    if expected is not None and [row[0] for row in rows] != expected:
+        return None, "boundary report does not follow the border file"
     return rows, ""
 
 
@@ -96,7 +108,16 @@ def main():
     parser.add_argument("--tops", nargs="*", default=[], help="hierarchical runs, by folder name")
     parser.add_argument("--whole-path", action="append", default=[], metavar="RUN=FOLDER",
                         help="hierarchical run that passes on the whole-path timing in FOLDER, not its estimate")
+    parser.add_argument("--borders", action="append", default=[], metavar="RUN=FILE",
+                        help="border file whose every line the boundary report of RUN must give")
     args = parser.parse_args()
+
+    expected = {}
+    for item in args.borders:
+        run, separator, path = item.partition("=")
+        if not separator or run not in args.tops:
+            parser.error(f"--borders {item}: no hierarchical run {run}")
+        expected[run] = border_names(pathlib.Path(path))
 
     whole_path = {}
     for item in args.whole_path:
@@ -165,7 +186,7 @@ def main():
             if not (folder / "summary.txt").is_file() or not any(
                     line.startswith("borders   untimed") for line in (folder / "summary.txt").read_text().splitlines()):
                 continue
-            boundaries, reason = read_boundaries(folder)
+            boundaries, reason = read_boundaries(folder, expected.get(top))
             if boundaries is None:
                 text += f"\n{top}: FAIL {reason}\n"
                 failures += 1

@@ -6,8 +6,8 @@
 # Inputs
 # =============================================================================
 
-foreach name {TIMING_TOP TIMING_NETLIST TIMING_SDC TIMING_LIBS TIMING_BORDERS TIMING_BUDGETS TIMING_OUT
-              TIMING_THREADS} {
+foreach name {TIMING_TOP TIMING_NETLIST TIMING_SDC TIMING_LIBS TIMING_MACRO_LIBS TIMING_BORDERS
+              TIMING_BUDGETS TIMING_OUT TIMING_THREADS} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     error "timing.tcl: $name is not set"
   }
@@ -24,8 +24,30 @@ set_thread_count $::env(TIMING_THREADS)
 
 # Timing is taken from the Liberty models alone, before placement, with
 # ideal clocks and no wire load, so that every run uses the same estimate.
+proc library_names {} {
+  set names {}
+  foreach library [get_libs -quiet *] {
+    lappend names [get_name $library]
+  }
+  return $names
+}
+
+set macro_libraries {}
 foreach lib $::env(TIMING_LIBS) {
+  set before [library_names]
   read_liberty $lib
+  if {$lib in $::env(TIMING_MACRO_LIBS)} {
+    foreach name [library_names] {
+      if {$name ni $before} {
+        lappend macro_libraries $name
+      }
+    }
+  }
+}
+foreach lib $::env(TIMING_MACRO_LIBS) {
+  if {$lib ni $::env(TIMING_LIBS)} {
+    error "timing.tcl: macro library $lib is not among the libraries read"
+  }
 }
 read_verilog $::env(TIMING_NETLIST)
 link_design $top
@@ -60,10 +82,12 @@ array set instance_of {
 # to exactly one unit, the deepest that holds it. Boxed units have no cells.
 set units [dict create]
 set kept  [dict create]
+set unit_cells [dict create]
 foreach module [array names instance_of] {
   foreach cell [get_cells -quiet $instance_of($module)] {
     set name [get_full_name $cell]
     dict set units $name $module
+    dict set unit_cells $name $cell
     if {![string match *__boxed [get_property $cell ref_name]]} {
       dict set kept $name $cell
     }
@@ -89,6 +113,11 @@ proc unit_of {name} {
     }
   }
   return [expr {[llength $parts] == 2 ? "top" : ""}]
+}
+
+# Clock and reset pins, which are not timed here
+proc untimed_pin {name} {
+  return [regexp {(^|/)(i_clk|i_rst_n|i_[a-z_]*_clk)(\[|$)} $name]
 }
 
 proc is_port {name} {
@@ -192,6 +221,43 @@ foreach line [split [read $source] "\n"] {
 }
 close $source
 
+# A wire can cross a border from any output of a unit, or into a unit that
+# sits inside another through any input. Each such pin must be named by a
+# border, or its paths would go unreported, so the ports left out are listed
+# and fail the run.
+set named [dict create]
+dict for {name pins} $border_pins {
+  foreach pin $pins {
+    dict set named [get_full_name $pin] 1
+  }
+}
+set unbordered [dict create]
+dict for {unit cell} $unit_cells {
+  set nested 0
+  foreach outer [dict keys $unit_cells] {
+    if {[string first $outer/ $unit] == 0} {
+      set nested 1
+    }
+  }
+  foreach pin [get_pins -of_objects $cell] {
+    set name [get_full_name $pin]
+    if {[untimed_pin $name] || [dict exists $named $name]} {
+      continue
+    }
+    if {$nested || [get_property $pin direction] eq "output"} {
+      regsub {\[[0-9]+\]$} $name {} port
+      dict set unbordered $port 1
+    }
+  }
+}
+puts $report "=== unbordered"
+foreach port [lsort [dict keys $unbordered]] {
+  puts $report $port
+}
+puts $report "=== end"
+flush $report
+unset named
+
 # =============================================================================
 # Budgets
 # =============================================================================
@@ -286,6 +352,34 @@ proc report_borders {section title} {
   flush $report
 }
 
+# Worst path into each macro and out of it, from its own Liberty timing
+set macro_cells {}
+foreach library $macro_libraries {
+  foreach lib_cell [get_lib_cells -quiet $library/*] {
+    set name [get_name $lib_cell]
+    foreach cell [get_cells -hierarchical -quiet -filter "ref_name == $name" *] {
+      lappend macro_cells $cell
+    }
+  }
+}
+
+proc report_macros {section} {
+  global report route macro_cells
+  puts $report "=== $section"
+  foreach cell $macro_cells {
+    foreach {side option} {in -to out -from} {
+      set ends [find_timing_paths -path_delay max $option $cell -sort_by_slack -group_path_count 1]
+      if {[llength $ends] == 0} {
+        puts $report [format "%-40s %-3s %10s %8s %s %s" [get_full_name $cell] $side none - - -]
+      } else {
+        puts $report [format "%-40s %-3s %s" [get_full_name $cell] $side [path_line [lindex $ends 0] $route]]
+      }
+    }
+  }
+  puts $report "=== end"
+  flush $report
+}
+
 puts $report [format "%-12s %.1f" route_ps $route]
 report_design design
 puts $paths "=== worst path of $top"
@@ -293,6 +387,7 @@ close $paths
 report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >> $out_dir/paths.txt
 set paths [open $out_dir/paths.txt a]
 report_borders borders "worst path across"
+report_macros macros
 
 # =============================================================================
 # Port budgets of the unit layouts
@@ -303,23 +398,45 @@ report_borders borders "worst path across"
 # the driver because wires are not estimated. For an input it is the latest
 # arrival at the border, for an output the time that the paths need beyond
 # the border, counted like an output delay. Ports of the reset and test tree
-# are untimed here.
+# are untimed here, and a port that the budgets leave out is listed without
+# a budget.
 puts $report "=== ports"
-foreach unit [lsort [array names port_kind]] {
+foreach unit [array names port_kind] {
   if {![info exists instance_of($unit)]} {
     error "timing.tcl: no instance of $unit"
   }
+}
+foreach unit [lsort [array names instance_of]] {
   set instance $instance_of($unit)
   set inside "^[string map {* {[^/]*} . {\.}} $instance]/"
-  foreach {name kind} $port_kind($unit) {
-    if {$kind eq "tree"} {
+
+  # Every port of the netlist, and every port that the budgets name
+  set kinds [dict create]
+  foreach cell [get_cells -quiet $instance] {
+    foreach pin [get_pins -of_objects $cell] {
+      set name [lindex [split [get_full_name $pin] /] end]
+      regsub {\[[0-9]+\]$} $name {} name
+      if {![regexp {^(i_clk|i_[a-z_]*_clk)$} $name]} {
+        dict set kinds $name -
+      }
+    }
+  }
+  if {[info exists port_kind($unit)]} {
+    foreach {name kind} $port_kind($unit) {
+      dict set kinds $name $kind
+    }
+  }
+
+  foreach name [lsort [dict keys $kinds]] {
+    set kind [dict get $kinds $name]
+    if {$kind eq "tree" || ($kind eq "-" && $name eq "i_rst_n")} {
       continue
     }
     set input [string match i_* $name]
-    set budget $port_budget($unit.$name)
+    set budget [expr {[info exists port_budget($unit.$name)] ? [format %.0f $port_budget($unit.$name)] : "-"}]
     set pins [get_pins -quiet [list $instance/$name "$instance/$name\[*\]"]]
     if {[llength $pins] == 0} {
-      puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8.0f" $unit $name $kind 0 none - $budget]
+      puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8s" $unit $name $kind 0 none - $budget]
       continue
     }
     set worst_slack 1e30
@@ -345,9 +462,9 @@ foreach unit [lsort [array names port_kind]] {
       set worst_slack [expr {min($worst_slack, $slack)}]
     }
     if {$worst_slack >= 1e29} {
-      puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8.0f" $unit $name $kind [llength $pins] untimed - $budget]
+      puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8s" $unit $name $kind [llength $pins] untimed - $budget]
     } else {
-      puts $report [format "%-14s %-20s %-14s %6d %10.1f %10.1f %8.0f" $unit $name $kind [llength $pins] \
+      puts $report [format "%-14s %-20s %-14s %6d %10.1f %10.1f %8s" $unit $name $kind [llength $pins] \
                       $worst_slack $figure $budget]
     }
     flush $report
@@ -366,9 +483,6 @@ puts $report "=== end"
 # its driver through an output of that unit, or enters a unit that sits
 # inside the driver's unit through an input, or starts at an input port.
 # The clock and the reset are not timed here.
-proc untimed_pin {name} {
-  return [regexp {(^|/)(i_clk|i_rst_n|i_[a-z_]*_clk)(\[|$)} $name]
-}
 
 set wires   [dict create]
 set driver_pins [dict create]
@@ -490,6 +604,7 @@ close $paths
 report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >> $out_dir/paths.txt
 set paths [open $out_dir/paths.txt a]
 report_borders routed_borders "least slack after routes across"
+report_macros routed_macros
 
 puts $report [format "%-12s %d" seconds [expr {[clock seconds] - $started}]]
 close $report
