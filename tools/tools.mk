@@ -121,6 +121,7 @@ synth-timing-%:
 	  [ $$rc -eq 0 ] || fail "netlist not stitched, exit $$rc"; \
 	  rc=0; ( ulimit -v $(TIMING_MEMORY_KB); env MALLOC_ARENA_MAX=1 TIMING_TOP=eru_top \
 	    TIMING_NETLIST=$(TIMING_DIR)/$*/netlist.v TIMING_SDC=$(SYN_SDC) TIMING_LIBS="$(SYN_LIBS)" \
+	    TIMING_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	    TIMING_BORDERS=$(SYN_BOUNDARIES_shipped) TIMING_BUDGETS=$(PNR_SDC) TIMING_PORT_PATHS=$(TIMING_PORT_PATHS) \
 	    TIMING_OUT=$(TIMING_DIR)/$* TIMING_THREADS=$(TIMING_THREADS) \
 	    $(SYN_TIME) -o $(TIMING_DIR)/$*/time.txt $(LAYPNR) -exit syn/timing.tcl \
