@@ -155,7 +155,7 @@ def main():
             name = (folder / "summary.txt").read_text().split()[1] if (folder / "summary.txt").is_file() else "-"
             values, reason = read_run(folder, name, TOP_FIELDS)
             if values is None:
-                rows.append([top, name] + ["-"] * 9 + [f"FAIL {reason}"])
+                rows.append([top, name] + ["-"] * 8 + [f"FAIL {reason}"])
                 failures += 1
                 continue
             slack = float(values["slack_ps"])
