@@ -469,7 +469,7 @@ PNR_JOBS      ?= 1
 # Every unit of the top, the three widest first because they take longest,
 # then the BMU at the reduced build and the others
 PNR_UNITS     := eru_bmu_step eru_trellis_backward eru_trellis eru_bmu_reduced eru_ingress eru_train \
-                 eru_window eru_merge eru_track eru_table eru_mon eru_reconf eru_egress eru_regs
+                 eru_window eru_merge eru_track eru_table eru_profile eru_mon eru_reconf eru_egress eru_regs
 PNR_WIDE      := eru_bmu_step eru_trellis eru_trellis_backward
 
 # The backward trellis has its own window mux and two more survivor bits, so

@@ -30,6 +30,7 @@ export SDC_FILE            = $(LAYOUT_DIR)/eru.sdc
 # =============================================================================
 
 export ADDITIONAL_LIBS     =
+export ADDITIONAL_LEFS     =
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -52,6 +53,21 @@ export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# =============================================================================
+# Profile RAM
+# =============================================================================
+
+# The profile store holds the platform's fakeram7_2048x39, which has a
+# single Liberty model and takes it at both corners. The macro is 166.6 um
+# tall, so the core is made tall enough for it with rows of more than 14 um
+# above it, because shorter rows beside a macro get no taps.
+ifeq ($(UNIT),eru_profile)
+  export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+  export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+  export CORE_UTILIZATION  = 40
+  export CORE_ASPECT_RATIO = 3
+endif
 
 # =============================================================================
 # Steps

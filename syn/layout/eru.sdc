@@ -42,8 +42,9 @@ set host_budget      [expr {0.25 * $clock_period}]
 
 # Logic between a register and the unit boundary in a neighbour, slow
 # corner. The ACS add is that of the backward trellis after layout and the
-# merge sum that of merge synthesis. The other figures are estimates read
-# from the RTL of the neighbour, not timed.
+# merge sum that of merge synthesis. The RAM read is the clock to output
+# delay of the profile macro's Liberty model. The other figures are
+# estimates read from the RTL of the neighbour, not timed.
 array set logic {
   register           0
   gate               150
@@ -56,11 +57,14 @@ array set logic {
   table_write        400
   track_update       700
   tap_use            800
+  ram_read           220
 }
 
 # Arrival of each input kind after the launching clock edge, and the time
 # each output kind must leave before the capturing edge. A chain through
-# several units adds a route for each hop.
+# several units adds a route for each hop. A burst flag reaches the
+# sequencer's switch decision through the top and the profile store's
+# status, which are two hops.
 array set arrival [list \
   register      [expr {$launch_max + $route_max}] \
   tree          [expr {$launch_max + $tree_max}] \
@@ -75,6 +79,10 @@ array set arrival [list \
   track_request [expr {$launch_max + $logic(gate) + $route_max + $logic(gate) + $route_max}] \
   table_write   [expr {$host_budget + $logic(host_decode) + $route_max + $logic(write_select) + $route_max}] \
   table_ctrl    [expr {$launch_max + $logic(bank_select) + $route_max + 2 * $logic(gate) + $route_max}] \
+  ram_read      [expr {$logic(ram_read) + $logic(gate) + $route_max}] \
+  flag_status   [expr {$launch_max + $logic(gate) + $route_max + $logic(gate) + $route_max}] \
+  switch        [expr {$launch_max + $logic(gate) + $route_max + $logic(gate) + $route_max
+                       + 2 * $logic(gate) + $route_max}] \
 ]
 
 array set required [list \
@@ -116,6 +124,7 @@ array set port_kind {
     i_banks             register
     i_table_info        bank_select
     i_reconf_status     gate
+    i_profile_status    flag_status
     i_train_status      gate
     i_mon_counters      gate
     i_mon_locked        gate
@@ -134,6 +143,7 @@ array set port_kind {
     i_rst_n             tree
     i_adc_valid         host
     i_adc_los           host
+    i_adc_burst         host
     i_adc_data          host
     i_cfg               register
     o_valid             gate
@@ -143,6 +153,7 @@ array set port_kind {
     o_flush             gate
     o_los               register_read
     o_stuck             register_read
+    o_level             table_info
     o_events            gate
   }
   eru_window {
@@ -153,6 +164,7 @@ array set port_kind {
     i_flush             register
     i_table_info        bank_select
     i_acquired          register
+    i_burst_profile     register
     o_blocks            register
     o_tag               gate
   }
@@ -161,6 +173,7 @@ array set port_kind {
     i_test_en           tree
     i_write             table_write
     i_ctrl              table_ctrl
+    i_prefetch          register
     o_banks             register_read
     o_epochs            register
     o_info              table_info
@@ -172,6 +185,7 @@ array set port_kind {
     i_tag               register
     i_table_write       table_write
     i_table_ctrl        table_ctrl
+    i_prefetch          register
     o_banks             register_read
     o_table_info        table_info
     o_bm                acs_add
@@ -217,6 +231,7 @@ array set port_kind {
     i_tag               register
     o_dec_valid         host
     o_dec_squelch       host
+    o_dec_burst         host
     o_dec_epoch         host
     o_dec_data          host
     o_tap               tap
@@ -232,6 +247,12 @@ array set port_kind {
     i_track_request     track_request
     i_track_write       track_write
     i_banks             register
+    i_flag              gate
+    i_burst_profile     register
+    i_profile_status    flag_status
+    i_level             register
+    i_profile_write     ram_read
+    i_profile_done      gate
     o_host_write_ready  write_ready
     o_load_grant        gate
     o_track_applied     gate
@@ -241,7 +262,32 @@ array set port_kind {
     o_serve             gate
     o_target_mode       gate
     o_mode_restart      gate
+    o_switch            table_write
+    o_save              table_write
+    o_save_valid        gate
+    o_profile_cmd       table_write
+    o_load_abandon      gate
+    o_track_reload      table_write
+    o_burst_events      gate
     o_events            gate
+  }
+  eru_profile {
+    i_rst_n             tree
+    i_cfg               register
+    i_announce_valid    host
+    i_announce_profile  host
+    i_flag              gate
+    i_switch            switch
+    i_save              switch
+    i_save_valid        register
+    i_cmd               table_write
+    i_banks             register
+    i_table_info        bank_select
+    o_burst_profile     table_info
+    o_prefetch          table_write
+    o_status            write_request
+    o_write             write_request
+    o_done              table_info
   }
   eru_train {
     i_rst_n             tree
@@ -254,10 +300,11 @@ array set port_kind {
     i_load_done         gate
     i_target_mode       table_ctrl
     i_mode_restart      register
+    i_load_abandon      switch
     o_load_request      gate
     o_table_write       write_request
     o_status            register_read
-    o_idle              trainer_idle
+    o_track_hold        trainer_idle
     o_events            gate
   }
   eru_track {
@@ -265,7 +312,9 @@ array set port_kind {
     i_cfg               register
     i_tap               register
     i_table_info        bank_select
-    i_trainer_idle      gate
+    i_train_hold        table_ctrl
+    i_reload            gate
+    i_banks             register
     i_staging           register
     i_serve             gate
     i_table_write       table_write
@@ -281,6 +330,7 @@ array set port_kind {
     i_banks             register
     i_clip_valid        register
     i_clip_count        register
+    i_burst_events      switch
     o_counters          register_read
     o_locked            register_read
     o_events            gate
@@ -295,8 +345,10 @@ array set top_need {
   eru_bmu.i_table_ctrl         1144
   eru_bmu.o_table_info         1906
   eru_bmu.o_tag                1351
+  eru_bmu_step.i_samples        339
   eru_egress.i_tag              502
   eru_egress.o_tap             1259
+  eru_ingress.i_cfg             501
   eru_ingress.o_clip_count     1750
   eru_ingress.o_flags           434
   eru_ingress.o_flush          1329
