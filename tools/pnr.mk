@@ -42,7 +42,7 @@ pnr-synth-%:
 	    $(GATESYN) --run-record $(PNR_DIR)/$*/synth/record.json \
 	    tools/pnr_synth.tcl $(call pnr_top,$*) $(PNR_DIR)/$*/synth $(PNR_SDC) $(PNR_THREADS) -lib $(SYN_LIBS) \
 	    -rtl $(call pnr_sources,$*) -dont_use $(foreach cell,$(PNR_DONT_USE),'$(cell)') \
-	    $(if $(PNR_PARAMS_$*),-param $(PNR_PARAMS_$*)) \
+	    -define $(SYN_MACRO_DEFINES) $(if $(PNR_PARAMS_$*),-param $(PNR_PARAMS_$*)) \
 	    > $(PNR_DIR)/$*/synth/synth.log 2> $(PNR_DIR)/$*/synth/messages.log ) || rc=$$?; \
 	  $(CHECK_RECORD) --rc $$rc --check netlist_written --refuse SDC --slack-to $(PNR_DIR)/$*/synth/summary.txt \
 	    $(PNR_DIR)/$*/synth/record.json > $(PNR_DIR)/$*/synth/check.txt || { cat $(PNR_DIR)/$*/synth/check.txt; exit 1; }
@@ -94,7 +94,8 @@ pnr-eq-%:
 	  cp $$routed $$eq/in/netlist.v; \
 	  cp -r $(PNR_DIR)/$*/synth/stages $$eq/in/stages; \
 	  rc=0; ( ulimit -v $(PNR_MEMORY_KB); $(GATESYN) ref --top $(call pnr_top,$*) $(foreach lib,$(SYN_LIBS),--lib $(lib)) \
-	    $(foreach param,$(PNR_PARAMS_$*),-G $(param)) -o $$eq/in/reference.v --findings $$eq/in/findings.txt \
+	    $(foreach define,$(SYN_MACRO_DEFINES),-D $(define)) $(foreach param,$(PNR_PARAMS_$*),-G $(param)) \
+	    -o $$eq/in/reference.v --findings $$eq/in/findings.txt \
 	    $(call pnr_sources,$*) ) > $$eq/reference.log 2>&1 || rc=$$?; \
 	  [ $$rc -eq 0 ] && [ -f $$eq/in/reference.v ] || fail "reference not written, exit $$rc"; \
 	  test -f $$eq/in/findings.txt || fail "no reference findings"; \
