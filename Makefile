@@ -509,10 +509,13 @@ pnr-units:
 PNR_FAST_LIB  := $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
 
 # Every port budget must cover the figure that the whole-path timing of the
-# top gives it, so make synth runs before make pnr.
+# top gives it, so make synth runs before make pnr. The budgets are read
+# from the layout constraints themselves, because the whole-path run may
+# have read an older copy.
 pnr-summary:
 	@$(PYTHON) syn/layout/summary.py --equivalence --fast-library $(PNR_FAST_LIB) \
-	  --top-budgets $(TIMING_DIR)/summary.txt $(PNR_DIR) $(PNR_UNITS)
+	  --top-budgets $(TIMING_DIR)/summary.txt --sdc $(PNR_SDC) --budget-table $(PNR_DIR)/budgets.txt \
+	  $(PNR_DIR) $(PNR_UNITS)
 
 # =============================================================================
 # Mutants

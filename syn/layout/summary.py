@@ -6,6 +6,7 @@
 import argparse
 import pathlib
 import re
+import subprocess
 import sys
 
 from xor_arcs import Unparsed as LibraryUnparsed
@@ -107,32 +108,84 @@ def read_unit(folder, unit, check_equivalence):
     }
 
 
-BUDGET_TITLE = "Layout port budgets against the top"
+BUDGET_TITLE = "Top figures of the unit ports against their layout budgets"
+
+# The constraint file is sourced in an interpreter whose design commands
+# find nothing, so that only its budget tables are kept. It stops where it
+# looks for the unit, after the budgets are set.
+BUDGET_READER = r"""
+set reader [interp create]
+$reader eval {proc unknown args {return {}}}
+catch {$reader eval [list source [lindex $argv 0]]}
+if {![$reader eval {array exists port_kind}] || ![$reader eval {array exists port_budget}]} {
+  puts stderr "no budget tables"
+  exit 1
+}
+foreach unit [lsort [$reader eval {array names port_kind}]] {
+  foreach {name kind} [$reader eval [list set port_kind($unit)]] {
+    puts "$unit $name $kind [$reader eval [list set port_budget($unit.$name)]]"
+  }
+}
+"""
 
 
-def budgets_below_top(path, units):
-    """Rows of the whole-path timing's port table whose top figure exceeds the
-    layout budget, for the units laid out. A missing report or table fails."""
+def layout_budgets(sdc):
+    """Kind and budget of every unit port, as the layout constraints give them."""
+    try:
+        done = subprocess.run(["tclsh", "/dev/stdin", str(sdc)], input=BUDGET_READER, capture_output=True,
+                              text=True, timeout=60)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        raise Unparsed(f"{sdc}: budgets not read ({error})")
+    if done.returncode != 0:
+        raise Unparsed(f"{sdc}: budgets not read ({done.stderr.strip()[:120]})")
+    budgets = {}
+    for line in done.stdout.splitlines():
+        words = line.split()
+        if len(words) != 4:
+            raise Unparsed(f"{sdc}: budget line unparsed: {line}")
+        budgets[(words[0], words[1])] = (words[2], float(words[3]))
+    if not budgets:
+        raise Unparsed(f"{sdc}: no budgets")
+    return budgets
+
+
+def budgets_below_top(path, units, budgets):
+    """Ports of the units laid out whose figure in the whole-path timing of the
+    top exceeds the budget that the layout constraints give them. A missing
+    table, row or figure fails."""
     lines = pathlib.Path(path).read_text().splitlines()
     if BUDGET_TITLE not in lines:
         raise Unparsed(f"{path}: no port budget table")
     start = lines.index(BUDGET_TITLE) + 2
     laid_out = {unit.split("_backward")[0].split("_reduced")[0] for unit in units}
-    below = []
+    below, checked, listed = [], [], set()
     for line in lines[start:]:
         if not line.strip():
             break
         cells = re.split(r"\s{2,}", line.strip())
         if len(cells) != 7:
             raise Unparsed(f"{path}: port budget row unparsed: {line}")
-        unit, port, _kind, _slack, figure, budget, result = cells
-        if result.startswith("FAIL"):
-            below.append(f"{unit} {port}: {result}")
-        elif result == "budget below the top" and unit in laid_out:
-            below.append(f"{unit} {port}: top {figure} ps against a budget of {budget} ps")
-        elif result not in ("within budget", "specification's delay", "untimed", "budget below the top"):
-            raise Unparsed(f"{path}: port budget result unparsed: {line}")
-    return below
+        unit, port, _kind, _slack, figure, _budget, result = cells
+        listed.add((unit, port))
+        if unit not in laid_out or budgets.get((unit, port), ("",))[0] == "tree":
+            continue
+        if (unit, port) not in budgets:
+            below.append(f"{unit} {port}: no layout budget")
+        elif result == "untimed":
+            continue
+        elif figure == "-":
+            below.append(f"{unit} {port}: no figure at the top ({result})")
+        else:
+            kind, budget = budgets[(unit, port)]
+            checked.append((unit, port, kind, budget, float(figure)))
+            # An equalizer port keeps the specification's delay, and what its
+            # figure adds is the driving cell's delay into the unit's own load.
+            if float(figure) > budget and kind != "host":
+                below.append(f"{unit} {port}: top {float(figure):.1f} ps against a budget of {budget:.0f} ps")
+    for (unit, port), (kind, _budget) in sorted(budgets.items()):
+        if unit in laid_out and kind != "tree" and (unit, port) not in listed:
+            below.append(f"{unit} {port}: not in the top's table")
+    return below, checked
 
 
 def main():
@@ -143,6 +196,10 @@ def main():
     parser.add_argument("--fast-library", help="fast-corner Liberty file of the XOR2 and XNOR2 cells")
     parser.add_argument("--top-budgets", help="whole-path timing summary of the top, whose port figures "
                         "the layout budgets must cover")
+    parser.add_argument("--sdc", type=pathlib.Path, default=pathlib.Path(__file__).with_name("eru.sdc"),
+                        help="layout constraints that hold the budgets")
+    parser.add_argument("--budget-table", type=pathlib.Path,
+                        help="file for each checked port's kind, budget and top figure")
     args = parser.parse_args()
 
     # Hold through an XOR2 or XNOR2 at the fast corner must cover the most by
@@ -225,8 +282,11 @@ def main():
     below = []
     if args.top_budgets:
         try:
-            below = budgets_below_top(args.top_budgets, args.units)
-        except (Unparsed, OSError) as error:
+            below, checked = budgets_below_top(args.top_budgets, args.units, layout_budgets(args.sdc))
+            if args.budget_table:
+                args.budget_table.write_text("".join(f"{unit:14} {port:20} {kind:14} {budget:8.0f} {figure:8.1f}\n"
+                                                     for unit, port, kind, budget, figure in checked))
+        except (Unparsed, OSError, ValueError) as error:
             below = [f"top figures unread: {error}"]
         notes.extend(f"FAIL port budget below the top, {item}" for item in below)
 
