@@ -35,7 +35,10 @@ TRAIN_SYMBOLS = 2 ** 15
 # a training load of 822 cycles even at a short TRAIN_COUNT.
 CYCLE_BUDGET = 100000
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending")
-REDUCED_MODULE = "cases_pam4_reduced"
+# The reduced cases also run on the synthesized netlist, where a cycle costs
+# far more than in Verilator, so they keep a budget of their own.
+REDUCED_MODULES = ("cases_pam4_reduced", "cases_burst_reduced")
+REDUCED_CYCLE_BUDGET = 4000
 
 TrainStatus = collections.namedtuple("TrainStatus", "state failed done count")
 
@@ -2113,8 +2116,11 @@ def generate(folder, reduced=False, race=False):
     if reduced != m.REDUCED:
         raise SystemExit("the model was imported at the other build's sizes")
     if reduced:
-        module = importlib.import_module(REDUCED_MODULE)
-        return write_cases(folder, module.RACE if race else [reduced_case] + module.BUILDERS)
+        modules = [importlib.import_module(name) for name in REDUCED_MODULES]
+        if race:
+            return write_cases(folder, modules[0].RACE)
+        builders = [reduced_case] + [build for module in modules for build in module.BUILDERS]
+        return write_cases(folder, builders, REDUCED_CYCLE_BUDGET)
     builders = []
     seed = 1000
     for length_km in LENGTHS:
@@ -2156,7 +2162,7 @@ def generate(folder, reduced=False, race=False):
     return write_cases(folder, builders)
 
 
-def write_cases(folder, builders):
+def write_cases(folder, builders, budget=CYCLE_BUDGET):
     names = []
     problems = []
     total = 0
@@ -2179,8 +2185,8 @@ def write_cases(folder, builders):
             print(f"  CHECK {problem}")
     (folder / "tests.txt").write_text("\n".join(names) + "\n")
     print(f"{len(names)} cases, {total} cycles")
-    if total > CYCLE_BUDGET:
-        raise SystemExit(f"cases take {total} cycles, above the budget of {CYCLE_BUDGET}")
+    if total > budget:
+        raise SystemExit(f"cases take {total} cycles, above the budget of {budget}")
     if problems:
         raise SystemExit(f"{len(problems)} case checks failed")
     return names
