@@ -15,6 +15,7 @@ PAM4        = m.MODE_PAM4
 NRZ_DELAY   = 2
 PAM4_DELAY  = 0
 TRAIN_WORDS = 256    # separate record each stored table is learned from
+REFERENCE_WORDS = 16
 LEVEL_WORDS = 4
 FIRST_GUARD = m.BURST_LEAD + 4
 PROBE_AFTER = 3      # words from a flag to the probe reads
@@ -40,7 +41,7 @@ def learned_profile(transmitter, memory, seed):
     else:
         learned = learn_table.learn_table(bits, codes, memory, NRZ_DELAY, table[:used])
     table[:used] = learned
-    words = corrected(codes).reshape(-1, m.SAMPLES)[:16]
+    words = corrected(codes).reshape(-1, m.SAMPLES)[:REFERENCE_WORDS]
     return table, m.level_measure(list(words))
 
 
@@ -112,7 +113,7 @@ def lead_announcements(stream, leads):
     return result
 
 
-def check_switches(case, flags, swapped):
+def check_switches(case, flags):
     """Model checks: each switch served in its flag's arrival cycle, the
     flagged word the first decoded with its profile and unsquelched, and
     its predecessor the last decoded with the outgoing bank."""
@@ -124,7 +125,7 @@ def check_switches(case, flags, swapped):
         case.check(word.bank is not None and word.bank.profile == profile and not word.squelch_causes,
                    f"burst {number}: flagged word at {flag} not decoded with profile {profile}")
         before = word.predecessor
-        if number in swapped and before is not None:
+        if before is not None:
             case.check(before.bank.profile != profile and before.bank.epoch != word.bank.epoch,
                        f"burst {number}: the word before the flag already has the new bank")
 
@@ -176,7 +177,7 @@ def sequence_case(folder):
               "announced in and after the previous flag's cycle")
     flags = play(case, stream, lead_announcements(stream, leads), sources)
     words = finish(case, folder, sorted(stored))
-    check_switches(case, flags, swapped=range(len(flags)))
+    check_switches(case, flags)
 
     for profile in stored:
         case.check(case.model.profiles[profile].valid, f"profile {profile} not valid at the end")
@@ -225,7 +226,7 @@ def fit_save_case(folder):
     case.read(m.ADDR_SHADOW_INFO)
     case.pulse(staging_clear=1)
     words = finish(case, folder, (p_profile, q_profile))
-    check_switches(case, flags, swapped=range(len(flags)))
+    check_switches(case, flags)
 
     # the saved table is the stored one fitted twice
     levels = [case.flag_bursts[flag].level for flag in flags]
