@@ -39,7 +39,7 @@ help:
 	@echo "make mutants  deliberate one-line faults against their catching tests"
 	@echo "make ber      fixed-point against floating-point BER in the model"
 	@echo "make burst-ber  BER after the burst level fit against own-level tables"
-	@echo "make test-reduced  reduced build against its replay case and the register test"
+	@echo "make test-reduced  reduced build against its replay cases and the register test"
 	@echo "make sva      every testbench and replay case in the second simulator, for the release"
 	@echo "make formal   proofs of the metric compare, epochs, egress and reconfiguration bounds"
 	@echo "make formal-spread  trellis metric spread, every step, direction and L of both builds, outside CI"
@@ -284,7 +284,7 @@ test-reduced-race:
 	@echo "top_reduced_race: $$(cat $(STATUS_DIR)/top_reduced_race.status)"
 
 # Reduced build of the specification's sizes section: its own testbench
-# build and the reduced replay case, with the register test at reduced sizes.
+# build and the reduced replay cases, with the register test at reduced sizes.
 REDUCED_DIR   := $(BUILD)/reduced
 
 .PHONY: test-reduced
