@@ -113,6 +113,20 @@ def read_macros(lines):
     return rows
 
 
+def read_failing(lines):
+    """Worst path of every end that misses after routes, with its units."""
+    rows = []
+    for line in lines:
+        words = line.split()
+        if len(words) != 5:
+            raise ValueError(f"unparsed failing end line {line!r}")
+        try:
+            rows.append((*read_path(words[:4]), words[4]))
+        except ValueError:
+            raise ValueError(f"unparsed failing end line {line!r}") from None
+    return rows
+
+
 def read_run(folder, borders):
     """Figures of one neighbourhood, or a reason."""
     status = folder / "status.txt"
@@ -128,7 +142,7 @@ def read_run(folder, borders):
     except ValueError as error:
         return None, f"timing report unparsed ({error})"
     for name in ("design", "borders", "ports", "routed_design", "routed_borders", "unbordered", "macros",
-                 "routed_macros"):
+                 "routed_macros", "routed_failing"):
         if name not in parts:
             return None, f"timing report has no {name} section"
 
@@ -141,9 +155,12 @@ def read_run(folder, borders):
             "unbordered": read_unbordered(parts["unbordered"]),
             "macros": read_macros(parts["macros"]),
             "routed_macros": read_macros(parts["routed_macros"]),
+            "failing_ends": read_failing(parts["routed_failing"]),
         }
     except ValueError as error:
         return None, str(error)
+    if len(run["failing_ends"]) != run["routed_design"]["failing"]:
+        return None, "failing ends listed do not match their count"
     if list(run["macros"]) != list(run["routed_macros"]):
         return None, "macro sections differ"
 
@@ -277,6 +294,18 @@ def main():
                  f"worst whole-path slack {worst[0]:.1f} ps\n")
     else:
         text += "\ntop: FAIL not every neighbourhood was timed\n"
+
+    # Ends that miss after routes, worst path of each over the neighbourhoods
+    ends = {}
+    for hood, run in runs.items():
+        for entry in run["failing_ends"]:
+            if entry[3] not in ends or entry[0] < ends[entry[3]][0][0]:
+                ends[entry[3]] = (entry, hood)
+    if ends:
+        rows = [[f"{entry[0]:.1f}", "?" if entry[1] is None else entry[1], entry[2], entry[3], entry[4], hood]
+                for entry, hood in sorted(ends.values(), key=lambda item: item[0][0])]
+        text += "\nEnds with negative slack after routes, worst path of each\n"
+        text += table(["slack (ps)", "crossed", "start", "end", "units", "neighbourhood"], rows)
 
     # Unit ports that no border names
     unbordered = sorted({port for run in runs.values() for port in run["unbordered"]})

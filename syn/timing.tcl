@@ -201,6 +201,28 @@ proc unconfirmed {path reason} {
   return unknown
 }
 
+# Units that a path runs through, in order, ports and cells of the top
+# counted as the top
+proc unit_chain {path} {
+  set chain {}
+  if {[catch {get_property $path points} points]} {
+    return unknown
+  }
+  foreach point $points {
+    if {[catch {point_values $point} values]} {
+      return unknown
+    }
+    set unit [unit_of [get_full_name [lindex $values 0]]]
+    if {$unit eq ""} {
+      return unknown
+    }
+    if {[llength $chain] == 0 || [lindex $chain end] ne $unit} {
+      lappend chain $unit
+    }
+  }
+  return [join $chain >]
+}
+
 proc path_line {path route} {
   return [format "%10.1f %8s %s %s" [get_property $path slack] [crossings $path $route] \
             [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
@@ -319,6 +341,7 @@ proc report_design {section} {
   puts $report [format "%-12s %d" failing [llength $failing]]
   puts $report "=== end"
   flush $report
+  return $failing
 }
 
 # The worst path through the pins of each border is timed whole, from its
@@ -598,7 +621,15 @@ set routed 1
 # Whole design and borders, with routes
 # =============================================================================
 
-report_design routed_design
+set failing [report_design routed_design]
+
+# Every end that misses after routes, with the units its worst path crosses
+puts $report "=== routed_failing"
+foreach path $failing {
+  puts $report "[path_line $path $route] [unit_chain $path]"
+}
+puts $report "=== end"
+flush $report
 puts $paths "=== least slack after routes of $top"
 close $paths
 report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >> $out_dir/paths.txt
