@@ -10,15 +10,15 @@ import eru_model as m
 import gen_cases as g
 import cases_burst as burst
 
-NRZ         = m.MODE_NRZ
-PAM4        = m.MODE_PAM4
-NRZ_DELAY   = 2
-PAM4_DELAY  = 0
-TRAIN_WORDS = 256    # separate record each stored table is learned from
+NRZ             = m.MODE_NRZ
+PAM4            = m.MODE_PAM4
+NRZ_DELAY       = 2
+PAM4_DELAY      = 0
+TRAIN_WORDS     = 256      # separate record each stored table is learned from
 REFERENCE_WORDS = 16
-LEVEL_WORDS = 4
-FIRST_GUARD = m.BURST_LEAD + 4
-PROBE_AFTER = 3      # words from a flag to the probe reads
+LEVEL_WORDS     = 4
+FIRST_GUARD     = m.BURST_LEAD + 4
+PROBE_AFTER     = 3        # words from a flag to the probe reads
 
 # =============================================================================
 # Stored profiles
