@@ -47,8 +47,10 @@ def test_reduced_sizes_follow_the_sizes_section():
 
 def test_reduced_case_generates(tmp_path):
     lines = run_reduced(None, str(MODEL / "gen_cases.py"), "--reduced", str(tmp_path))
-    assert lines[-1] == "2 cases, 749 cycles"
-    assert (tmp_path / "tests.txt").read_text().split() == ["reduced_replay", "reduced_pam4"]
+    assert lines[-1] == "4 cases, 1943 cycles"
+    assert (tmp_path / "tests.txt").read_text().split() == [
+        "reduced_replay", "reduced_pam4", "reduced_burst_sequence", "reduced_burst_fit_save"
+    ]
     stimulus = (tmp_path / "reduced_replay.stim").read_text().splitlines()
     data = [line.split()[3] for line in stimulus if line[:1] in "01" and line.split()[3] != "-"]
     assert data and all(len(text) == 112 for text in data)
