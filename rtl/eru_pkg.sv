@@ -267,6 +267,22 @@ package eru_pkg;
     return result;
   endfunction
 
+  // Reset tables of every mode and L code, indexed [mode][L]. A pair that no
+  // register accepts holds the table given as refused.
+  function automatic table_t [2**$bits(mode_t)-1:0][2**L_W-1:0] reset_tables(input table_t refused);
+    table_t [2**$bits(mode_t)-1:0][2**L_W-1:0] tables;
+    for (int mode = 0; mode < 2 ** $bits(mode_t); mode++) begin
+      for (int l = 0; l < 2 ** L_W; l++) begin
+        if (l_allowed(mode_t'(mode), l_t'(l))) begin
+          tables[mode][l] = reset_table(mode_t'(mode), l_t'(l));
+        end else begin
+          tables[mode][l] = refused;
+        end
+      end
+    end
+    return tables;
+  endfunction
+
   // ===========================================================================
   // Profiles and levels
   // ===========================================================================

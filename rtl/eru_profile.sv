@@ -42,22 +42,9 @@ module eru_profile
   localparam int HOST_COUNT_W = $clog2(PROFILE_LOAD_BOUND + 1);
   localparam row_index_t LAST_ROW = row_index_t'(PROFILE_ROWS - 1);
 
-  // Reset tables and their level references, indexed by {mode, L}. Codes
-  // that no register accepts hold the NRZ table at L_MAX.
-  typedef table_t [KINDS-1:0] reset_tables_t;
+  // Reset tables and their level references by mode and L. Codes that no
+  // register accepts hold the NRZ table at L_MAX.
   typedef level_t [KINDS-1:0] reset_levels_t;
-
-  function automatic reset_tables_t build_reset_tables();
-    reset_tables_t tables;
-    for (int kind = 0; kind < KINDS; kind++) begin
-      if (l_allowed(mode_t'(kind / L_CODES), l_t'(kind % L_CODES))) begin
-        tables[kind] = reset_table(mode_t'(kind / L_CODES), l_t'(kind % L_CODES));
-      end else begin
-        tables[kind] = reset_table(MODE_NRZ, l_t'(L_MAX));
-      end
-    end
-    return tables;
-  endfunction
 
   function automatic reset_levels_t build_reset_levels();
     reset_levels_t levels;
@@ -71,7 +58,9 @@ module eru_profile
     return levels;
   endfunction
 
-  localparam reset_tables_t RESET_TABLES = build_reset_tables();
+  localparam table_t [MODES-1:0][L_CODES-1:0] RESET_TABLES = reset_tables(
+      reset_table(MODE_NRZ, l_t'(L_MAX))
+  );
   localparam reset_levels_t RESET_LEVELS = build_reset_levels();
 
   localparam profile_meta_t RESET_META = '{
@@ -86,7 +75,7 @@ module eru_profile
   endfunction
 
   function automatic row_t reset_row(input mode_t mode, input l_t l, input row_index_t row);
-    return table_row(RESET_TABLES[{mode, l}], row);
+    return table_row(RESET_TABLES[mode][l], row);
   endfunction
 
   // What a prefetch or a LOAD takes as the profile's metadata: an invalid

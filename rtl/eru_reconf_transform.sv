@@ -39,19 +39,7 @@ module eru_reconf_transform
   localparam int MODES = 2;
   localparam int L_CODES = 2 ** L_W;
 
-  function automatic table_t [MODES-1:0][L_CODES-1:0] reset_tables();
-    table_t [MODES-1:0][L_CODES-1:0] tables;
-    for (int mode = 0; mode < MODES; mode++) begin
-      for (int l = 0; l < L_CODES; l++) begin
-        tables[mode][l] = '0;
-        if (l_allowed(mode_t'(mode), l_t'(l)))
-          tables[mode][l] = reset_table(mode_t'(mode), l_t'(l));
-      end
-    end
-    return tables;
-  endfunction
-
-  localparam table_t [MODES-1:0][L_CODES-1:0] RESET_TABLES = reset_tables();
+  localparam table_t [MODES-1:0][L_CODES-1:0] RESET_TABLES = reset_tables('0);
 
   // ===========================================================================
   // Target
