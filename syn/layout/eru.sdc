@@ -340,7 +340,8 @@ array set port_kind {
 # Ports whose neighbours need more than their kind allows, from the
 # whole-path timing of the shipped top: the latest arrival at an input, and
 # the time that the paths need beyond an output. The top is timed without
-# wires, so one route is added to each figure.
+# wires, so one route is added to each figure. An entry keeps the figure of
+# the run that set it while later runs give less.
 array set top_need {
   eru_bmu.i_table_ctrl         1144
   eru_bmu.o_table_info         1906
@@ -350,25 +351,34 @@ array set top_need {
   eru_egress.o_tap             1259
   eru_ingress.i_cfg             501
   eru_ingress.o_clip_count     1750
-  eru_ingress.o_flags           434
+  eru_ingress.o_flags          1483
   eru_ingress.o_flush          1329
   eru_ingress.o_valid          1775
   eru_merge.i_bwd_metrics       365
   eru_merge.i_fwd_metrics       376
   eru_merge.o_tag               547
   eru_mon.i_tap                 750
+  eru_profile.o_status         1273
+  eru_reconf.i_profile_write    717
+  eru_reconf.i_track_write     1078
+  eru_reconf.o_burst_events     566
   eru_reconf.o_events           568
+  eru_reconf.o_load_abandon     421
   eru_reconf.o_load_grant       529
   eru_reconf.o_mode_restart     537
+  eru_reconf.o_switch           677
   eru_reconf.o_table_ctrl       958
   eru_reconf.o_track_applied    610
+  eru_reconf.o_track_reload     928
   eru_regs.i_events            1157
+  eru_regs.i_reconf_status      801
   eru_regs.o_host_req          1373
   eru_regs.o_host_write        1192
   eru_table.i_ctrl             1144
   eru_table.o_info             1906
   eru_track.i_applied          1308
-  eru_track.i_serve            1097
+  eru_track.i_reload            658
+  eru_track.i_serve            1453
   eru_track.i_tap               750
   eru_track.o_commit_request   1045
   eru_train.i_load_done         463
