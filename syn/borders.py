@@ -295,6 +295,22 @@ def main():
     else:
         text += "\ntop: FAIL not every neighbourhood was timed\n"
 
+    # Every unit keeps its netlist in at least one neighbourhood
+    kept = {}
+    for hood in hoods:
+        listing = args.folder / hood / "units.txt"
+        if not listing.is_file():
+            continue
+        for line in listing.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and words[0] in ("netlist", "boxed"):
+                kept[words[1]] = kept.get(words[1], False) or words[0] == "netlist"
+    never = sorted(unit for unit, netlist in kept.items() if not netlist)
+    if never:
+        text += "\nUnits boxed in every neighbourhood\n"
+        text += table(["unit", "result"], [[unit, "FAIL never timed whole"] for unit in never])
+        failures += len(never)
+
     # Ends that miss after routes, worst path of each over the neighbourhoods
     ends = {}
     for hood, run in runs.items():
