@@ -526,13 +526,20 @@ def burst_samples(n_symbols, transmitter, seed):
     config = ChannelConfig(length_km=transmitter.length_km, snr_db=transmitter.snr_db,
                            mode=transmitter.mode)
     bits, analog = simulate_analog(n_symbols, config, seed)
+    codes, transform = burst_codes(analog, transmitter)
+    return bits, codes, transform
+
+
+def burst_codes(analog, transmitter):
+    """ADC codes of a burst's samples and the receiver transform, as
+    burst_samples applies them."""
     centre = analog.mean()
     scale = AGC_MEAN_ABS_DEVIATION / np.abs(analog - centre).mean()
     gain = 10.0 ** (transmitter.gain_db / 20.0)
     value = ADC_MID + gain * scale * (analog - centre) + transmitter.offset
     codes = np.clip(np.floor(value + 0.5), 0, ADC_MAX).astype(np.uint8)
     noise = 0.0 if transmitter.snr_db is None else scale * noise_sigma(transmitter.snr_db)
-    return bits, codes, (centre, scale, noise)
+    return codes, (centre, scale, noise)
 
 
 def guard_samples(n_samples, transform, rng):
