@@ -1,0 +1,48 @@
+[tasks]
+late data: free
+reach_late: guided
+late reach_late: cut
+
+[options]
+late: mode prove
+data: mode prove
+reach_late: mode cover
+reach_late: depth 80
+reach_late: skip 52
+
+[engines]
+late: abc pdr
+data: abc pdr
+reach_late: smtbmc yices
+
+[script]
+# Run by dv/formal/prove.py with --job, outside make formal: the late
+# switch bound, the save's data with the table banks kept, and the covers
+# that need deep traces.
+free: read_slang -DFORMAL -DERU_REDUCED -v burst=burst_clock_gate.sv -L burst --top burst_proof -f rtl/eru.f burst_spec_pkg.sv burst_check.sv burst_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_train --blackboxed-module eru_track --blackboxed-module eru_mon --blackboxed-module eru_regs
+guided: read_slang -DFORMAL -DERU_REDUCED -DBURST_REACH -v burst=burst_clock_gate.sv -L burst --top burst_proof -f rtl/eru.f burst_spec_pkg.sv burst_check.sv burst_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_train --blackboxed-module eru_track --blackboxed-module eru_mon --blackboxed-module eru_regs
+select -assert-none t:$dlatch
+prep -flatten -top burst_proof
+cutpoint -blackbox
+cutpoint w:u_top.u_reconf.u_level_fit.write_entry_r w:u_top.u_reconf.u_level_fit.gain_r w:u_top.u_reconf.u_level_fit.gain_out_r
+cutpoint w:u_top.u_reconf.u_transform.seq_entry_r
+cutpoint w:u_top.u_profile.bank_r w:u_top.u_profile.load_high_r w:u_top.u_profile.u_ram.u_model.rdata_r
+cut: cutpoint w:*u_table.g_bank*.entries_r
+chformal -remove c:u_top.*
+late: select -assert-count 1 c:*a_late_bound
+late: chformal -assert -remove c:* c:*a_late_bound %d
+data: select -assert-count 2 c:*a_save_data c:*a_host_save_data
+data: chformal -assert -remove c:* c:*a_save_data c:*a_host_save_data %d
+free: chformal -cover -remove
+reach_late: chformal -assert -remove
+reach_late: chformal -cover -remove c:*c_fit_done c:*c_switch_after_both c:*c_wait_drain c:*c_wait_host c:*c_load_read
+opt_dff
+opt_clean -purge
+stat
+
+[files]
+rtl/eru.f
+dv/formal/burst/burst_clock_gate.sv
+dv/formal/burst/burst_spec_pkg.sv
+dv/formal/burst/burst_check.sv
+dv/formal/burst/burst_proof.sv
