@@ -16,3 +16,5 @@ dv/formal/epoch/epoch_merge_check.sv
 dv/formal/reconf/reconf_target_check.sv
 dv/formal/shadow/shadow_reset_pkg.sv
 dv/formal/shadow/shadow_mode_check.sv
+dv/formal/burst/burst_spec_pkg.sv
+dv/formal/burst/burst_check.sv
