@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+# =============================================================================
+# burst_acquire.py : burst level fit and new transmitter acquisition times
+# =============================================================================
+
+import argparse
+import multiprocessing
+import pathlib
+import statistics
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import cases_burst as cb  # noqa: E402
+import channel  # noqa: E402
+import eru_model as m  # noqa: E402
+
+SEEDS         = 20
+LEVEL_WORDS   = 16
+TRAIN_COUNT   = 2048
+TIMEOUT_MAX   = 65535
+NEW_WORDS     = 1024
+OTHER_WORDS   = (160, 480)
+GUARD_WORDS   = (4, 16)
+FIRST_GUARD   = m.BURST_LEAD + 4
+ROUNDS        = 4
+GAIN_DB       = 3.0
+OFFSET        = 8.0
+RETRAIN_WORD  = 2
+TAIL_WORDS    = 160
+
+NEW, KNOWN    = 5, (12, 23, 41)
+MODES         = {"nrz": (m.MODE_NRZ, 5, 3), "pam4": (m.MODE_PAM4, 2, 1)}
+MODE_NAMES    = {"nrz": "NRZ", "pam4": "PAM4"}
+
+# A lock takes the seed word and CHECK_WORDS check words when the table in
+# use decides well enough. Before its level fit a burst may be decoded with
+# a table far from its level, so the later bound lets every burst of the new
+# transmitter lock only on the first word after its fit.
+LOCK_WORDS    = 1 + 4
+
+# =============================================================================
+# Bounds from the specification
+# =============================================================================
+
+
+def fit_word(level_words=LEVEL_WORDS):
+    """Index of the first word of a burst decoded with its fitted table,
+    flagged word 0, under continuous input with a swapping switch in its
+    flag's arrival cycle. Counted from the flag's accept cycle: the
+    measurement is done K - 1 + LEVEL_DELAY cycles later, the switch's
+    sequencer is idle from FLAG_ARRIVAL + COMMIT_BOUND, the fit swaps
+    FIT_SWAP cycles after its serve, and word j is released in j + 4."""
+    serve = max(level_words - 1 + m.LEVEL_DELAY, m.FLAG_ARRIVAL + m.COMMIT_BOUND)
+    return serve + m.FIT_SWAP + 2 - (m.RELEASE_DELAY + 1)
+
+
+def valid_cycle(flags, schedule, lock_words, train_count):
+    """End cycle of the save that first makes the new transmitter's profile
+    valid, from the flags' accept cycles, with every burst of it locking
+    after lock_words words."""
+    fit_unlock = m.FLAG_ARRIVAL + m.COMMIT_BOUND + m.FIT_BOUND
+    count = 0
+    load_ready = None
+    acquired = False
+    for index, (which, length) in enumerate(schedule):
+        flag = flags[index]
+        if acquired:
+            return flag + m.FLAG_ARRIVAL + m.SAVE_LAT
+        if which != 0:
+            continue
+        if load_ready is None:
+            usable = max(0, length - lock_words)
+            if count + usable >= train_count:
+                last = flag + lock_words + train_count - count - 1
+                load_ready = last + m.RELEASE_DELAY + 1 + m.RELEASE_TO_OUT + m.APPLY_DELAY + 1
+            count += usable
+        if load_ready is None:
+            continue
+        serve = max(load_ready, flag + fit_unlock)
+        following = flags[index + 1] if index + 1 < len(flags) else None
+        if following is not None and serve + m.LOAD_SWAP < following + m.FLAG_ARRIVAL:
+            acquired = True
+    return None
+
+
+# =============================================================================
+# One interleaved run
+# =============================================================================
+
+
+def transmitters(mode_name, rng):
+    model_mode, memory, short = MODES[mode_name]
+
+    def one(length_memory):
+        length_km = float(rng.choice(channel.FIBER_LENGTHS_KM))
+        return channel.Transmitter(length_km, mode_name, length_memory,
+                                   float(rng.uniform(-GAIN_DB, GAIN_DB)),
+                                   float(rng.uniform(-OFFSET, OFFSET)),
+                                   channel.NOISE_SNR_DB[length_km]["mid"])
+    return [one(memory), one(memory), one(memory), one(short)]
+
+
+def build_schedule(rng):
+    schedule = []
+    for _ in range(ROUNDS):
+        schedule.append((0, NEW_WORDS))
+        for which in (1, 2, 3):
+            schedule.append((which, int(rng.integers(OTHER_WORDS[0], OTHER_WORDS[1] + 1))))
+    schedule.append((1, int(rng.integers(OTHER_WORDS[0], OTHER_WORDS[1] + 1))))
+    guards = [FIRST_GUARD] + [int(rng.integers(GUARD_WORDS[0], GUARD_WORDS[1] + 1))
+                              for _ in schedule[1:]]
+    return schedule, guards
+
+
+def run_seed(task):
+    mode_name, seed, train_count = task
+    started = time.time()
+    model_mode = MODES[mode_name][0]
+    rng = np.random.default_rng(seed)
+    sources = transmitters(mode_name, rng)
+    schedule, guards = build_schedule(rng)
+    stream = channel.burst_stream(sources, schedule, guard_words=guards, seed=seed)
+    profile_of = [NEW] + list(KNOWN)
+
+    # known transmitters stored valid with their reset tables, the new one
+    # set to its mode and L and never saved
+    case = cb.BurstCase("burst_acquire")
+    case.reset()
+    case.write(m.ADDR_TRAIN_COUNT, train_count)
+    case.write(m.ADDR_TRAIN_TIMEOUT, TIMEOUT_MAX)
+    case.write(m.ADDR_BURST_CTRL, cb.burst_ctrl(level=True, save=True, words=LEVEL_WORDS))
+    for source, profile in zip(sources[1:], KNOWN):
+        cb.make_profile(case, profile, model_mode, source.memory,
+                        level=m.reset_reference(model_mode, source.memory))
+    new = sources[0]
+    if (model_mode, new.memory) != (m.MODE_NRZ, m.L_MAX):
+        case.profile_op(cb.SET, NEW, model_mode, new.memory)
+    case.pulse()
+    case.drain()
+
+    # bursts under continuous input, RETRAIN in the new transmitter's first
+    first = case.now
+    starts = [first + start for start in stream.starts]
+    for index, source in stream.announcements(m.BURST_LEAD):
+        case.announce(profile_of[source], first + max(index, 0))
+    new_start = stream.starts[0]
+    model = case.model
+    valid = None
+    flags = []
+    clears = 0
+    count = 0
+    for index in range(len(stream.codes)):
+        case.word(stream.codes[index], int(stream.los[index]), int(stream.burst[index]))
+        if stream.burst[index]:
+            flags.append(case.now - 1)
+        clears += int(model.trainer.count < count and model.trainer.state != m.TRAIN_IDLE)
+        count = model.trainer.count
+        if index == new_start + RETRAIN_WORD:
+            case.pulse(retrain=1)
+        if valid is None and model.profiles[NEW].valid:
+            valid = case.now - 1
+        if valid is not None and case.now - 1 >= valid + TAIL_WORDS:
+            break
+    last = case.now - 1
+    case.settle()
+    if flags != starts[:len(flags)]:
+        raise RuntimeError(f"flags accepted in {flags}, expected {starts[:len(flags)]}")
+
+    # words from each flag to its burst's fitted table, for every burst fed
+    # past the word of its fit
+    output = {word.accept_cycle: word for word in model.finish()}
+    fits = []
+    late = 0
+    observed = [flag for flag in flags if flag + fit_word() < last]
+    for index, flag in enumerate(observed):
+        length = schedule[index][1]
+        flagged = output.get(flag)
+        if flagged is None or "profile" in flagged.causes:
+            late += 1
+            continue
+        for offset in range(1, length):
+            word = output.get(flag + offset)
+            if word is None:
+                break
+            if word.epoch != flagged.epoch:
+                fits.append(offset)
+                break
+
+    status = model.trainer.status()
+    return dict(seed=seed, fits=fits, late=late, flags=len(observed), clears=clears,
+                valid=None if valid is None else valid + 1 - flags[0],
+                best=bound_words(starts, schedule, LOCK_WORDS, train_count),
+                bound=bound_words(starts, schedule, LOCK_WORDS + fit_word(), train_count),
+                failed=bool(status >> m.TRAIN_STATUS_FAILED & 1),
+                seconds=time.time() - started)
+
+
+def bound_words(flags, schedule, lock_words, train_count):
+    cycle = valid_cycle(flags, schedule, lock_words, train_count)
+    return None if cycle is None else cycle + 1 - flags[0]
+
+
+# =============================================================================
+# Report
+# =============================================================================
+
+
+def spread(values):
+    known = [value for value in values if value is not None]
+    if not known:
+        return "none"
+    text = f"{statistics.median(known):g} / {max(known)}"
+    missing = len(values) - len(known)
+    return text + (f" ({missing} none)" if missing else "")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Burst level fit and new transmitter acquisition.")
+    parser.add_argument("--mode", choices=sorted(MODES), default="nrz")
+    parser.add_argument("--seeds", type=int, default=SEEDS)
+    parser.add_argument("--first-seed", type=int, default=71)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--train-count", type=int, default=TRAIN_COUNT)
+    args = parser.parse_args(argv)
+    name = MODE_NAMES[args.mode]
+    model_mode, memory, short = MODES[args.mode]
+
+    started = time.time()
+    print(f"{name} burst mode: a new transmitter at L {memory} among three known ones "
+          f"(L {memory}, {memory}, {short}), bursts of {NEW_WORDS} words for the new one and "
+          f"{OTHER_WORDS[0]} to {OTHER_WORDS[1]} for the others, guards of {GUARD_WORDS[0]} to "
+          f"{GUARD_WORDS[1]} words, gains within +-{GAIN_DB:g} dB and offsets within "
+          f"+-{OFFSET:g} codes, mid noise, LEVEL_WORDS {LEVEL_WORDS}, TRAIN_COUNT {args.train_count}, "
+          f"{args.seeds} seeds")
+    tasks = [(args.mode, args.first_seed + seed, args.train_count) for seed in range(args.seeds)]
+    if args.jobs > 1:
+        with multiprocessing.Pool(args.jobs) as pool:
+            results = pool.map(run_seed, tasks)
+    else:
+        results = [run_seed(task) for task in tasks]
+
+    print(f"{'seed':>5} {'bursts':>6} {'late':>4} {'fit words min/max':>17} "
+          f"{'valid profile':>13} {'bound':>6} {'no wait':>7} {'clears':>6} {'s':>4}")
+    for result in results:
+        fits = result["fits"]
+        text = f"{min(fits)}/{max(fits)}" if fits else "none"
+        print(f"{result['seed']:5d} {result['flags']:6d} {result['late']:4d} {text:>17} "
+              f"{str(result['valid']):>13} {str(result['bound']):>6} {str(result['best']):>7} "
+              f"{result['clears']:6d} {result['seconds']:4.0f}")
+
+    fits = [words for result in results for words in result["fits"]]
+    expected = fit_word()
+    fit_fail = (not fits or max(fits) > expected or any(result["late"] for result in results)
+                or sum(len(result["fits"]) for result in results)
+                < sum(result["flags"] for result in results))
+    print(f"words from the flag to the fitted table, median / worst over "
+          f"{len(fits)} bursts: {spread(fits)}, specification {expected}: "
+          f"{'FAIL' if fit_fail else 'pass'}")
+
+    valid = [result["valid"] for result in results]
+    valid_fail = any(result["valid"] is None or result["bound"] is None
+                     or result["valid"] > result["bound"] or result["failed"]
+                     for result in results)
+    bounds = [result["bound"] for result in results]
+    print(f"words from the new transmitter's first flag to its first valid profile, "
+          f"median / worst: {spread(valid)}, bound median / worst {spread(bounds)}: "
+          f"{'FAIL' if valid_fail else 'pass'}")
+    print(f"run {time.time() - started:.0f} s")
+    return 1 if fit_fail or valid_fail else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
