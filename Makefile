@@ -549,15 +549,18 @@ ber:
 	done; done; exit $$rc
 
 # Trainer lock time from the reset tables of each mode, both lengths and
-# noise levels, and the false locks of seeds with bit errors. Every study
-# runs even after one fails, and the target then fails.
-ACQUIRE_MODES ?= nrz pam4
-ACQUIRE_DIR   := $(BUILD)/acquire
+# noise levels, the false locks of seeds with bit errors, and in burst mode
+# the words to a burst's fitted table and to a new transmitter's first valid
+# profile. Every study runs even after one fails, and the target then fails.
+ACQUIRE_MODES   ?= nrz pam4
+ACQUIRE_STUDIES ?= acquisition double_lock burst_acquire
+ACQUIRE_DIR     := $(BUILD)/acquire
 
 acquire:
 	@test -n "$(strip $(ACQUIRE_MODES))" || { echo "acquire: no mode given"; exit 1; }
+	@test -n "$(strip $(ACQUIRE_STUDIES))" || { echo "acquire: no study given"; exit 1; }
 	@rm -rf $(ACQUIRE_DIR) && mkdir -p $(ACQUIRE_DIR)
-	@rc=0; for mode in $(ACQUIRE_MODES); do for study in acquisition double_lock; do \
+	@rc=0; for mode in $(ACQUIRE_MODES); do for study in $(ACQUIRE_STUDIES); do \
 	  echo "acquire: $$study --mode $$mode"; \
 	  $(PYTHON) dv/model/$$study.py --mode $$mode 2>&1 | tee $(ACQUIRE_DIR)/$${study}_$$mode.log \
 	    || { echo "acquire: $$study --mode $$mode FAILED"; rc=1; }; \
@@ -569,6 +572,7 @@ acquire:
 # then fails.
 BURST_BER_MODES ?= nrz pam4
 BURST_BER_JOBS  ?= 2
+BURST_BER_WORDS ?= 16
 BURST_BER_DIR   := $(BUILD)/burst-ber
 
 .PHONY: burst-ber
@@ -577,7 +581,8 @@ burst-ber:
 	@rm -rf $(BURST_BER_DIR) && mkdir -p $(BURST_BER_DIR)
 	@rc=0; for mode in $(BURST_BER_MODES); do \
 	  echo "burst-ber: burst_ber --mode $$mode"; \
-	  $(PYTHON) dv/model/burst_ber.py --mode $$mode --jobs $(BURST_BER_JOBS) 2>&1 \
+	  $(PYTHON) dv/model/burst_ber.py --mode $$mode --jobs $(BURST_BER_JOBS) \
+	    --level-words $(BURST_BER_WORDS) 2>&1 \
 	    | tee $(BURST_BER_DIR)/burst_ber_$$mode.log \
 	    || { echo "burst-ber: burst_ber --mode $$mode FAILED"; rc=1; }; \
 	done; exit $$rc
