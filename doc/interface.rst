@@ -772,7 +772,7 @@ reads 0).
 Offset   Name                Access  Description
 =======  ==================  ======  =======================================
 0x000    ID                  RO      0x4552554D
-0x004    VERSION             RO      0x00010001
+0x004    VERSION             RO      0x00010002
 0x008    CONFIG              RO      build sizes
 0x010    CTRL                RW, WP  enable and requests
 0x014    STATUS              RO      epoch, L, sequencer and link status
@@ -821,7 +821,7 @@ refused.
 ===============  =======  ==============  ======  =========  ===================
 Register         Bits     Field           Access  Reset      Range, notes
 ===============  =======  ==============  ======  =========  ===================
-VERSION          15:0     MINOR           RO      1          minor release
+VERSION          15:0     MINOR           RO      2          minor release
 VERSION          31:16    MAJOR           RO      1          major release
 CONFIG           7:0      SYMBOLS         RO      128
 CONFIG           11:8     L_MAX           RO      5

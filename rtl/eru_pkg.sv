@@ -656,7 +656,7 @@ package eru_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_TABLE = 12'h500;
 
   localparam logic [31:0] ID_VALUE = 32'h4552_554D;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // CTRL fields
   localparam int CTRL_ENABLE = 0;

@@ -76,9 +76,9 @@
  */
 
 #define ERU_ID_VALUE                       0x4552554Du
-#define ERU_VERSION_VALUE                  0x00010001u
+#define ERU_VERSION_VALUE                  0x00010002u
 #define ERU_VERSION_MAJOR_VALUE            1u
-#define ERU_VERSION_MINOR_VALUE            1u
+#define ERU_VERSION_MINOR_VALUE            2u
 
 /* =============================================================================
  * Fields

@@ -200,7 +200,7 @@ package tb_pkg;
   } version_t;
 
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
-  localparam logic [15:0] VERSION_MINOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd2;
 
   // Mode fields of Section 14.7
   localparam int L_NEXT_MODE_POSITION = 8;

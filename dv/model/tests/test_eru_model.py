@@ -661,7 +661,7 @@ def test_reads_and_reserved_bits():
     reads = [t.read_data for t in case.model.transfers if not t.write]
     # CONFIG: PROFILES 64 in 31:25, PAM4 in 24, LATENCY 41, BLOCKS 4, L_MAX 5,
     # SYMBOLS 128; IRQ_ENABLE holds 13 bits
-    assert reads == [0x4552554D, 0x00010001, 0x81294580, 0x50, 0x150, 262144, 8,
+    assert reads == [0x4552554D, 0x00010002, 0x81294580, 0x50, 0x150, 262144, 8,
                      0, 0, 3, 0x7B, 0x1FFF, 1]
     assert case.model.fields["offset"] == -5
 
@@ -675,7 +675,7 @@ def test_version_fields():
     case.finish(None)
     reads = [t.read_data for t in case.model.transfers if not t.write]
     assert [value >> 16 for value in reads] == [1, 1]
-    assert [value & 0xFFFF for value in reads] == [1, 1]
+    assert [value & 0xFFFF for value in reads] == [2, 2]
 
 
 def test_reset_drops_words_in_flight():

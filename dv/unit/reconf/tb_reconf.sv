@@ -1905,7 +1905,7 @@ module tb_reconf;
         | BIT_CONFIG_PAM4 | 32'(PROFILES) << 25;
     expect_reg(ADDR_ID, 32'h4552_554D);
     check(last_waits == 0, "first access after reset waited");
-    expect_reg(ADDR_VERSION, 32'h0001_0001);
+    expect_reg(ADDR_VERSION, 32'h0001_0002);
     expect_reg(ADDR_CONFIG, config_value);
     expect_reg(ADDR_CTRL, 32'h0);
     expect_reg(ADDR_L_NEXT, 32'(L_MAX));
