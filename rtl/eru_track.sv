@@ -133,17 +133,14 @@ module eru_track
   assign tap_used = candidate && !i_tap.tag.tap_unused;
   assign pattern = i_tap.pattern >> (l_t'(PATTERN_W) - pattern_width(i_tap.tag.mode, i_tap.tag.l));
 
-  // Writes of this cycle and the one before are not yet in the array, so
-  // they are forwarded into the stage register, the newer one first. This
-  // also chains consecutive updates of one pattern. A word read in the
-  // reload cycle takes the reloaded value.
+  // The write of the cycle before is not yet in the array, so it is
+  // forwarded into the stage register. A word read in the reload cycle takes
+  // the reloaded value.
   always_comb begin
     if (i_reload) begin
       for (int phase = 0; phase < PHASES; phase++) begin
         estimate_nxt[phase] = {active_bank[pattern][phase], TRACK_FRACTION_W'(0)};
       end
-    end else if (write_valid && write_pattern == pattern) begin
-      estimate_nxt = write_value;
     end else if (pending_r && pending_pattern_r == pattern) begin
       estimate_nxt = pending_value_r;
     end else begin
@@ -171,19 +168,28 @@ module eru_track
   // Update stage, cycle o(N)+1
   // ===========================================================================
 
-  logic                             tracking;
-  logic   [PHASES-1:0][ERROR_W-1:0] error;
-  logic   [PHASES-1:0][ERROR_W-1:0] step;
-  entry_t                           entry;
+  logic                                     tracking;
+  logic                                     read_cycle_write;
+  estimate_pair_t                           estimate_in;
+  logic           [PHASES-1:0][ERROR_W-1:0] error;
+  logic           [PHASES-1:0][ERROR_W-1:0] step;
+  entry_t                                   entry;
 
   assign tracking = candidate_r && epoch_r == i_table_info.active_epoch && !i_train_hold
       && !i_reload;
 
+  // A port write in the word's read cycle is taken here from the pending
+  // register rather than forwarded into the stage register, because the
+  // sequencer decides that write only after the tracker's own offer and the
+  // burst switch, and that round trip leaves no time for the estimate mux.
+  assign read_cycle_write = pending_r && pending_pattern_r == pattern_r;
+  assign estimate_in = read_cycle_write ? pending_value_r : estimate_in_r;
+
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
-      error[phase] = ERROR_W'($signed(target_r[phase])) - ERROR_W'($signed(estimate_in_r[phase]));
+      error[phase] = ERROR_W'($signed(target_r[phase])) - ERROR_W'($signed(estimate_in[phase]));
       step[phase] = $signed(error[phase]) >>> i_cfg.track_shift;
-      updated[phase] = TRACK_W'($signed(estimate_in_r[phase]) + $signed(step[phase]));
+      updated[phase] = TRACK_W'($signed(estimate_in[phase]) + $signed(step[phase]));
       entry[phase] = updated[phase][TRACK_W-1-:REP_W];
     end
   end
@@ -282,10 +288,10 @@ module eru_track
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
       if (!error[phase][ERROR_W-1]) begin
-        step_inside[phase] = $signed(updated[phase]) >= $signed(estimate_in_r[phase]) &&
+        step_inside[phase] = $signed(updated[phase]) >= $signed(estimate_in[phase]) &&
             $signed(updated[phase]) <= $signed(target_r[phase]);
       end else begin
-        step_inside[phase] = $signed(updated[phase]) < $signed(estimate_in_r[phase]) &&
+        step_inside[phase] = $signed(updated[phase]) < $signed(estimate_in[phase]) &&
             $signed(updated[phase]) >= $signed(target_r[phase]);
       end
     end
@@ -302,6 +308,12 @@ module eru_track
 
   a_no_update_in_serve :
   assert property (disable iff (!i_rst_n) !(apply && i_serve));
+
+  // port write of the read cycle, taken one cycle late
+  a_read_cycle_write :
+  assert property (disable iff (!i_rst_n) tap_used |=> read_cycle_write == $past(
+      write_valid && write_pattern == pattern && !i_reload
+  ));
 
   // burst switch reload
   logic reloaded;
