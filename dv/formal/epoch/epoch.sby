@@ -2,6 +2,10 @@
 prove
 reach
 
+# The proof is unbounded: k-induction closes at depth 4 with the helper
+# invariants, and pdr beside it finds the deep counterexamples of a fault.
+# The cover task reaches its last cover, a burst switch at the output, at
+# step 42, well inside its depth.
 [options]
 prove: mode prove
 prove: depth 4
@@ -18,9 +22,12 @@ read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --blackboxed-modu
 hierarchy -top epoch_proof
 proc
 flatten
-# The ACS leaves are read as black boxes, so their outputs become free values
-# here. Burst mode is held off by the harness, so the profile store and the
-# level fit are black boxes as well.
+# The ACS leaves, the profile store and the level fit are read as black
+# boxes, so their outputs become free values here. Burst mode is free: the
+# flag and announcement ports, BURST_CTRL and PROFILE_CMD are driven like
+# every other input, and the switch, prefetch state, profile writes and fit
+# writes reach the sequencer in any cycle. The one assumption left on them is
+# that the profile store gives an allowed mode and L pair.
 cutpoint -blackbox
 cutpoint w:*u_table.g_bank*.entries_r
 cutpoint w:u_top.u_egress.word_bits_r

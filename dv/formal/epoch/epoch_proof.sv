@@ -6,23 +6,27 @@ module epoch_proof
   import eru_pkg::*;
   import epoch_word_pkg::*;
 (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic                        i_test_en,
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic                            i_test_en,
     // ADC
-    input logic                        i_adc_valid,
-    input logic                        i_adc_los,
-    input logic [SAMPLES*SAMPLE_W-1:0] i_adc_data,
+    input logic                            i_adc_valid,
+    input logic                            i_adc_los,
+    input logic                            i_adc_burst,
+    input logic     [SAMPLES*SAMPLE_W-1:0] i_adc_data,
+    // burst announcement
+    input logic                            i_burst_next_valid,
+    input profile_t                        i_burst_next_profile,
     // APB4
-    input logic                        i_psel,
-    input logic                        i_penable,
-    input logic                        i_pwrite,
-    input logic [      APB_ADDR_W-1:0] i_paddr,
-    input logic [      APB_DATA_W-1:0] i_pwdata,
-    input logic [    APB_DATA_W/8-1:0] i_pstrb,
-    input logic [                 2:0] i_pprot,
+    input logic                            i_psel,
+    input logic                            i_penable,
+    input logic                            i_pwrite,
+    input logic     [      APB_ADDR_W-1:0] i_paddr,
+    input logic     [      APB_DATA_W-1:0] i_pwdata,
+    input logic     [    APB_DATA_W/8-1:0] i_pstrb,
+    input logic     [                 2:0] i_pprot,
     // picks the followed word
-    input logic                        i_pick
+    input logic                            i_pick
 );
 
   // ===========================================================================
@@ -31,6 +35,7 @@ module epoch_proof
 
   logic                    dec_valid;
   logic                    dec_squelch;
+  logic                    dec_burst;
   epoch_t                  dec_epoch;
   logic   [   SYMBOLS-1:0] dec_data;
   logic                    pready;
@@ -44,13 +49,13 @@ module epoch_proof
       .i_test_en           (i_test_en),
       .i_adc_valid         (i_adc_valid),
       .i_adc_los           (i_adc_los),
-      .i_adc_burst         (1'b0),
+      .i_adc_burst         (i_adc_burst),
       .i_adc_data          (i_adc_data),
-      .i_burst_next_valid  (1'b0),
-      .i_burst_next_profile('0),
+      .i_burst_next_valid  (i_burst_next_valid),
+      .i_burst_next_profile(i_burst_next_profile),
       .o_dec_valid         (dec_valid),
       .o_dec_squelch       (dec_squelch),
-      .o_dec_burst         (),
+      .o_dec_burst         (dec_burst),
       .o_dec_epoch         (dec_epoch),
       .o_dec_data          (dec_data),
       .i_psel              (i_psel),
@@ -79,13 +84,14 @@ module epoch_proof
     if (first_r) assume (!i_rst_n);
   end
 
-  // Burst mode off: no profile operation is requested and BURST_CTRL.ENABLE
-  // stays 0, so the black-boxed profile store and level fit are never used.
+  // The profile store is a black box, so its outputs are free. Its mode and
+  // L are taken to be an allowed pair, because it only stores pairs that
+  // the register file accepts or that a bank held.
   always_comb begin
-    if (!first_r) begin
-      assume (!u_top.cfg.burst_enable);
-      assume (u_top.host_req.profile_op == PROFILE_NONE);
-    end
+    assume (word_allowed(
+        u_top.profile_status.prefetch.meta.mode, u_top.profile_status.prefetch.meta.l
+    ));
+    assume (word_allowed(u_top.profile_status.op_meta.mode, u_top.profile_status.op_meta.l));
   end
 
   // ===========================================================================
@@ -161,6 +167,33 @@ module epoch_proof
   end
 
   // ===========================================================================
+  // Burst profile of each word
+  // ===========================================================================
+
+  // A flag takes the profile that the profile store offers in the flag's
+  // arrival cycle, and the words after it belong to that burst. A word
+  // accepted outside burst mode belongs to no profile. The window holds one
+  // word, so the profile held in the cycle before a release is the released
+  // word's.
+  profile_tag_t accepted_burst;
+  profile_tag_t held_burst_r;
+  profile_tag_t stamped_burst_r;
+  profile_tag_t word_burst_r;
+
+  always_comb begin
+    accepted_burst = held_burst_r;
+    if (burst_flag(u_top.word_flags)) accepted_burst = u_top.burst_profile;
+    if (!u_top.word_flags.burst_mode) accepted_burst = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_burst_r <= '0;
+    else if (u_top.word_valid) held_burst_r <= accepted_burst;
+    stamped_burst_r <= held_burst_r;
+    if (start) word_burst_r <= stamped_burst_r;
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -172,15 +205,38 @@ module epoch_proof
       a_stamp_epoch : assert (u_top.window_tag.epoch == info_r.active_epoch);
       a_stamp_mode : assert (u_top.window_tag.mode == info_r.active_mode);
       a_stamp_l : assert (u_top.window_tag.l == info_r.active_l);
+      a_stamp_profile : assert (u_top.window_tag.profile == info_r.active_profile);
       a_stamp_unwritten : assert (!bank_written_r[u_top.window_tag.bank]);
+      a_stamp_burst :
+      assert (u_top.window_tag.squelch.profile == (u_top.window_tag.burst_mode
+          && !(stamped_burst_r.valid && stamped_burst_r == u_top.window_tag.profile)));
       a_place_mode : assert (place_pam4_r == (u_top.window_tag.mode == MODE_PAM4));
     end
   end
 
-  // No write reaches the word's bank from its release to its last step read.
+  // A bank filled from the profile store takes the profile tag of what
+  // filled it: a switch writes the complete prefetch bank and tags the new
+  // active bank with its target, and a LOAD tags the shadow with its
+  // profile.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      if (u_top.table_ctrl.swap && u_top.table_ctrl.prefetch) begin
+        a_switch_profile :
+        assert (u_top.profile_status.prefetch.complete
+            && u_top.table_ctrl.profile == u_top.profile_status.prefetch.target);
+      end
+      if (u_top.table_ctrl.shadow_meta) begin
+        a_load_profile : assert (u_top.table_ctrl.profile == u_top.profile_status.op_profile);
+      end
+    end
+  end
+
+  // No write reaches the word's bank from its release to its last step read,
+  // and the bank keeps the word's profile tag.
   always_ff @(posedge i_clk) begin
     if (i_rst_n && reading) begin
       a_bank_unwritten : assert (!bank_written[word.bank]);
+      a_bank_profile : assert (u_top.u_bmu.u_table.profile_r[word.bank] == word.profile);
     end
   end
 
@@ -266,10 +322,12 @@ module epoch_proof
     end
   end
 
-  // The bank, epoch, mode and L pass the trellises, merge and egress unchanged.
+  // The bank, epoch, mode, L, profile and burst fields pass the trellises,
+  // merge and egress unchanged.
   function automatic logic same_table(word_tag_t tag, word_tag_t word);
     return tag.valid && tag.bank == word.bank && tag.epoch == word.epoch && tag.mode == word.mode
-        && tag.l == word.l;
+        && tag.l == word.l && tag.profile == word.profile && tag.flagged == word.flagged
+        && tag.burst_mode == word.burst_mode && tag.squelch.profile == word.squelch.profile;
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -288,6 +346,13 @@ module epoch_proof
         a_output_epoch : assert (dec_valid && dec_epoch == word_r.epoch);
         a_output_mode :
         assert (u_top.tap.valid && u_top.tap.tag.mode == word_r.mode && u_top.tap.tag.l == word_r.l);
+        a_output_profile :
+        assert (same_table(
+            u_top.tap.tag, word_r
+        ) && dec_burst == word_r.flagged && (dec_squelch || !word_r.squelch.profile));
+        a_output_burst :
+        assert (!word_r.burst_mode || dec_squelch
+            || (word_burst_r.valid && word_burst_r == word_r.profile));
       end
     end
   end
@@ -352,9 +417,13 @@ module epoch_proof
       end
       if (following_r && age_r == AGE_W'(BMU_LAT + TRELLIS_LAT + MERGE_LAT + 1)) begin
         h_egress_word :
-        assert (u_top.u_egress.word_valid_r && u_top.u_egress.word_tag_r.epoch == word_r.epoch
-            && u_top.u_egress.word_tag_r.mode == word_r.mode
-            && u_top.u_egress.word_tag_r.l == word_r.l);
+        assert (u_top.u_egress.word_valid_r && same_table(u_top.u_egress.word_tag_r, word_r));
+      end
+      h_burst_held : assert (u_top.u_window.burst_profile_r == held_burst_r);
+      if (following_r) begin
+        h_word_burst :
+        assert (word_r.squelch.profile == (word_r.burst_mode
+            && !(word_burst_r.valid && word_burst_r == word_r.profile)));
       end
     end
   end
@@ -428,12 +497,45 @@ module epoch_proof
     end
   end
 
+  // A burst switch: the followed word is flagged and is the first word
+  // released with a bank that a switch filled from the prefetch bank, whose
+  // profile differs from that of the word released before it and is the
+  // burst's own.
+  logic         [1:0] bank_switched_r;
+  logic               released_any_r;
+  profile_tag_t       last_profile_r;
+  logic               switch_word_r;
+  logic               shadow_bank;
+
+  assign shadow_bank = u_top.u_bmu.u_table.shadow;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_switched_r <= '0;
+      released_any_r  <= 1'b0;
+      last_profile_r  <= '0;
+    end else begin
+      if (u_top.table_ctrl.swap) bank_switched_r[shadow_bank] <= u_top.table_ctrl.prefetch;
+      else if (u_top.table_ctrl.copy) bank_switched_r[shadow_bank] <= 1'b0;
+      if (u_top.window_tag.valid) begin
+        released_any_r <= 1'b1;
+        last_profile_r <= u_top.window_tag.profile;
+      end
+    end
+    if (start) begin
+      switch_word_r <= released_any_r && u_top.window_tag.flagged && u_top.window_tag.burst_mode
+          && bank_switched_r[u_top.window_tag.bank] && u_top.window_tag.profile.valid
+          && u_top.window_tag.profile != last_profile_r && !u_top.window_tag.squelch.profile;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_rst_n && following_r) begin
       if (age_r == AGE_W'(RELEASE_TO_OUT)) begin
         c_out_after_swap : cover (swapped_r);
         c_out_after_mode_change : cover (mode_swapped_r && successor_other_r);
         c_pam4_out : cover (word_r.mode == MODE_PAM4);
+        c_switch_out : cover (switch_word_r && dec_burst);
       end
     end
   end
