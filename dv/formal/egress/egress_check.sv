@@ -3,9 +3,10 @@
 // =============================================================================
 
 // Simulation form of the egress proof. Bound into the window, it checks that
-// every accepted word is released once with the next sequence number. Bound
-// into the top with CHAIN set, it also checks that every released word leaves
-// a fixed time later with its own tag, and that no other word leaves.
+// every accepted word is released once with the next sequence number and the
+// burst flag it was accepted with. Bound into the top with CHAIN set, it also
+// checks that every released word leaves a fixed time later with its own tag
+// and burst flag, and that no other word or flag leaves.
 module egress_check
   import eru_pkg::*;
 #(
@@ -15,11 +16,13 @@ module egress_check
     input logic      i_clk,
     input logic      i_rst_n,
     input logic      i_accept,
+    input logic      i_accept_flag,
     input logic      i_held,
     input seq_t      i_seq,
     input word_tag_t i_release_tag,
     input logic      i_dec_valid,
     input logic      i_dec_squelch,
+    input logic      i_dec_burst,
     input epoch_t    i_dec_epoch,
     input tap_t      i_tap
 );
@@ -28,8 +31,9 @@ module egress_check
   // Window
   // ===========================================================================
 
-  seq_t accepted_r;
-  seq_t released_r;
+  seq_t                accepted_r;
+  seq_t                released_r;
+  logic [2**SEQ_W-1:0] flag_by_seq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -39,6 +43,7 @@ module egress_check
       if (i_accept) accepted_r <= accepted_r + 1'b1;
       if (i_release_tag.valid) released_r <= released_r + 1'b1;
     end
+    if (i_accept) flag_by_seq_r[accepted_r] <= i_accept_flag;
   end
 
   a_accounted :
@@ -47,6 +52,10 @@ module egress_check
   a_release_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_tag.valid |-> i_release_tag.seq == released_r);
+
+  a_release_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_tag.valid |-> i_release_tag.flagged == flag_by_seq_r[i_release_tag.seq]);
 
   // ===========================================================================
   // Release to output
@@ -65,7 +74,7 @@ module egress_check
       @(posedge i_clk) disable iff (!i_rst_n) (i_release_tag.valid,
       tag = i_release_tag
       ) |-> ##LAT i_dec_valid && i_tap.tag == tag && i_dec_epoch == tag.epoch &&
-          i_dec_squelch == |tag.squelch;
+          i_dec_squelch == |tag.squelch && i_dec_burst == tag.flagged;
     endproperty
 
     a_leaves :
@@ -75,6 +84,9 @@ module egress_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> $past(
         i_release_tag.valid, LAT
     ));
+
+    a_burst_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_burst |-> i_dec_valid);
 
     a_out_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> i_tap.tag.seq == left_r);

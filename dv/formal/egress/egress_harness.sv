@@ -5,15 +5,16 @@
 module egress_harness
   import eru_pkg::*;
 (
-    input logic                                  i_clk,
-    input logic                                  i_valid,
-    input sample_t     [SAMPLES-1:0]             i_samples,
-    input word_flags_t                           i_flags,
-    input logic                                  i_flush,
-    input table_info_t                           i_table_info,
-    input logic                                  i_acquired,
-    input logic        [ BLOCKS-1:0][STATES-1:0] i_metric_lsb,
-    input logic                                  i_pick
+    input logic                                   i_clk,
+    input logic                                   i_valid,
+    input sample_t      [SAMPLES-1:0]             i_samples,
+    input word_flags_t                            i_flags,
+    input logic                                   i_flush,
+    input table_info_t                            i_table_info,
+    input logic                                   i_acquired,
+    input logic         [ BLOCKS-1:0][STATES-1:0] i_metric_lsb,
+    input profile_tag_t                           i_burst_profile,
+    input logic                                   i_pick
 );
 
   localparam int RELEASE_LAT = 1 + BMU_LAT + TRELLIS_LAT + MERGE_LAT + EGRESS_LAT;
@@ -44,21 +45,23 @@ module egress_harness
   logic            [BLOCK_SYMBOLS-1:0]                 bits;
   logic                                                dec_valid;
   logic                                                dec_squelch;
+  logic                                                dec_burst;
   epoch_t                                              dec_epoch;
   logic            [      SYMBOLS-1:0]                 dec_data;
   tap_t                                                tap;
 
   eru_window u_window (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n_r),
-      .i_valid     (i_valid),
-      .i_samples   (i_samples),
-      .i_flags     (i_flags),
-      .i_flush     (i_flush),
-      .i_table_info(i_table_info),
-      .i_acquired  (i_acquired),
-      .o_blocks    (blocks),
-      .o_tag       (window_tag)
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n_r),
+      .i_valid        (i_valid),
+      .i_samples      (i_samples),
+      .i_flags        (i_flags),
+      .i_flush        (i_flush),
+      .i_table_info   (i_table_info),
+      .i_acquired     (i_acquired),
+      .i_burst_profile(i_burst_profile),
+      .o_blocks       (blocks),
+      .o_tag          (window_tag)
   );
 
   // The branch-metric unit's tag path is a plain delay line, checked there
@@ -108,6 +111,7 @@ module egress_harness
       .i_tag        (merge_tag),
       .o_dec_valid  (dec_valid),
       .o_dec_squelch(dec_squelch),
+      .o_dec_burst  (dec_burst),
       .o_dec_epoch  (dec_epoch),
       .o_dec_data   (dec_data),
       .o_tap        (tap)
@@ -162,6 +166,7 @@ module egress_harness
   seq_t                   accepted_r;
   phase_t                 phase_r;
   seq_t                   pick_r;
+  logic                   flag_r;
   logic      [WAIT_W-1:0] wait_r;
   word_tag_t              tag_r;
   logic                   release_picked;
@@ -181,6 +186,7 @@ module egress_harness
         if (i_valid && i_pick) begin
           phase_r <= HELD;
           pick_r  <= accepted_r;
+          flag_r  <= i_flags.flagged;
           wait_r  <= WAIT_W'(1);
         end
         HELD:
@@ -224,38 +230,64 @@ module egress_harness
       a_hold_bound : assert (!u_window.held_r || u_window.age_r <= HOLD_MAX);
       a_in_order : assert (stages_ordered);
 
-      // The followed word is held until the hold limit at most
+      // The followed word is held until the hold limit at most, with the
+      // burst flag it was accepted with
       a_held :
       assert (phase_r != HELD || (u_window.held_r && u_window.seq_r == pick_r &&
-          wait_r == WAIT_W'(u_window.age_r) + 1'b1));
+          wait_r == WAIT_W'(u_window.age_r) + 1'b1 && u_window.word_flags_r.flagged == flag_r));
 
       // Once released, it is in the stage of its age with its own tag, in no
-      // other stage, and it leaves once with that tag.
+      // other stage, and it leaves once with that tag and its own burst flag.
       a_released :
       assert (phase_r != RELEASED || (wait_r >= 1 && wait_r <= WAIT_W'(LAST) &&
           stage_valid[wait_r] && stage_tag[wait_r] == tag_r &&
-          picked_distance == released[wait_r]));
+          picked_distance == released[wait_r] && tag_r.flagged == flag_r));
       a_own_tag :
       assert (!(phase_r == RELEASED && wait_r == WAIT_W'(LAST)) ||
-          (dec_epoch == tag_r.epoch && dec_squelch == |tag_r.squelch));
+          (dec_epoch == tag_r.epoch && dec_squelch == |tag_r.squelch && dec_burst == flag_r));
+
+      // No burst flag leaves without a word
+      a_burst_alone : assert (dec_valid || !dec_burst);
     end
   end
 
-  // Non-vacuity: a followed word leaves after a flush, and one after the
-  // hold limit
-  logic flushed_r;
-  logic limited_r;
+  // Non-vacuity: a followed word leaves after a flush, one after the hold
+  // limit, a flagged word leaves with a profile other than that of the word
+  // before it and not squelched for it, as at a burst switch, and a flagged
+  // word leaves squelched for its profile, as in a late burst.
+  logic         flushed_r;
+  logic         limited_r;
+  logic         switched_r;
+  logic         released_any_r;
+  profile_tag_t last_profile_r;
+  profile_tag_t last_profile;
+  logic         leaving;
+
+  assign last_profile = window_tag.valid ? window_tag.profile : last_profile_r;
+  // The harness registers are free in the reset cycle, so no cover counts there.
+  assign leaving = rst_n_r && phase_r == RELEASED && wait_r == WAIT_W'(LAST);
 
   always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      released_any_r <= 1'b0;
+    end else if (window_tag.valid) begin
+      released_any_r <= 1'b1;
+      last_profile_r <= window_tag.profile;
+    end
     if (release_picked) begin
       flushed_r <= u_window.release_flush;
       limited_r <= u_window.release_limit;
+      switched_r <= (released_any_r || window_tag.valid) && u_window.tag_nxt.profile.valid
+          && u_window.tag_nxt.profile != last_profile;
     end
   end
 
   always_comb begin
-    c_flushed : cover (phase_r == RELEASED && wait_r == WAIT_W'(LAST) && flushed_r);
-    c_limited : cover (phase_r == RELEASED && wait_r == WAIT_W'(LAST) && limited_r);
+    c_flushed : cover (leaving && flushed_r);
+    c_limited : cover (leaving && limited_r);
+    c_switch :
+    cover (leaving && switched_r && dec_burst && tag_r.burst_mode && !tag_r.squelch.profile);
+    c_flag_squelched : cover (leaving && flag_r && tag_r.squelch.profile);
   end
 
 endmodule
