@@ -13,6 +13,7 @@ dv/formal/epoch/epoch_window_check.sv
 dv/formal/epoch/epoch_step_check.sv
 dv/formal/epoch/epoch_trellis_check.sv
 dv/formal/epoch/epoch_merge_check.sv
+dv/formal/epoch/epoch_profile_check.sv
 dv/formal/reconf/reconf_target_check.sv
 dv/formal/shadow/shadow_reset_pkg.sv
 dv/formal/shadow/shadow_mode_check.sv
