@@ -6,19 +6,22 @@ module shadow_proof
   import eru_pkg::*;
   import shadow_reset_pkg::*;
 (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic                        i_test_en,
-    input logic                        i_adc_valid,
-    input logic                        i_adc_los,
-    input logic [SAMPLES*SAMPLE_W-1:0] i_adc_data,
-    input logic                        i_psel,
-    input logic                        i_penable,
-    input logic                        i_pwrite,
-    input logic [      APB_ADDR_W-1:0] i_paddr,
-    input logic [      APB_DATA_W-1:0] i_pwdata,
-    input logic [    APB_DATA_W/8-1:0] i_pstrb,
-    input logic [                 2:0] i_pprot
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic                            i_test_en,
+    input logic                            i_adc_valid,
+    input logic                            i_adc_los,
+    input logic                            i_adc_burst,
+    input logic     [SAMPLES*SAMPLE_W-1:0] i_adc_data,
+    input logic                            i_burst_next_valid,
+    input profile_t                        i_burst_next_profile,
+    input logic                            i_psel,
+    input logic                            i_penable,
+    input logic                            i_pwrite,
+    input logic     [      APB_ADDR_W-1:0] i_paddr,
+    input logic     [      APB_DATA_W-1:0] i_pwdata,
+    input logic     [    APB_DATA_W/8-1:0] i_pstrb,
+    input logic     [                 2:0] i_pprot
 );
 
 `ifdef ERU_REDUCED
@@ -49,10 +52,10 @@ module shadow_proof
       .i_test_en           (i_test_en),
       .i_adc_valid         (i_adc_valid),
       .i_adc_los           (i_adc_los),
-      .i_adc_burst         (1'b0),
+      .i_adc_burst         (i_adc_burst),
       .i_adc_data          (i_adc_data),
-      .i_burst_next_valid  (1'b0),
-      .i_burst_next_profile('0),
+      .i_burst_next_valid  (i_burst_next_valid),
+      .i_burst_next_profile(i_burst_next_profile),
       .o_dec_valid         (dec_valid),
       .o_dec_squelch       (dec_squelch),
       .o_dec_burst         (dec_burst),
@@ -114,10 +117,14 @@ module shadow_proof
     setup_r        <= i_psel && !(i_penable && !pready);
   end
 
+  // The cover task of the release 1.1 operations holds burst mode off
+  // (SHADOW_BURST_OFF), which keeps its search short. The proof task and the
+  // burst cover tasks leave it free.
   // APB4 master: a setup cycle before every access, the transfer held
   // unchanged from its setup through its access. The outputs of the trainer
-  // and tracker are cut to free values, and each names its own source. Burst
-  // mode and host profile operations stay off.
+  // and tracker are cut to free values, and each names its own source. The
+  // ingress is cut too, so burst flags and level results are free, and so
+  // are the announcements at the port.
   always_comb begin
     if (first_r) assume (!i_rst_n);
     if (i_penable) assume (i_psel);
@@ -132,8 +139,10 @@ module shadow_proof
     end
     assume (train_write.src == SRC_TRAIN);
     assume (track_write.src == SRC_TRACK);
+`ifdef SHADOW_BURST_OFF
     assume (!u_top.cfg.burst_enable && !u_top.word_flag);
     assume (u_top.host_req.profile_op == PROFILE_NONE);
+`endif
   end
 
   // ===========================================================================
@@ -152,7 +161,11 @@ module shadow_proof
   assign shadow_write = access && i_pwrite && i_paddr[1:0] == 2'b00 && &i_pstrb
       && i_paddr >= SHADOW_BASE && i_paddr < SHADOW_BASE + APB_ADDR_W'(4 * PATTERNS);
 
-  assign sequencer_writes = u_top.u_reconf.u_transform.seq_valid_r;
+  // The sequencer writes through the L change transform, the level fit and
+  // the host profile LOAD.
+  assign sequencer_writes = u_top.u_reconf.u_transform.seq_valid_r
+      || (u_top.u_reconf.u_level_fit.o_write.valid && u_top.u_reconf.fitting)
+      || (u_top.profile_write.valid && u_top.u_reconf.profiling);
   assign train_writes = train_write.valid && u_top.u_reconf.loading;
   assign host_writes = host_write.valid && pready;
   assign track_writes = track_applied;
@@ -206,7 +219,7 @@ module shadow_proof
 
   // A mode change served in cycle s writes pattern q of the reset table of
   // the mode and L that L_NEXT held in cycle s, from the sequencer, in
-  // cycle s + 1 + q.
+  // cycle s + 1 + q, until a burst switch abandons it.
   localparam int MODE_AGE_W = $clog2(PATTERNS + 1);
 
   logic                      mode_serve;
@@ -220,7 +233,7 @@ module shadow_proof
       && u_top.cfg.next_mode != u_top.table_info.active_mode;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || u_top.u_reconf.serve_switch) begin
       mode_age_r    <= '0;
       mode_target_r <= MODE_NRZ;
       l_target_r    <= '0;
@@ -244,7 +257,7 @@ module shadow_proof
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r && mode_age_r != '0) begin
+    if (i_rst_n && !first_r && mode_age_r != '0 && !u_top.u_reconf.serve_switch) begin
       a_mode_write :
       assert (sequencer_writes && table_write.valid && table_write.src == SRC_SEQUENCER
           && table_write.pattern == mode_pattern && table_write.entry == mode_entry);
@@ -255,14 +268,21 @@ module shadow_proof
   // Properties: one operation at a time
   // ===========================================================================
 
-  logic [3:0] served;
+  logic [6:0] served;
   logic locked_r;
   logic serve_r;
   logic copy_r;
+  logic profile_done_r;
   logic host_writes_r;
+  logic switch_r;
   logic staged_loss_r;
+  logic serve_switch;
 
+  assign serve_switch = u_top.u_reconf.serve_switch;
   assign served = {
+    u_top.u_reconf.serve_profile,
+    u_top.u_reconf.serve_fit,
+    serve_switch,
     u_top.u_reconf.serve_track,
     u_top.u_reconf.serve_load,
     u_top.u_reconf.serve_commit,
@@ -273,26 +293,34 @@ module shadow_proof
     locked_r <= i_rst_n && status.busy;
     serve_r <= i_rst_n && serve;
     copy_r <= i_rst_n && table_ctrl.copy;
+    profile_done_r <= i_rst_n && u_top.events[IRQ_PROFILE_DONE];
     host_writes_r <= i_rst_n && host_writes;
-    staged_loss_r <= i_rst_n && status.staging && (u_top.u_reconf.serve_l_change || u_top.u_reconf.serve_load);
+    switch_r <= i_rst_n && serve_switch;
+    staged_loss_r <= i_rst_n && status.staging && (u_top.u_reconf.serve_l_change
+        || u_top.u_reconf.serve_load || serve_switch || u_top.u_reconf.serve_fit);
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       a_one_kind : assert ((served & (served - 1'b1)) == '0);
-      a_serve_unlocked : assert (!(serve && status.busy));
-      a_serve_no_host_write : assert (!(serve && host_write.valid));
+      // a burst switch alone may be served while locked or with a host
+      // shadow write in its access phase
+      a_serve_unlocked : assert (!(serve && !serve_switch && status.busy));
+      a_serve_no_host_write : assert (!(serve && !serve_switch && host_write.valid));
       a_grant_is_serve : assert (load_grant == u_top.u_reconf.serve_load);
-      // BUSY rises only after a serve and falls only after a copy
+      // BUSY rises only after a serve and falls only after a copy or the last
+      // busy cycle of a host profile operation
       if (status.busy && !locked_r) a_lock_by_serve : assert (serve_r);
-      if (!status.busy && locked_r) a_unlock_by_copy : assert (copy_r);
+      if (!status.busy && locked_r) a_unlock_by_copy : assert (copy_r || profile_done_r);
       if (serve_r) a_serve_locks : assert (status.busy);
 
-      // host staging: no tracker commit while it lasts, and an L change or
-      // a load served during it discards it
+      // host staging: no tracker commit while it lasts, and an L change, a
+      // load, a burst switch or a level fit served during it discards it
       if (status.staging)
         a_staging_no_track : assert (!status.pend_track && !u_top.u_reconf.serve_track);
-      if (host_writes_r) a_host_write_stages : assert (status.staging && !status.pend_track);
+      if (host_writes_r && !switch_r) begin
+        a_host_write_stages : assert (status.staging && !status.pend_track);
+      end
       if (staged_loss_r) begin
         a_staging_lost :
         assert (status.staging_lost && !status.staging
@@ -307,12 +335,19 @@ module shadow_proof
 
   // These tie the sequencer's phase and count to the cycles since its serve,
   // so that induction closes in a few steps. They are proved with the rest.
-  localparam logic [1:0] PHASE_IDLE = 2'd0;
-  localparam logic [1:0] PHASE_WRITE = 2'd1;
-  localparam logic [1:0] PHASE_DRAIN = 2'd2;
-  localparam logic [1:0] PHASE_LOAD = 2'd3;
-  localparam logic [1:0] KIND_L_CHANGE = 2'd1;
-  localparam logic [1:0] KIND_LOAD = 2'd2;
+  // A burst switch may abandon an operation before its swap, so a host
+  // write that waits through the switch's drain may have waited for up to a
+  // training load's swap before it.
+  localparam logic [2:0] PHASE_IDLE = 3'd0;
+  localparam logic [2:0] PHASE_WRITE = 3'd1;
+  localparam logic [2:0] PHASE_DRAIN = 3'd2;
+  localparam logic [2:0] PHASE_LOAD = 3'd3;
+  localparam logic [2:0] PHASE_FIT = 3'd4;
+  localparam logic [2:0] PHASE_PROFILE = 3'd5;
+  localparam logic [2:0] KIND_L_CHANGE = 3'd1;
+  localparam logic [2:0] KIND_LOAD = 3'd2;
+  localparam logic [2:0] KIND_SWITCH = 3'd4;
+  localparam logic [2:0] KIND_FIT = 3'd5;
   localparam int DRAIN_LAST = D_DRAIN + 1;
 
   logic [WAIT_W-1:0] elapsed;
@@ -322,10 +357,16 @@ module shadow_proof
 
   always_comb begin
     elapsed = WAIT_W'(u_top.u_reconf.count_r);
-    if (u_top.u_reconf.phase_r == PHASE_DRAIN && u_top.u_reconf.kind_r == KIND_L_CHANGE)
-      elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(PATTERNS);
-    if (u_top.u_reconf.phase_r == PHASE_DRAIN && u_top.u_reconf.kind_r == KIND_LOAD)
-      elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
+    if (u_top.u_reconf.phase_r == PHASE_DRAIN) begin
+      case (u_top.u_reconf.kind_r)
+        KIND_L_CHANGE: elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(PATTERNS);
+        KIND_LOAD:     elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
+        KIND_SWITCH:   elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
+        KIND_FIT:      elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(FIT_SWAP);
+        default:       elapsed = WAIT_W'(u_top.u_reconf.count_r);
+      endcase
+    end
+    if (u_top.u_reconf.cutting) elapsed = WAIT_W'(FIT_SWAP + 1);
   end
 
   always_ff @(posedge i_clk) begin
@@ -340,16 +381,29 @@ module shadow_proof
         h_load :
         assert (u_top.u_reconf.kind_r == KIND_LOAD
             && u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= LOAD_SWAP);
-        default:
+        PHASE_FIT:
+        h_fit :
+        assert (u_top.u_reconf.kind_r == KIND_FIT
+            && u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= FIT_SWAP);
+        PHASE_PROFILE:
+        h_profile :
+        assert (u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r < PROFILE_LOAD_BOUND);
+        PHASE_DRAIN:
         h_drain : assert (u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= DRAIN_LAST);
+        default: h_cut : assert (u_top.u_reconf.cutting && u_top.u_reconf.count_r == '0);
       endcase
       h_sequencer_write :
       assert (u_top.u_reconf.u_transform.seq_valid_r == (u_top.u_reconf.phase_r == PHASE_WRITE));
-      // burst mode stays off
-      h_burst_off :
-      assert (!u_top.u_reconf.switch_pend_r && !u_top.u_reconf.switched_r
-          && !u_top.u_reconf.level_wait_r && !u_top.u_reconf.fit_pend_r
-          && !u_top.u_reconf.profile_pend_r && u_top.u_reconf.phase_r < 3'd4);
+      h_profile_count :
+      assert (u_top.u_profile.host_busy_r == (u_top.u_reconf.phase_r == PHASE_PROFILE)
+          && (!u_top.u_profile.host_busy_r
+          || (32'(u_top.u_profile.host_count_r) == 32'(u_top.u_reconf.count_r)
+          && u_top.u_profile.host_count_r <= u_top.u_profile.host_bound
+          && u_top.u_profile.host_op_r != PROFILE_NONE)));
+      h_fit_count :
+      assert (u_top.u_reconf.u_level_fit.busy_r == (u_top.u_reconf.phase_r == PHASE_FIT)
+          && (!u_top.u_reconf.u_level_fit.busy_r
+          || 32'(u_top.u_reconf.u_level_fit.count_r) == 32'(u_top.u_reconf.count_r)));
       h_wait : assert (wait_r <= (locked_r ? elapsed_r : '0));
       // the register file takes only an allowed pair into L_NEXT
       h_allowed_next : assert (pair_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
@@ -372,7 +426,9 @@ module shadow_proof
   // ===========================================================================
 
   // Every writer takes the port, a host write waits out a lock, staging is
-  // lost, and a mode change into each mode writes its last pattern.
+  // lost, a mode change into each mode writes its last pattern, a burst
+  // switch meets a completing host write, and a host profile LOAD writes the
+  // shadow.
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       c_sequencer_writes : cover (sequencer_writes);
@@ -382,6 +438,8 @@ module shadow_proof
       c_staging_lost : cover (staged_loss_r);
       c_mode_write_pam4 : cover (mode_age_r == MODE_AGE_W'(PATTERNS) && mode_target_r == MODE_PAM4);
       c_mode_write_nrz : cover (mode_age_r == MODE_AGE_W'(PATTERNS) && mode_target_r == MODE_NRZ);
+      c_switch_host_write : cover (serve_switch && host_writes);
+      c_profile_writes : cover (sequencer_writes && u_top.u_reconf.profiling);
     end
   end
 
