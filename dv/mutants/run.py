@@ -17,7 +17,6 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.txt"
 KNOWN_ISSUES = ROOT / "dv/known_failures.txt"
-WORK = ROOT / "build/mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "test", "kind", "operator"]
 WAIVER_LIMIT = 2
 
@@ -56,6 +55,8 @@ def read_reasons(path, prefix=""):
 
 
 def testbench_exists(test):
+    if test.startswith("eqy_"):
+        return (ROOT / f"dv/mutants/{test[4:]}.eqy").is_file()
     if test.startswith("formal_"):
         return (ROOT / f"dv/formal/{test[7:]}/{test[7:]}.sby").is_file()
     if test.startswith("unit_"):
@@ -68,7 +69,7 @@ def testbench_exists(test):
 # =============================================================================
 
 def make(*words, timeout=None):
-    command = ["make", "--no-print-directory", "-C", str(ROOT)] + list(words)
+    command = ["make", "--no-print-directory", "-C", str(ROOT), f"BUILD={BUILD}"] + list(words)
     return subprocess.run(command, capture_output=True, text=True, timeout=timeout)
 
 
@@ -84,6 +85,8 @@ def run_test(test, source, out, timeout):
     common = [f"SRC={source}", f"OUT={out}", f"VLT_JOBS={VLT_JOBS}", "VLT_UNIT_GROUPS=0", "UNIT_OPT=-O0",
               "COVERAGE="]
     try:
+        if test.startswith("eqy_"):
+            return run_equivalence(test[4:], source, out, timeout)
         if test.startswith("formal_"):
             return run_proof(test[7:], source, out, timeout)
         if test.startswith("unit_"):
@@ -129,6 +132,36 @@ def run_proof(proof, source, out, timeout):
     return word, detail, read_seconds(status)
 
 
+def run_equivalence(job, source, out, timeout):
+    """Prove the copy in source equal to rtl/ with an eqy job. Only eqy's own
+    PASS, with every partition proved, is a proof. A partition that is not
+    proved, undecided or different at its cut points, and a time-out leave
+    the row unproved."""
+    folder = out / "eqy"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    (folder / "gold").symlink_to(ROOT / "rtl")
+    (folder / "gate").symlink_to(pathlib.Path(source).resolve() / "rtl")
+    start = time.monotonic()
+    command = ["eqy", "-j", str(VLT_JOBS), "-d", "work", str(ROOT / f"dv/mutants/{job}.eqy")]
+    try:
+        result = subprocess.run(command, cwd=folder, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", f"eqy {job} after {timeout} s", int(time.monotonic() - start)
+    seconds = int(time.monotonic() - start)
+    output = result.stdout + result.stderr
+    (folder / "eqy.log").write_text(output)
+
+    # eqy leaves a file named after its verdict in its work folder
+    verdicts = [word for word in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (folder / "work" / word).is_file()]
+    proved = sum(1 for line in output.splitlines() if "Proved equivalence of partition" in line)
+    unproved = sum(1 for line in output.splitlines() if "Failed to prove equivalence of partition" in line)
+    if result.returncode == 0 and verdicts == ["PASS"] and proved and not unproved:
+        return "PASS", f"eqy {job}: {proved} partitions proved", seconds
+    return "UNPROVED", f"eqy {job}: {'/'.join(verdicts) or 'no verdict'}, exit {result.returncode}, " \
+                       f"{unproved} partitions not proved", seconds
+
+
 def read_seconds(path):
     try:
         return int(pathlib.Path(str(path) + ".seconds").read_text())
@@ -146,7 +179,7 @@ def read_status(path):
 
 
 def case_names():
-    tests = ROOT / "build/cases/tests.txt"
+    tests = BUILD / "cases/tests.txt"
     if not tests.is_file():
         make("top-cases", f"STATUS_DIR={WORK / 'status'}")
     return [line.split()[0] for line in tests.read_text().splitlines()
@@ -238,12 +271,16 @@ def run_in_slots(slots, jobs):
 # =============================================================================
 
 def main():
-    global VLT_JOBS, TOP_JOBS, BUILD_LIMIT
+    global VLT_JOBS, TOP_JOBS, BUILD_LIMIT, BUILD, WORK
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="rows to run, all by default")
+    parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build",
+                        help="build folder of the make targets, the copies go to its mutants/")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=0, help="seconds per test run, 0 for 10x baseline")
     args = parser.parse_args()
+    BUILD = args.build.resolve()
+    WORK = BUILD / "mutants"
 
     # One build job a slot, because Verilator's conversion runs mostly on one
     # thread and a mutant build recompiles few files. A top-level build takes
@@ -279,7 +316,10 @@ def main():
             return []
         timeout = args.timeout or max(120, int(10 * baselines[test][2]))
         verdict, detail, _ = run_test(test, source, WORK / row["id"], timeout)
-        outcome = {"FAIL": "killed", "PASS": "survived", "BUILD_ERROR": "does not build"}.get(verdict, "error")
+        if test.startswith("eqy_"):
+            outcome = "equivalent" if verdict == "PASS" else "not proved"
+        else:
+            outcome = {"FAIL": "killed", "PASS": "survived", "BUILD_ERROR": "does not build"}.get(verdict, "error")
         results[index] = outcome, " ".join(part for part in (note, verdict if outcome == "error" else "", detail)
                                            if part)
         return []
@@ -317,7 +357,7 @@ def main():
             excuse = f"waived: {waivers[row['id']]}"
         elif outcome in ("survived", "pending") and row["id"] in known:
             excuse = f"known issue: {known[row['id']]}"
-        if outcome != "killed" and not excuse:
+        if outcome not in ("killed", "equivalent") and not excuse:
             failed += 1
         elif excuse:
             excused += 1
@@ -332,8 +372,8 @@ def main():
     (WORK / "results.txt").write_text(report)
     print(report, end="")
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    killed = counts.get("killed", 0)
-    print(f"mutants: {killed} passed, {failed} failed, {excused} skipped")
+    passed = counts.get("killed", 0) + counts.get("equivalent", 0)
+    print(f"mutants: {passed} passed, {failed} failed, {excused} skipped")
     return 1 if failed else 0
 
 
