@@ -344,7 +344,7 @@ module burst_check
   assert property (disable iff (!i_rst_n) ready && !i_serve_switch |-> draining || profile_running);
 
   a_wait_bound :
-  assert property (disable iff (!i_rst_n) wait_now <= AGE_W'(SPEC_COPY));
+  assert property (disable iff (!i_rst_n) wait_now <= AGE_W'(SPEC_WAIT));
 
   a_late_bound :
   assert property (disable iff (!i_rst_n) pend_r |-> pend_age_r <= AGE_W'(SPEC_LATE));

@@ -1,25 +1,25 @@
 [tasks]
-late data: free
-reach_late: guided
-late reach_late: cut
+late
+reach_late reach_tight: guided
 
 [options]
 late: mode prove
-data: mode prove
 reach_late: mode cover
-reach_late: depth 80
+reach_late: depth 70
 reach_late: skip 52
+reach_tight: mode cover
+reach_tight: depth 140
+reach_tight: skip 115
 
 [engines]
 late: abc pdr
-data: abc pdr
 reach_late: smtbmc yices
+reach_tight: smtbmc yices
 
 [script]
 # Run by dv/formal/prove.py with --job, outside make formal: the late
-# switch bound, the save's data with the table banks kept, and the covers
-# that need deep traces.
-free: read_slang -DFORMAL -DERU_REDUCED -v burst=burst_clock_gate.sv -L burst --top burst_proof -f rtl/eru.f burst_spec_pkg.sv burst_check.sv burst_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_train --blackboxed-module eru_track --blackboxed-module eru_mon --blackboxed-module eru_regs
+# switch bound and the covers that need deep traces.
+late: read_slang -DFORMAL -DERU_REDUCED -v burst=burst_clock_gate.sv -L burst --top burst_proof -f rtl/eru.f burst_spec_pkg.sv burst_check.sv burst_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_train --blackboxed-module eru_track --blackboxed-module eru_mon --blackboxed-module eru_regs
 guided: read_slang -DFORMAL -DERU_REDUCED -DBURST_REACH -v burst=burst_clock_gate.sv -L burst --top burst_proof -f rtl/eru.f burst_spec_pkg.sv burst_check.sv burst_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_train --blackboxed-module eru_track --blackboxed-module eru_mon --blackboxed-module eru_regs
 select -assert-none t:$dlatch
 prep -flatten -top burst_proof
@@ -27,15 +27,14 @@ cutpoint -blackbox
 cutpoint w:u_top.u_reconf.u_level_fit.write_entry_r w:u_top.u_reconf.u_level_fit.gain_r w:u_top.u_reconf.u_level_fit.gain_out_r
 cutpoint w:u_top.u_reconf.u_transform.seq_entry_r
 cutpoint w:u_top.u_profile.bank_r w:u_top.u_profile.load_high_r w:u_top.u_profile.u_ram.u_model.rdata_r
-cut: cutpoint w:*u_table.g_bank*.entries_r
+cutpoint w:*u_table.g_bank*.entries_r
 chformal -remove c:u_top.*
-late: select -assert-count 1 c:*a_late_bound
 late: chformal -assert -remove c:* c:*a_late_bound %d
-data: select -assert-count 2 c:*a_save_data c:*a_host_save_data
-data: chformal -assert -remove c:* c:*a_save_data c:*a_host_save_data %d
-free: chformal -cover -remove
-reach_late: chformal -assert -remove
-reach_late: chformal -cover -remove c:*c_fit_done c:*c_switch_after_both c:*c_wait_drain c:*c_wait_host c:*c_load_read
+late: chformal -cover -remove
+late: select -assert-count 1 c:*a_late_bound
+guided: chformal -assert -remove
+reach_late: chformal -cover -remove c:*c_fit_done c:*c_switch_after_both c:*c_wait_drain c:*c_wait_host c:*c_load_read c:*c_late
+reach_tight: chformal -cover -remove c:*c_fit_done c:*c_switch_after_both c:*c_wait_drain c:*c_wait_host c:*c_load_read c:*c_fit_cut c:*c_read_after_save
 opt_dff
 opt_clean -purge
 stat

@@ -213,7 +213,7 @@ module burst_proof
 
       // a ready switch waits only for a drain or a host profile operation
       if (ready && !serve_switch) a_wait_reason : assert (draining || profile_running);
-      a_wait_bound : assert (wait_now <= AGE_W'(SPEC_COPY));
+      a_wait_bound : assert (wait_now <= AGE_W'(SPEC_WAIT));
       if (u_top.u_burst_check.pend_r) begin
         a_late_bound : assert (u_top.u_burst_check.pend_age_r <= AGE_W'(SPEC_LATE));
       end

@@ -37,4 +37,7 @@ package burst_spec_pkg;
   // A LOAD reads row i in h + 1 + 2i, so it holds the port to h + 2 ROWS - 1.
   localparam int SPEC_LOAD_PORT = 2 * SPEC_ROWS - 1;
 
+  // A ready switch waits out a drain or a host LOAD, whichever is longer.
+  localparam int SPEC_WAIT = (SPEC_COPY > SPEC_PROFILE_LOAD - 1) ? SPEC_COPY : SPEC_PROFILE_LOAD - 1;
+
 endpackage
