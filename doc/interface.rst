@@ -1448,8 +1448,8 @@ arrival cycle still reaches the shadow unless a switch is served there. An
 ended fit raises no FIT_DONE event.
 
 A known transmitter therefore decodes with its stored table from the flagged
-word on, and with a table fitted to the burst's level from the word released
-after cycle t + 81.
+word on, and with a table fitted to the burst's level from the first word
+released in or after cycle t + 81.
 
 15.7 Squelch, loss of signal and stuck ADC
 ------------------------------------------
