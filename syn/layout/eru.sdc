@@ -358,6 +358,7 @@ array set top_need {
   eru_merge.i_fwd_metrics       376
   eru_merge.o_tag               547
   eru_mon.i_tap                 750
+  eru_profile.o_burst_profile  1406
   eru_profile.o_status         1273
   eru_reconf.i_profile_write    717
   eru_reconf.i_track_write     1078
@@ -366,6 +367,7 @@ array set top_need {
   eru_reconf.o_load_abandon     421
   eru_reconf.o_load_grant       529
   eru_reconf.o_mode_restart     537
+  eru_reconf.o_save             663
   eru_reconf.o_switch           677
   eru_reconf.o_table_ctrl       958
   eru_reconf.o_track_applied    610
