@@ -1573,7 +1573,13 @@ An idle sequencer serves, in this order: a burst switch, an L or mode change,
 a host commit, a level fit, a training load, a host profile operation and a
 tracker commit. A switch waits at most for a drain (D_DRAIN + 2 cycles) or a
 host profile operation (66 cycles), never for an operation before its swap.
-The following table gives the new constants.
+A late switch is served at most 138 cycles after its flag's arrival cycle
+(62 in the reduced build), which is two passes over a profile's 32 RAM rows,
+PREFETCH_LAT and D_DRAIN, unless a later flag or a clear of
+BURST_CTRL.ENABLE removes it. The worst case is a
+flag served without a swap while a host LOAD starts, a next flag whose
+prefetch waits for the LOAD, and a host commit served just before that
+prefetch completes. The following table gives the new constants.
 
 ===============  =====  =================================================
 Name             Value  Meaning
