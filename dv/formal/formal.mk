@@ -2,7 +2,8 @@
 # formal.mk : SymbiYosys proofs, one folder a proof
 # =============================================================================
 
-FORMAL_JOBS    ?= 2
+# One proof a core, so the longest proof bounds the run
+FORMAL_JOBS    ?= $(JOBS)
 FORMAL_TIMEOUT ?= 600
 FORMAL_PROOFS  := $(sort $(patsubst dv/formal/%/,%,$(dir $(wildcard dv/formal/*/*.sby))))
 FORMAL_RUN     := $(PYTHON) dv/formal/prove.py
