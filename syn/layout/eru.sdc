@@ -361,7 +361,7 @@ array set top_need {
   eru_profile.o_burst_profile  1406
   eru_profile.o_status         1273
   eru_reconf.i_profile_write    717
-  eru_reconf.i_track_write     1078
+  eru_reconf.i_track_write     1326
   eru_reconf.o_burst_events     566
   eru_reconf.o_events           568
   eru_reconf.o_load_abandon     421
