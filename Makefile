@@ -523,7 +523,7 @@ pnr-summary:
 
 .PHONY: mutants mutants-draw
 mutants:
-	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)
 
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py --rows 30
