@@ -915,6 +915,8 @@ BURST_STATUS     5:0      ACTIVE          RO      0          active bank's
                                                              profile
 BURST_STATUS     6        ACTIVE_HELD     RO      0          active bank holds
                                                              a profile
+BURST_STATUS     7        REFINED         RO      0          active bank's
+                                                             refined bit
 BURST_STATUS     13:8     PREFETCH        RO      0          prefetch target
 BURST_STATUS     14       PREFETCH_HELD   RO      0          a target is set
 BURST_STATUS     15       PREFETCH_DONE   RO      0          prefetch complete
@@ -922,6 +924,9 @@ BURST_STATUS     16       QUEUED          RO      0          announcement
                                                              queued
 BURST_STATUS     17       ANNOUNCED       RO      0          the next flag has
                                                              a profile
+BURST_STATUS     18       LEVEL_FAIL      RO      0          the latest
+                                                             measurement
+                                                             ended early
 BURST_STATUS     29:24    NEXT            RO      0          profile of the
                                                              next flag
 BURST_FIT        9:0      GAIN            RO      256        Q2.8
@@ -1380,36 +1385,65 @@ both (Section 15.8).
 15.5 Save
 ---------
 
-When a swapping switch is served in cycle s, BURST_CTRL.SAVE is 1 in cycle s
-and the outgoing active bank holds a profile, the outgoing bank is saved into
-that profile. The outgoing bank is the shadow from cycle s + 1 and unchanged
-until the copy. Its rows are written in cycles s + 1 to s + 32, and at the end
-of cycle s + 32 the profile's mode, L and references become those of the
-outgoing bank and its valid bit becomes STATUS.ACQUIRED as it read in cycle s.
-The save therefore holds every level fit, tracker commit, host commit and
-training load that the burst made active, and it ends before the copy of
-cycle s + 41.
+Each table bank carries a *refined* bit, which tells whether the bank's table
+has been changed by anything other than a level fit since its burst switch.
+The swap of a host commit, a tracker commit, a training load and an L or mode
+change sets the new active bank's refined bit. The swap of a swapping switch
+clears it, and the swap of a level fit keeps the value of the bank it fits.
+Reset clears both bits. BURST_STATUS.REFINED shows the active bank's bit.
+
+When a swapping switch is served in cycle s, BURST_CTRL.SAVE is 1 in cycle s,
+and the outgoing active bank holds a profile and has its refined bit set in
+cycle s, the outgoing bank is saved into that profile. The outgoing bank is
+the shadow from cycle s + 1 and unchanged until the copy. Its rows are written
+in cycles s + 1 to s + 32, and at the end of cycle s + 32 the profile's mode,
+L and references become those of the outgoing bank and its valid bit becomes
+STATUS.ACQUIRED as it read in cycle s. The save therefore holds every tracker
+commit, host commit, L change and training load that the burst made active,
+with the level fits made before and between them, and the references of the
+last swap. A bank that only level fits have changed is not saved, so the
+stored table is fitted afresh from the same entries in every burst and the
+rounding of one fit never carries into the next. The save ends before the
+copy of cycle s + 41.
 
 15.6 Level measurement and level fit
 ------------------------------------
 
+The fit is made on the burst's *preamble*. Every burst of a transmitter must
+begin with the same preamble, a pattern that repeats with a period dividing
+the word's symbols (128 in NRZ, 64 in PAM4) and lasts at least K + 1 words
+from the flagged word, with K = BURST_CTRL.LEVEL_WORDS. The statistics of a
+whole period then do not depend on where in the flagged word the burst
+starts, so every burst of the transmitter is measured on the same signal and
+only its level and noise differ. The flagged word itself is never measured,
+because the burst may start after its first symbol.
+
 A flag starts a *level measurement* of its burst, and a later flag restarts
-it. A measurement takes the first K words, from the flagged word on, that
-are accepted in burst mode and are neither LOS-flagged nor stuck-flagged
-themselves, with K = BURST_CTRL.LEVEL_WORDS as it reads in the flagged word's
-accept cycle. The samples are the 256 corrected samples s of each word after
+it. The *measured words* are the K words accepted after the flagged word,
+with K as it reads in the flagged word's accept cycle, so a write of
+LEVEL_WORDS during a measurement takes effect at the next flag. A measured
+word that is LOS-flagged or stuck-flagged, or that is accepted with burst
+mode off, *ends* the measurement: the burst gets no level fit, and
+BURST_STATUS.LEVEL_FAIL reads 1 from cycle c + 2 for that word's accept cycle
+c. A flag clears LEVEL_FAIL from cycle c(N) + 2 for the flagged word N, and
+reset clears it. A burst shorter than K + 1 words is followed by a LOS-flagged
+guard word or by the next flag within its measured words, so it gets no fit,
+and LEVEL_FAIL shows the first case.
+
+The samples are the 256 corrected samples s of each measured word after
 step 4 of Section 4.1, as Q1.6 integers from -64 to +63, before phase
-mapping. With S1 the sum of the samples of the first such word, S the sum
+mapping. With S1 the sum of the samples of the first measured word, S the sum
 over all K words and D the sum over all K words of ``|4 s - u|``, where
 u = floor(4 S1 / 256):
 
-    m = floor(4 S / (256 K)),   a = min(511, floor(D / (256 K)))
+    m = floor(4 S / (256 K)),   a = floor(D / (256 K))
 
 m is the mean and a the mean absolute deviation about the first word's mean,
 both in table units. The reduced build has 64 samples a word and divides by
-64 K and 64 in place of 256 K and 256. The deviation cannot exceed 508, so
-the limit of 511 only bounds the width. With c_K the accept cycle of the K-th word, the result
-is *done* in cycle c_K + 6. A measurement adds no cycle to the decoding.
+64 K and 64 in place of 256 K and 256. Because u lies in -256 to +252 and 4 s
+in -256 to +252, each term of D is at most 508, so a is at most 508 and fits
+nine bits. With c_K the accept cycle of the K-th measured word, the result is
+*done* in cycle c_K + 6. A measurement adds no cycle to the decoding.
 
 A *level fit* becomes pending in the cycle its measurement is done when
 BURST_CTRL.LEVEL is 1 in that cycle and the burst's switch has been served,
@@ -1421,14 +1455,16 @@ STAGING_LOST at the end of its serve cycle. An idle sequencer
 serves a pending fit in cycle t (Section 15.11 gives the order). From the
 active bank's references m_ref and a_ref in cycle t the fit forms the gain
 
-    g = min(512, max(128, floor(256 a / a_ref))),   g = 512 when a_ref = 0
+    g = min(512, max(128, floor((512 a + a_ref) / (2 a_ref)))),   g = 512 when a_ref = 0
 
-an unsigned Q2.8 value from 0.5 to 2.0, and writes pattern q of the shadow,
+an unsigned Q2.8 value from 0.5 to 2.0, which is 256 a / a_ref rounded to
+nearest with halves rounded up, and writes pattern q of the shadow,
 both phases, in cycle t + 16 + q from the active entry e of that phase:
 
     e' = min(255, max(-256, m + floor((g (e - m_ref) + 128) / 256)))
 
-for q from 0 to 63. The swap is in cycle t + 79, the cycle of the last write,
+for q from 0 to 63, which rounds g (e - m_ref) / 256 to nearest with halves
+rounded up. The swap is in cycle t + 79, the cycle of the last write,
 with the active bank's mode, L and profile tag and the references m and a,
 then the drain and the copy follow, so the bound is 121 cycles and BUSY reads
 0 from cycle t + 121. The fit sets neither ACQUIRED nor the profile tag. Its
@@ -1449,7 +1485,20 @@ ended fit raises no FIT_DONE event.
 
 A known transmitter therefore decodes with its stored table from the flagged
 word on, and with a table fitted to the burst's level from the first word
-released in or after cycle t + 81.
+released in or after cycle t + 81. Under continuous input with a switch in
+time, the measurement of word N is done in cycle f + K + 4, and the
+sequencer is idle from cycle f + 42, so the fit is served in cycle f + 42
+for K up to 32 and word N + 121 is the first decoded with the fitted table.
+At K = 64 the fit is served in cycle f + 68 and word N + 147 is the first.
+
+The fit serves bursts whose level lies within 3 dB (of amplitude at the ADC,
+20 log10) and 8 codes of a *nominal* level, each burst independently, so two
+bursts of one transmitter may differ by 6 dB and 16 codes, which the gain
+range of 0.5 to 2 covers. The front end should set its gain so that the
+nominal level sits 3 dB below the loading of the continuous mode (a mean
+absolute deviation of about 32 codes), so that the strongest burst loads the
+ADC as the continuous mode does. A burst driven harder puts a large part of
+its samples on the rails, which no affine fit follows.
 
 15.7 Squelch, loss of signal and stuck ADC
 ------------------------------------------
@@ -1660,6 +1709,12 @@ ENABLE cleared after a switch is served             switch and save complete
 level measurement done, switch not yet served       fit pending from the
                                                     switch
 flag, level fit pending                             fit dropped
+LOS, stuck or burst-mode-off word among the         measurement ends, no fit,
+measured words                                      LEVEL_FAIL
+LEVEL_WORDS written during a measurement            used from the next flag
+LEVEL written during a measurement                  read in the done cycle
+ENABLE cleared in a flagged word's accept cycle     the flag acts
+switch with only level fits since the last switch   outgoing bank not saved
 ==================================================  ==========================
 
 15.13 Registers
@@ -1669,8 +1724,10 @@ The burst registers are given in Section 11. BURST_STATUS shows the active
 bank's profile tag, the prefetch target and whether it is complete, whether
 an announcement is queued, and the profile of the latest announcement, which
 is the profile of the next flag. NEXT keeps the latest announcement's
-profile after a flag has taken it, and reads 0 after reset. BURST_FIT shows the gain and mean of the
-last level fit. PROFILE_INFO shows the valid bit, mode, L and references of
+profile after a flag has taken it, and reads 0 after reset. BURST_STATUS.REFINED shows whether a
+switch would save the active bank, and LEVEL_FAIL whether the latest burst's
+measurement was ended by a word of its window. BURST_FIT shows the gain and
+mean of the last level fit. PROFILE_INFO shows the valid bit, mode, L and references of
 profile PROFILE_CMD.PROFILE as they were in the previous cycle. A read of
 PROFILE_INFO therefore reflects an operation from the second cycle after its
 last busy cycle. CONFIG.PROFILES reads 64.
