@@ -25,6 +25,7 @@ import json
 import math
 import pathlib
 import sys
+import typing
 
 import numpy as np
 import scipy.fft
@@ -475,6 +476,50 @@ def simulate(n_symbols, config, seed):
 
 WORD_SYMBOLS           = 128
 DARK_POWER             = 0.0      # optical power of the guard, no light
+NOMINAL_DB             = -3.0     # nominal burst level against the continuous loading
+PREAMBLE_SYMBOLS       = 128      # preamble period in bit periods, one word
+FRONT_END_SYMBOLS      = 2 ** 16  # record that sets a transmitter's front end
+FRONT_END_SEED         = 1
+
+
+def de_bruijn(alphabet, order):
+    """Lexicographically least de Bruijn sequence B(alphabet, order)."""
+    word = [0] * (order + 1)
+    sequence = []
+
+    def extend(t, p):
+        if t > order:
+            if order % p == 0:
+                sequence.extend(word[1:p + 1])
+            return
+        word[t] = word[t - p]
+        extend(t + 1, p)
+        for value in range(word[t - p] + 1, alphabet):
+            word[t] = value
+            extend(t + 1, t)
+
+    extend(1, 1)
+    return np.array(sequence, dtype=np.int64)
+
+
+@functools.lru_cache(maxsize=2)
+def _preamble(mode):
+    if mode == "pam4":
+        bits = pam4_bits(de_bruijn(PAM4_LEVELS, 3))
+    else:
+        bits = de_bruijn(2, 7).astype(np.uint8)
+    if len(bits) != PREAMBLE_SYMBOLS:
+        raise ValueError("preamble period differs from PREAMBLE_SYMBOLS")
+    bits.flags.writeable = False
+    return bits
+
+
+def preamble_bits(mode, count, phase=0):
+    """count bits of the mode's periodic preamble from its bit phase. NRZ
+    sends B(2, 7) and PAM4 B(4, 3) over the Gray levels, so one period
+    holds every pattern of L = 5 or L_p = 2 once."""
+    period = _preamble(mode)
+    return period[(np.arange(count) + phase) % PREAMBLE_SYMBOLS].astype(np.uint8)
 
 
 @dataclasses.dataclass
@@ -492,6 +537,30 @@ class Transmitter:
 
 
 @dataclasses.dataclass
+class Burst:
+    """One burst of a schedule. start is the first lit symbol of the flagged
+    word and end the lit symbols of the last word, in bit periods, so a
+    burst may begin and end inside words. gain_db and offset of None take
+    the transmitter's."""
+
+    transmitter: int
+    words: int
+    gain_db: float | None = None
+    offset: float | None = None
+    start: int = 0
+    end: int | None = None
+
+
+class Transform(typing.NamedTuple):
+    """Receiver transform of a burst at gain 0 and offset 0: its codes are
+    ADC_MID + scale (analog - centre), and noise is the noise in codes."""
+
+    centre: float
+    scale: float
+    noise: float
+
+
+@dataclasses.dataclass
 class BurstStream:
     """Words of a burst sequence under continuous input, word 0 first."""
 
@@ -503,6 +572,8 @@ class BurstStream:
     preamble: np.ndarray       # (words,) word of a preamble
     starts: list               # first word of each burst
     sources: list              # transmitter of each burst
+    bursts: list = dataclasses.field(default_factory=list)   # Burst of each burst, resolved
+    lit: np.ndarray | None = None   # (words, symbols) symbol carries light
 
     def announcements(self, lead):
         """(word index, transmitter) of each burst's announcement, lead words
@@ -551,69 +622,196 @@ def guard_samples(n_samples, transform, rng):
     return np.clip(np.floor(value + 0.5), 0, ADC_MAX).astype(np.uint8)
 
 
+@functools.lru_cache(maxsize=16)
+def _front_end(length_km, mode, snr_db, nominal_db):
+    config = ChannelConfig(length_km=length_km, snr_db=snr_db, source="random", mode=mode)
+    _, analog = simulate_analog(FRONT_END_SYMBOLS, config, FRONT_END_SEED)
+    centre = float(analog.mean())
+    level = 10.0 ** (nominal_db / 20.0)
+    scale = level * AGC_MEAN_ABS_DEVIATION / float(np.abs(analog - centre).mean())
+    noise = 0.0 if snr_db is None else scale * noise_sigma(snr_db)
+    return Transform(centre, scale, noise)
+
+
+def front_end(transmitter, nominal_db=NOMINAL_DB):
+    """Transform of a burst-mode front end set once for a transmitter's
+    channel, so that its bursts at gain 0 sit nominal_db below the
+    continuous loading whatever their data."""
+    return _front_end(transmitter.length_km, transmitter.mode, transmitter.snr_db, nominal_db)
+
+
+def level_codes(analog, transform, gain_db=0.0, offset=0.0):
+    """ADC codes of samples through a transform, with a burst's gain in dB
+    about the transform's centre and its offset in codes."""
+    gain = 10.0 ** (gain_db / 20.0)
+    value = ADC_MID + gain * transform.scale * (analog - transform.centre) + offset
+    return np.clip(np.floor(value + 0.5), 0, ADC_MAX).astype(np.uint8)
+
+
+def burst_bits(mode, words, start=0, end=None, preamble_words=0, rng=None,
+               word_symbols=WORD_SYMBOLS):
+    """Bits and lit symbols of one burst's words. The symbols before start
+    in the first word and from end in the last are dark. The preamble runs
+    from the first lit symbol to the end of word preamble_words - 1, and
+    PRBS31 from a state drawn from rng follows."""
+    end = word_symbols if end is None else end
+    total = words * word_symbols
+    first, last = start, (words - 1) * word_symbols + end
+    if words < 1 or not 0 <= start < word_symbols or not 0 < end <= word_symbols or first >= last:
+        raise ValueError("a burst needs lit symbols inside its words")
+    if mode == "pam4" and (start % PAM4_BITS or end % PAM4_BITS):
+        raise ValueError("a PAM4 burst starts and ends on whole PAM4 symbols")
+    lit = np.zeros(total, dtype=bool)
+    lit[first:last] = True
+    bits = np.zeros(total, dtype=np.uint8)
+    split = min(max(preamble_words * word_symbols, first), last)
+    bits[first:split] = preamble_bits(mode, split - first)
+    if last > split:
+        rng = np.random.default_rng() if rng is None else rng
+        bits[split:last] = prbs31(last - split, prbs31_state(rng))
+    return bits, lit
+
+
+def modulator_field(bits, mode="nrz"):
+    """Field leaving the modulator on the fine grid, before the fibre."""
+    if mode != "pam4":
+        return modulate(bits)
+    amplitude = np.sqrt(pam4_power(pam4_levels(bits)))
+    drive = drive_waveform(np.repeat(amplitude, PAM4_BITS))
+    spectrum = scipy.fft.fft(drive, workers=-1) * _drive_response(_frequencies(len(drive)))
+    return scipy.fft.ifft(spectrum, overwrite_x=True, workers=-1).real
+
+
+def lit_analog(bits, lit, transmitter, rng):
+    """Unquantized samples (2 a bit period) of a burst's words whose dark
+    symbols carry no light. The laser is switched at the symbol boundary and
+    the fibre and filters shape the edge. Noise is drawn from rng."""
+    count = len(bits)
+    config = ChannelConfig(length_km=transmitter.length_km, snr_db=transmitter.snr_db,
+                           mode=transmitter.mode)
+    total, first = record_layout(count, config.mode)
+    extended = np.zeros(total, dtype=np.uint8)
+    extended[first:first + count] = bits
+    light = np.zeros(total)
+    light[first:first + count] = lit
+    field = modulator_field(extended, config.mode) * np.repeat(light, FINE_SAMPLES)
+    field = fiber_and_filter(field, config.length_km)
+    power = detect(field, first * FINE_SAMPLES, config)
+    del field
+    clean = electrical_filter(power)[sample_points(count, first)]
+    if config.snr_db is None:
+        return clean
+    return clean + noise_sigma(config.snr_db) * unit_noise_samples(total, count, rng)
+
+
+def own_transform(analog, lit, transmitter):
+    """Transform that takes a burst's own lit samples to the continuous
+    loading about their mean."""
+    samples = analog[np.repeat(lit, 2)]
+    centre = float(samples.mean())
+    scale = AGC_MEAN_ABS_DEVIATION / float(np.abs(samples - centre).mean())
+    noise = 0.0 if transmitter.snr_db is None else scale * noise_sigma(transmitter.snr_db)
+    return Transform(centre, scale, noise)
+
+
+def resolve_burst(entry, transmitters, word_symbols=WORD_SYMBOLS):
+    """Burst record of a schedule entry, gain, offset and end filled in."""
+    burst = entry if isinstance(entry, Burst) else Burst(*entry)
+    source = transmitters[burst.transmitter]
+    return dataclasses.replace(burst,
+                               gain_db=source.gain_db if burst.gain_db is None else burst.gain_db,
+                               offset=source.offset if burst.offset is None else burst.offset,
+                               end=word_symbols if burst.end is None else burst.end)
+
+
 def burst_stream(transmitters, schedule, guard_words=4, preamble_words=4, seed=1,
-                 word_symbols=WORD_SYMBOLS, lead_guard=True):
-    """A burst sequence: schedule is a list of (transmitter index, burst
-    length in words). Every burst is PRBS31 from its own seeded state, and
-    its first preamble_words words are flagged as preamble. guard_words (an
-    int or one per burst) dark words flagged LOS precede each burst when
-    lead_guard is set, and always follow the last one."""
-    words_per_burst = [length for _, length in schedule]
-    if min(words_per_burst, default=1) < 1:
+                 word_symbols=WORD_SYMBOLS, lead_guard=True, preamble=False, nominal_db=None):
+    """A burst sequence: schedule holds Burst records or (transmitter
+    index, burst length in words) pairs. Every burst is PRBS31 from its own
+    seeded state, and its first preamble_words words are flagged as
+    preamble. With preamble set those words carry the mode's preamble from
+    the burst's first lit symbol. guard_words (an int or one per burst) dark
+    words flagged LOS precede each burst when lead_guard is set, and always
+    follow the last one.
+
+    With nominal_db of None every burst is scaled by its own samples to the
+    continuous loading. Otherwise the front end of each transmitter is set
+    once, nominal_db below the continuous loading, and each burst's gain and
+    offset apply about it."""
+    bursts = [resolve_burst(entry, transmitters, word_symbols) for entry in schedule]
+    if min((burst.words for burst in bursts), default=1) < 1:
         raise ValueError("a burst needs at least one word")
-    guards = list(guard_words) if np.ndim(guard_words) else [guard_words] * len(schedule)
-    if len(guards) != len(schedule):
+    guards = list(guard_words) if np.ndim(guard_words) else [guard_words] * len(bursts)
+    if len(guards) != len(bursts):
         raise ValueError("one guard length per burst")
-    seeds = np.random.SeedSequence(seed).spawn(len(schedule) + 1)
+    seeds = np.random.SeedSequence(seed).spawn(len(bursts) + 1)
     guard_rng = np.random.default_rng(seeds[-1])
     samples = 2 * word_symbols
 
-    code_parts, bit_parts, los, flag, source, preamble = [], [], [], [], [], []
-    starts, sources = [], []
     records = []
-    for index, (which, length) in enumerate(schedule):
+    for index, burst in enumerate(bursts):
         burst_seed = int(seeds[index].generate_state(1)[0])
-        records.append((which, length) + burst_samples(length * word_symbols,
-                                                       transmitters[which], burst_seed))
+        source = transmitters[burst.transmitter]
+        levelled = dataclasses.replace(source, gain_db=burst.gain_db, offset=burst.offset)
+        whole = burst.start == 0 and burst.end == word_symbols
+        if whole and not preamble and nominal_db is None:
+            bits, codes, transform = burst_samples(burst.words * word_symbols, levelled, burst_seed)
+            lit = np.ones(len(bits), dtype=bool)
+        else:
+            bit_rng, noise_rng = _generators(burst_seed)
+            bits, lit = burst_bits(source.mode, burst.words, burst.start, burst.end,
+                                   preamble_words if preamble else 0, bit_rng, word_symbols)
+            analog = lit_analog(bits, lit, source, noise_rng)
+            if nominal_db is None:
+                transform = own_transform(analog, lit, source)
+            else:
+                transform = front_end(source, nominal_db)
+            codes = level_codes(analog, transform, burst.gain_db, burst.offset)
+        records.append((burst, bits, lit, codes, transform))
+
+    code_parts, bit_parts, lit_parts, los, flag, source, marked = [], [], [], [], [], [], []
+    starts, sources = [], []
+
+    def guard(count, transform):
+        code_parts.append(guard_samples(count * samples, transform, guard_rng))
+        bit_parts.append(np.zeros(count * word_symbols, dtype=np.uint8))
+        lit_parts.append(np.zeros(count * word_symbols, dtype=bool))
+        los.extend([True] * count)
+        flag.extend([False] * count)
+        source.extend([-1] * count)
+        marked.extend([False] * count)
 
     # the first guard takes the first burst's receiver setting
     position = 0
     transform = records[0][4] if records else None
-    for index, (which, length, bits, codes, burst_transform) in enumerate(records):
-        guard = guards[index] if (lead_guard or index) else 0
-        if guard:
-            code_parts.append(guard_samples(guard * samples, transform, guard_rng))
-            bit_parts.append(np.zeros(guard * word_symbols, dtype=np.uint8))
-            los += [True] * guard
-            flag += [False] * guard
-            source += [-1] * guard
-            preamble += [False] * guard
-            position += guard
+    for index, (burst, bits, lit, codes, burst_transform) in enumerate(records):
+        count = guards[index] if (lead_guard or index) else 0
+        if count:
+            guard(count, transform)
+            position += count
         starts.append(position)
-        sources.append(which)
+        sources.append(burst.transmitter)
         code_parts.append(codes)
         bit_parts.append(bits)
-        los += [False] * length
-        flag += [True] + [False] * (length - 1)
-        source += [which] * length
-        preamble += [k < preamble_words for k in range(length)]
-        position += length
+        lit_parts.append(lit)
+        los.extend([False] * burst.words)
+        flag.extend([True] + [False] * (burst.words - 1))
+        source.extend([burst.transmitter] * burst.words)
+        marked.extend(k < preamble_words for k in range(burst.words))
+        position += burst.words
         transform = burst_transform
     if records:
-        tail = guards[-1]
-        code_parts.append(guard_samples(tail * samples, transform, guard_rng))
-        bit_parts.append(np.zeros(tail * word_symbols, dtype=np.uint8))
-        los += [True] * tail
-        flag += [False] * tail
-        source += [-1] * tail
-        preamble += [False] * tail
+        guard(guards[-1], transform)
 
-    codes = np.concatenate(code_parts) if code_parts else np.zeros(0, dtype=np.uint8)
-    bits = np.concatenate(bit_parts) if bit_parts else np.zeros(0, dtype=np.uint8)
-    return BurstStream(codes.reshape(-1, samples), np.array(los, dtype=bool),
-                       np.array(flag, dtype=bool), np.array(source, dtype=np.int64),
-                       bits.reshape(-1, word_symbols), np.array(preamble, dtype=bool),
-                       starts, sources)
+    def joined(parts, dtype):
+        return np.concatenate(parts) if parts else np.zeros(0, dtype=dtype)
+
+    return BurstStream(joined(code_parts, np.uint8).reshape(-1, samples),
+                       np.array(los, dtype=bool), np.array(flag, dtype=bool),
+                       np.array(source, dtype=np.int64),
+                       joined(bit_parts, np.uint8).reshape(-1, word_symbols),
+                       np.array(marked, dtype=bool), starts, sources, bursts,
+                       joined(lit_parts, bool).reshape(-1, word_symbols))
 
 
 # =============================================================================
