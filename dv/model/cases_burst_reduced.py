@@ -191,10 +191,11 @@ def sequence_case(folder):
 def fit_save_case(folder):
     """Profile P learned at the nominal level and profile Q of another
     fibre. P's bursts come at +3 dB and then at -1.5 dB with offsets, each
-    fitted from its first LEVEL_WORDS words. Q's bursts switch P out, so P
-    is saved with its fitted table and the burst's references, and the
-    second P burst reloads and fits that saved table. The host then reads
-    P back by PROFILE_INFO and a LOAD into the shadow."""
+    fitted from the LEVEL_WORDS words after its flag. Only fits change P's
+    bank, so the switches to Q leave P's stored table and references as the
+    host saved them, and the second P burst fits the stored table afresh.
+    The host then reads P back by PROFILE_INFO and a LOAD into the
+    shadow."""
     case = burst.BurstCase("reduced_burst_fit_save", g.Line(16, g.SHORT, "mid", 6200))
     p_profile, q_profile = 2, 0
     nominal_p = channel.Transmitter(12.0, "nrz", 3, 0.0, 0.0, 27.0)
@@ -228,23 +229,25 @@ def fit_save_case(folder):
     words = finish(case, folder, (p_profile, q_profile))
     check_switches(case, flags)
 
-    # the saved table is the stored one fitted twice
+    # both P bursts are fitted from the stored table, which stays as saved
     levels = [case.flag_bursts[flag].level for flag in flags]
     case.check(all(level is not None for level in levels), "a burst without a level result")
+    stored = case.model.profiles[p_profile]
+    case.check(stored.valid and np.array_equal(stored.table, table_p)
+               and (stored.mean, stored.dev) == tuple(level_p),
+               "a switch saved P, whose bank only level fits changed")
     if all(level is not None for level in levels):
-        table, reference = np.asarray(table_p, dtype=np.int64), level_p
         gains = []
         for number in (0, 2):
             mean, dev = levels[number]
-            gain = m.level_gain(dev, reference[1])
+            gain = m.level_gain(dev, level_p[1])
             gains.append(gain)
-            table = m.level_fit_table(table, mean, gain, reference[0])
-            reference = (mean, dev)
-        saved = case.model.profiles[p_profile]
-        case.check(saved.valid and saved.table is not None and np.array_equal(saved.table, table),
-                   "P's saved table is not its stored table fitted by both bursts")
-        case.check((saved.mean, saved.dev) == reference,
-                   f"P saved with references {(saved.mean, saved.dev)}, expected {reference}")
+            fitted = m.level_fit_table(table_p, mean, gain, level_p[0])
+            banks = [word.bank for word in case.model.words
+                     if word.burst is case.flag_bursts[flags[number]] and word.bank is not None
+                     and (word.bank.mean, word.bank.dev) == (mean, dev)]
+            case.check(bool(banks) and all(np.array_equal(bank.entries, fitted) for bank in banks),
+                       f"P burst {number} is not decoded with the stored table fitted to it")
         case.check(gains[0] > m.GAIN_ONE and gains[1] < m.GAIN_ONE,
                    f"gains {gains} are not a step up then down")
         case.summary.append(f"gains {gains[0] / m.GAIN_ONE:.3f} {gains[1] / m.GAIN_ONE:.3f}")

@@ -103,7 +103,6 @@ BURST_SPACING       = max(SAVE_LAT + PREFETCH_LAT + 1, D_DRAIN + 2)
 GAIN_ONE            = 256
 GAIN_MIN            = 128
 GAIN_MAX            = 512
-DEV_MAX             = 511
 LEVEL_WORDS_ALLOWED = (4, 8, 16, 32, 64)
 
 # =============================================================================
@@ -222,11 +221,13 @@ BURST_CTRL_SAVE        = 2
 BURST_CTRL_LEVEL_WORDS = 8
 
 BURST_STATUS_ACTIVE_HELD   = 6
+BURST_STATUS_REFINED       = 7
 BURST_STATUS_PREFETCH      = 8
 BURST_STATUS_PREFETCH_HELD = 14
 BURST_STATUS_PREFETCH_DONE = 15
 BURST_STATUS_QUEUED        = 16
 BURST_STATUS_ANNOUNCED     = 17
+BURST_STATUS_LEVEL_FAIL    = 18
 BURST_STATUS_NEXT          = 24
 
 BURST_FIT_MEAN = 16
@@ -433,14 +434,16 @@ def level_measure(words):
     centre = (4 * first) // per_word
     deviation = sum(int(np.abs(4 * word - centre).sum()) for word in words)
     mean = (4 * total) // (per_word * count)
-    return mean, min(DEV_MAX, deviation // (per_word * count))
+    return mean, deviation // (per_word * count)
 
 
 def level_gain(deviation, deviation_ref):
-    """Gain g of a level fit, unsigned Q2.8."""
+    """Gain g of a level fit, unsigned Q2.8, rounded to nearest with halves
+    rounded up."""
     if deviation_ref == 0:
         return GAIN_MAX
-    return min(GAIN_MAX, max(GAIN_MIN, (GAIN_ONE * deviation) // deviation_ref))
+    rounded = (2 * GAIN_ONE * deviation + deviation_ref) // (2 * deviation_ref)
+    return min(GAIN_MAX, max(GAIN_MIN, rounded))
 
 
 def level_fit_table(active, mean, gain, mean_ref):
@@ -1011,6 +1014,7 @@ class Bank:
     profile: int | None = None
     mean: int = RESET_MEAN
     dev: int = RESET_DEV
+    refined: bool = False
 
     def copy(self):
         return dataclasses.replace(self, entries=self.entries.copy())
@@ -1195,9 +1199,10 @@ class BurstMode:
     PROFILE_SET_LAST, BURST_LEAD and BURST_SPACING.
 
     State for checks. profiles[i] is a Profile (valid, mode, memory, mean,
-    dev and table, None until a save writes it), banks[i].profile, .mean and
-    .dev are the bank tags and references, and prefetch is the prefetch
-    bank or None. reset_reference, level_measure, level_gain and
+    dev and table, None until a save writes it), banks[i].profile, .mean,
+    .dev and .refined are the bank tags, references and refined bits,
+    prefetch is the prefetch bank or None, and level_fail is
+    BURST_STATUS.LEVEL_FAIL. reset_reference, level_measure, level_gain and
     level_fit_table give the arithmetic of the references and the level
     fit."""
 
@@ -1232,6 +1237,8 @@ class BurstMode:
         self.save = None
         self.measure = None
         self.measure_due = {}
+        self.level_fail = False
+        self.level_fail_due = {}
         self.burst_drop_due = None
         self.burst_counts = []
 
@@ -1242,6 +1249,8 @@ class BurstMode:
     def _burst_status(self):
         active = self.banks[self.active].profile
         value = 0 if active is None else active | 1 << BURST_STATUS_ACTIVE_HELD
+        value |= int(self.banks[self.active].refined) << BURST_STATUS_REFINED
+        value |= int(self.level_fail) << BURST_STATUS_LEVEL_FAIL
         prefetch = self.prefetch
         if prefetch is not None:
             value |= prefetch.profile << BURST_STATUS_PREFETCH | 1 << BURST_STATUS_PREFETCH_HELD
@@ -1259,8 +1268,6 @@ class BurstMode:
         enable = data >> BURST_CTRL_ENABLE & 1
         if self.burst_enable and not enable:
             self.burst_drop_due = self.cycle + 1
-        if enable and not self.burst_enable:
-            self.current_burst = Burst()
         self.burst_enable = enable
         self.level_on = data >> BURST_CTRL_LEVEL & 1
         self.save_on = data >> BURST_CTRL_SAVE & 1
@@ -1414,9 +1421,9 @@ class BurstMode:
             self.staging_lost = True
             events |= 1 << IRQ_STAGING_LOST
 
-        # save of the outgoing bank
+        # save of the outgoing bank, only when more than level fits changed it
         outgoing = self.banks[self.active]
-        if self.save_on and outgoing.profile is not None:
+        if self.save_on and outgoing.profile is not None and outgoing.refined:
             self.save = {"first": cycle + 1, "last": cycle + SAVE_LAT, "profile": outgoing.profile,
                          "bank": outgoing.copy(), "valid": self.acquired}
 
@@ -1488,6 +1495,10 @@ class BurstMode:
             self.monitor.add(name, 1)
         self.burst_counts = []
 
+        fail = self.level_fail_due.pop(cycle, None)
+        if fail is not None:
+            self.level_fail = fail
+
         # save
         save = self.save
         if save is not None and cycle == save["last"]:
@@ -1512,12 +1523,20 @@ class BurstMode:
     # Level measurement, training and tracking
     # -------------------------------------------------------------------------
 
-    def _measure_word(self, samples, flagged, skipped):
-        """Level measurement over the first K clean words from a flag."""
+    def _measure_word(self, samples, flagged, ends):
+        """Level measurement over the K words accepted after a flagged word.
+        A LOS, stuck or burst-mode-off word among them ends it without a
+        result, and LEVEL_FAIL follows in c + 2 like STATUS.LOS."""
         if flagged:
             self.measure = {"burst": self.current_burst, "count": self.level_words, "words": []}
+            self.level_fail_due[self.cycle + FLAG_DELAY] = False
+            return
         measure = self.measure
-        if measure is None or skipped:
+        if measure is None:
+            return
+        if ends:
+            self.measure = None
+            self.level_fail_due[self.cycle + FLAG_DELAY] = True
             return
         measure["words"].append(np.array(samples, dtype=np.int64))
         if len(measure["words"]) == measure["count"]:
@@ -1841,6 +1860,8 @@ class Model(BurstMode):
             self.since_los = None
             self.current_burst = Burst()
             self.flag_due[self.cycle + FLAG_ARRIVAL] = self.current_burst
+        elif not burst_mode:
+            self.current_burst = Burst()
         self.railed_run = self.railed_run + 1 if is_railed(codes) else 0
         stuck = fields["stuck_words"] != 0 and self.railed_run >= fields["stuck_words"]
         # each word compares its own count with the setting in force at accept
@@ -1852,8 +1873,7 @@ class Model(BurstMode):
         else:
             self.since_los += 1
             holdoff = self.since_los <= fields["los_holdoff"]
-        if burst_mode:
-            self._measure_word(samples, flagged, los or stuck)
+        self._measure_word(samples, flagged, los or stuck or not burst_mode)
         if los or stuck:
             samples = np.zeros_like(samples)
         previous_last = 0 if self.stream_start else self.previous_last
@@ -2022,6 +2042,7 @@ class Model(BurstMode):
             self.active = 1 - self.active
             new = self.banks[self.active]
             new.epoch = (old.epoch + 1) % EPOCHS
+            new.refined = kind != "switch" and (kind != "fit" or old.refined)
             if kind == "switch":
                 incoming = operation.bank
                 new.entries = incoming.entries.copy()

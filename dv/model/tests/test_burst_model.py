@@ -149,22 +149,36 @@ def test_level_measurement_formula():
     assert m.level_measure(words)[0] == -5
 
     # the widest swing: u = floor(256 * 63 / 64) = 252, |4 (-64) - 252| = 508
-    # on three of four words, so a = 381 and never reaches the clamp at 511
+    # on three of four words, so a = 381
     words = [np.full(m.SAMPLES, 63)] + [np.full(m.SAMPLES, -64)] * 3
     assert m.level_measure(words) == (63 - 3 * 64, 381)
 
+    # terms of 508 after a first word at the top rail: no limit is needed
+    words = [np.full(m.SAMPLES, 63), np.full(m.SAMPLES, -64)]
+    assert m.level_measure(words)[1] == 254
+    words = [np.full(m.SAMPLES, 63)] + [np.full(m.SAMPLES, -64)] * 63
+    assert m.level_measure(words)[1] == 500
 
-@pytest.mark.parametrize("deviation, gain", [
-    (67, 178),     # -3 dB of 96: 96 * 0.708
-    (96, 256),     # 0 dB
-    (135, 360),    # +3 dB: 96 * 1.413
-    (40, 128),     # below 0.5, clamped
-    (200, 512),    # above 2.0, clamped
-    (48, 128),     # exactly 0.5
-    (192, 512),    # exactly 2.0
+
+@pytest.mark.parametrize("deviation, reference, gain", [
+    (67, 96, 179),     # -3 dB of 96: 178.67 rounds up
+    (68, 96, 181),     # 181.33 rounds down
+    (96, 96, 256),     # 0 dB
+    (135, 96, 360),    # +3 dB: exactly 360
+    (97, 96, 259),     # 258.67
+    (40, 96, 128),     # below 0.5, clamped
+    (200, 96, 512),    # above 2.0, clamped
+    (48, 96, 128),     # exactly 0.5
+    (192, 96, 512),    # exactly 2.0
+    (48, 97, 128),     # 126.68 rounds to 127, clamped to 0.5
+    (49, 97, 129),     # 129.32
+    (253, 127, 510),   # 509.98 rounds up to 510
+    (254, 127, 512),   # exactly 2.0
+    (508, 508, 256),   # the widest deviation over itself
+    (508, 1, 512),
 ])
-def test_level_gain(deviation, gain):
-    assert m.level_gain(deviation, 96) == gain
+def test_level_gain(deviation, reference, gain):
+    assert m.level_gain(deviation, reference) == gain
 
 
 def test_level_gain_zero_reference():
@@ -878,8 +892,9 @@ def test_burst_flag_output_with_burst_mode_off():
     (40, -8, 256, [-128, 0, 128, 255]),
     # |4 s - 64| = 144 gives a = 144 and g = 1.5: 64 + floor((384 e + 128) / 256)
     (52, -20, 384, [-224, -32, 160, 255]),
-    # |4 s - 64| = 64 gives a = 64 and g = floor(256 * 64 / 96) = 170
-    (32, 0, 170, [64 - 127, 64 - 42, 64 + 43, 64 + 128]),
+    # |4 s - 64| = 64 gives a = 64 and g = 256 * 64 / 96 = 170.67, rounded to
+    # 171: 64 + floor((171 e + 128) / 256)
+    (32, 0, 171, [64 - 128, 64 - 43, 64 + 43, 64 + 128]),
 ])
 def test_level_fit_in_traffic(high, low, gain, fitted):
     d = started(BURST_ON | LEVEL_ON, level_words=4)
@@ -891,7 +906,7 @@ def test_level_fit_in_traffic(high, low, gain, fitted):
              for i, pattern in enumerate((0, 4, 12, 28))]
     d.idle(20)
     arrival = flag + m.FLAG_ARRIVAL
-    done = flag + 3 + m.LEVEL_DELAY
+    done = flag + 4 + m.LEVEL_DELAY
     t = arrival + m.COMMIT_BOUND
     assert not d.status(done - 1) & PEND_FIT and d.status(done) & PEND_FIT
     assert d.status(t) & PEND_FIT and not d.status(t + 1) & PEND_FIT
@@ -907,11 +922,11 @@ def test_level_fit_in_traffic(high, low, gain, fitted):
     assert (bank.mean, bank.profile) == (64, 2) and bank.dev == abs(4 * high - 64)
 
 
-def test_level_measurement_skips_los_words_and_waits_for_the_switch():
+def test_level_measurement_done_before_a_late_switch_waits_for_it():
     d = started(BURST_ON | LEVEL_ON, level_words=4)
     d.announce(2)
     d.idle(1)
-    flag = d.stream(60, split(40, -8), flags=(0,), los=(1,))
+    flag = d.stream(60, split(40, -8), flags=(0,))
     d.idle(80)
     done = flag + 4 + m.LEVEL_DELAY
     served = flag - 1 + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
@@ -936,6 +951,245 @@ def test_flag_drops_a_fit_before_its_swap():
     assert d.status(arrival + 1) & BUSY and not d.status(arrival + 2) & BUSY
     assert all(d.epoch(c) == 1 for c in range(t, arrival + 60))
     assert not d.irq(arrival + 60) & 1 << m.IRQ_FIT_DONE
+
+
+# =============================================================================
+# Measured words and LEVEL_FAIL
+# =============================================================================
+
+LEVEL_FAIL = 1 << m.BURST_STATUS_LEVEL_FAIL
+REFINED    = 1 << m.BURST_STATUS_REFINED
+
+
+def level_ctrl(words=4, extra=LEVEL_ON):
+    return BURST_ON | extra | words << m.BURST_CTRL_LEVEL_WORDS
+
+
+def test_flagged_word_and_later_words_are_not_measured():
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    codes = [split(40, -8)] * 60
+    codes[0] = codes[5] = flat(-60)
+    flag = d.stream(60, codes, flags=(0,))
+    d.idle(150)
+    t = flag + m.FLAG_ARRIVAL + m.COMMIT_BOUND
+    assert not d.status(flag + 4 + m.LEVEL_DELAY - 1) & PEND_FIT
+    assert d.status(flag + 4 + m.LEVEL_DELAY) & PEND_FIT
+    assert d.at(m.ADDR_BURST_FIT, t + 17) == 256 | 64 << 16
+    assert not any(d.burst_status(c) & LEVEL_FAIL for c in range(flag, d.now))
+
+
+@pytest.mark.parametrize("position, ends", [(1, True), (4, True), (5, False)])
+def test_los_word_among_the_measured_words_ends_the_measurement(position, ends):
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.stream(60, split(40, -8), flags=(0, 40), los=(position,))
+    d.idle(80)
+    second = flag + 40
+    ended = flag + position
+    if ends:
+        assert not d.burst_status(ended + 1) & LEVEL_FAIL
+        assert all(d.burst_status(c) & LEVEL_FAIL for c in range(ended + 2, second + 2))
+        assert not d.burst_status(second + 2) & LEVEL_FAIL
+        assert not any(d.status(c) & (PEND_FIT | BUSY) for c in range(flag + 50, second))
+    else:
+        assert not any(d.burst_status(c) & LEVEL_FAIL for c in range(flag, d.now))
+        assert d.status(flag + 4 + m.LEVEL_DELAY) & PEND_FIT
+
+
+def test_stuck_word_among_the_measured_words_ends_the_measurement():
+    d = started(BURST_ON | LEVEL_ON, level_words=8)
+    d.write(d.now + 2, m.ADDR_STUCK_WORDS, 2)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    railed = np.zeros(m.SAMPLES, dtype=np.uint8)
+    codes = [split(40, -8)] * 60
+    codes[3] = codes[4] = railed
+    flag = d.stream(60, codes, flags=(0,))
+    d.idle(80)
+    assert not d.burst_status(flag + 5) & LEVEL_FAIL and d.burst_status(flag + 6) & LEVEL_FAIL
+    assert not any(d.status(c) & PEND_FIT for c in range(flag, d.now))
+
+
+@pytest.mark.parametrize("offset", [0, 2])
+def test_word_accepted_with_burst_mode_off_ends_the_measurement(offset):
+    # offset 0 clears ENABLE in the flagged word's accept cycle: the flag
+    # still acts, and its successor, accepted with burst mode off, ends the
+    # measurement
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.now + 4
+    d.write(flag + offset, m.ADDR_BURST_CTRL, level_ctrl(extra=LEVEL_ON) & ~BURST_ON)
+    d.write(flag + offset + 3, m.ADDR_BURST_CTRL, level_ctrl())
+    snapshot = d.write(flag + 60, m.ADDR_CTRL, ENABLE | SNAPSHOT)
+    bursts = d.read(flag + 63, m.ADDR_MON_BURSTS)
+    d.stream(80, split(40, -8), flags=(4,))
+    d.idle(60)
+    words = by_accept(d.model.finish())
+    ended = flag + offset + 1
+    assert not snapshot.error and bursts.read_data == 1 and words[flag].burst
+    assert not d.burst_status(ended + 1) & LEVEL_FAIL and d.burst_status(ended + 2) & LEVEL_FAIL
+    assert not any(d.status(c) & PEND_FIT for c in range(flag, flag + 120))
+    arrival = flag + m.FLAG_ARRIVAL
+    assert d.epoch(arrival + 1) == (0 if offset == 0 else 1)
+    assert bool(d.irq(arrival + 1) & LATE) == (offset == 0)
+
+
+def test_next_flag_within_the_measured_words_drops_the_measurement():
+    d = started(BURST_ON | LEVEL_ON, level_words=8)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    d.announce(2, d.now + 2)
+    flag = d.stream(80, split(40, -8), flags=(0, 5))
+    d.idle(150)
+    done = flag + 5 + 8 + m.LEVEL_DELAY
+    assert not any(d.status(c) & PEND_FIT for c in range(flag, done))
+    assert d.status(done) & PEND_FIT
+    assert not any(d.burst_status(c) & LEVEL_FAIL for c in range(flag, d.now))
+    assert d.status(flag + m.FLAG_ARRIVAL + m.COMMIT_BOUND) & PEND_FIT
+
+
+@pytest.mark.parametrize("written, words", [(-1, 16), (0, 4)])
+def test_level_words_is_read_in_the_flagged_word_accept_cycle(written, words):
+    d = started(BURST_ON | LEVEL_ON, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.now + 4
+    d.write(flag + written, m.ADDR_BURST_CTRL, level_ctrl(16))
+    d.write(flag + 10, m.ADDR_BURST_CTRL, level_ctrl(64))
+    d.stream(80, split(40, -8), flags=(4,))
+    d.idle(40)
+    done = flag + words + m.LEVEL_DELAY
+    assert not d.status(done - 1) & PEND_FIT and d.status(done) & PEND_FIT
+
+
+@pytest.mark.parametrize("before, written, fit", [
+    (0, -1, True), (LEVEL_ON, -1, False), (0, 0, False), (LEVEL_ON, 0, True)])
+def test_level_is_read_in_the_done_cycle(before, written, fit):
+    d = started(BURST_ON | before, level_words=4)
+    d.announce(2)
+    d.idle(m.BURST_LEAD)
+    flag = d.now + 4
+    done = flag + 4 + m.LEVEL_DELAY
+    d.write(done + written, m.ADDR_BURST_CTRL, level_ctrl(extra=LEVEL_ON ^ before))
+    d.stream(80, split(40, -8), flags=(4,))
+    d.idle(40)
+    assert bool(d.status(done) & PEND_FIT) == fit
+    assert any(d.status(c) & PEND_FIT for c in range(flag, d.now)) == fit
+
+
+# =============================================================================
+# Refined bit and the save it decides
+# =============================================================================
+
+
+def two_bursts(d, profile, other, words=200, codes=None):
+    """A burst of profile, then the flag of other, both announced in time."""
+    d.announce(profile)
+    d.idle(m.BURST_LEAD)
+    d.announce(other, d.now + 2)
+    return d.stream(words, split(40, -8) if codes is None else codes, flags=(0, words - 10))
+
+
+def test_burst_with_only_level_fits_is_not_saved():
+    d = started(BURST_ON | LEVEL_ON | SAVE_ON, level_words=4)
+    d.write(d.now + 2, m.ADDR_PROFILE_CMD, m.PROFILE_OP_SAVE << m.PROFILE_CMD_OP | 1)
+    d.idle(m.PROFILE_SAVE_LAST + 10)
+    flag = two_bursts(d, 1, 2)
+    d.idle(80)
+    second = flag + 190 + m.FLAG_ARRIVAL
+    t = flag + m.FLAG_ARRIVAL + m.COMMIT_BOUND
+    assert d.epoch(t + m.FIT_SWAP) == 1 and d.epoch(t + m.FIT_SWAP + 1) == 2
+    assert not any(d.burst_status(c) & REFINED for c in range(flag, d.now))
+    assert d.at(m.ADDR_PROFILE_INFO, second + m.SAVE_LAT + 2) == profile_info(1, 0, m.L_MAX, 0, 96)
+    assert d.model.profiles[1].mean == 0
+    assert np.array_equal(d.model.profiles[1].table, m.reset_table())
+
+
+def test_refined_bit_set_by_a_commit_kept_by_a_fit_and_saved():
+    d = started(BURST_ON | LEVEL_ON | SAVE_ON, level_words=4)
+    d.announce(1)
+    d.idle(m.BURST_LEAD)
+    flag = d.now
+    arrival = flag + m.FLAG_ARRIVAL
+    commit = d.write(arrival + 5, m.ADDR_CTRL, ENABLE | COMMIT)
+    d.announce(1, flag + 10)
+    d.announce(2, flag + 240)
+    codes = [split(40, -8)] * 20 + [split(52, -20)] * 300
+    d.stream(320, codes, flags=(0, 20, 300))
+    d.idle(80)
+    # the commit waits for the switch's drain and swaps in its serve cycle
+    served = arrival + m.COMMIT_BOUND
+    assert commit.complete_cycle == arrival + 5
+    assert not d.burst_status(served) & REFINED and d.burst_status(served + 1) & REFINED
+    # the second flag of profile 1 is served without a swap, and its fit keeps the bit
+    t = flag + 20 + m.FLAG_ARRIVAL
+    t = next(c for c in range(t, t + 100) if d.status(c) & PEND_FIT and d.status(c + 1) & BUSY)
+    assert d.epoch(t + m.FIT_SWAP + 1) == d.epoch(t) + 1
+    assert all(d.burst_status(c) & REFINED for c in range(served + 1, flag + 302))
+    # the switch to profile 2 clears the bit and saves the fitted table
+    switch = flag + 300 + m.FLAG_ARRIVAL
+    assert not d.burst_status(switch + 1) & REFINED
+    saved = d.model.profiles[1]
+    assert (saved.mean, saved.dev) == (64, 144) and saved.valid
+    assert saved.table is not None and saved.table[28].tolist() == [255, 255]
+
+
+def test_l_change_sets_the_refined_bit():
+    d = started(BURST_ON | SAVE_ON)
+    d.write(d.now + 2, m.ADDR_L_NEXT, 4)
+    d.announce(1)
+    d.idle(m.BURST_LEAD)
+    flag = d.now
+    d.write(flag + m.FLAG_ARRIVAL + 3, m.ADDR_CTRL, ENABLE | L_CHANGE)
+    d.stream(200, flat(20), flags=(0,))
+    d.idle(20)
+    served = flag + m.FLAG_ARRIVAL + m.COMMIT_BOUND
+    swap = served + m.L_CHANGE_WRITES
+    assert not d.burst_status(swap) & REFINED and d.burst_status(swap + 1) & REFINED
+    assert d.at(m.ADDR_ACTIVE_INFO, swap + 1) >> m.INFO_L & 7 == 4
+
+
+def test_tracker_commit_sets_the_refined_bit_and_is_saved():
+    d = started(BURST_ON | SAVE_ON)
+    d.write(d.now + 2, m.ADDR_TRACK_CTRL, 5 | 16 << 16)
+    d.write(d.now + 5, m.ADDR_PROFILE_CMD, m.PROFILE_OP_SAVE << m.PROFILE_CMD_OP | 1)
+    d.write(d.now + 8, m.ADDR_CTRL, ENABLE | 1 << m.CTRL_TRACK_ENABLE)
+    d.idle(m.PROFILE_SAVE_LAST + 10)
+    flag = two_bursts(d, 1, 2, codes=flat(20))
+    d.idle(80)
+    # a tracker commit's drain may make the second switch late
+    arrival = flag + 190 + m.FLAG_ARRIVAL
+    swap = next(c for c in range(flag + 4, arrival) if d.epoch(c) == 2)
+    switched = next(c for c in range(arrival, arrival + 60) if d.burst_status(c) & 0x3F == 2)
+    assert not any(d.burst_status(c) & REFINED for c in range(flag, swap))
+    assert all(d.burst_status(c) & REFINED for c in range(swap, switched))
+    assert not d.burst_status(switched) & REFINED
+    saved = d.model.profiles[1]
+    assert saved.valid and not np.array_equal(saved.table, m.reset_table())
+
+
+def test_reenable_with_no_word_between_keeps_the_burst():
+    d = started()
+    d.announce(1)
+    d.idle(m.BURST_LEAD)
+    flag = d.stream(10, flat(20), flags=(0,))
+    w = d.now + 2
+    d.write(w, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.write(w + 3, m.ADDR_BURST_CTRL, BURST_ON | 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.idle(w + 4 - d.now)
+    after = d.stream(10, flat(20), flags=())
+    d.write(d.now + 2, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.write(d.now + 5, m.ADDR_BURST_CTRL, BURST_ON | 16 << m.BURST_CTRL_LEVEL_WORDS)
+    later = d.stream(10, flat(20), flags=())
+    d.idle(60)
+    words = by_accept(d.model.finish())
+    assert words[flag].epoch == 1 and "profile" not in words[flag].causes
+    assert words[after].epoch == 1 and "profile" not in words[after].causes
+    assert "profile" in words[later + 9].causes
 
 
 # =============================================================================
@@ -985,7 +1239,7 @@ def test_same_profile_flag_ends_a_fit_before_its_swap():
     assert all(d.epoch(c) == 1 for c in range(t, arrival + 20))
     assert not any(d.irq(c) & 1 << m.IRQ_FIT_DONE for c in range(t, arrival + 20))
     # the second burst measures again and gets its own fit
-    done = second + 3 + m.LEVEL_DELAY
+    done = second + 4 + m.LEVEL_DELAY
     assert not d.status(done - 1) & PEND_FIT and d.status(done) & PEND_FIT
     assert d.status(done + 1) & BUSY and d.epoch(done + 1 + m.FIT_SWAP) == 2
 
@@ -1385,6 +1639,7 @@ def test_training_a_new_transmitter_over_interleaved_bursts():
     # the load completes in the long A burst, and the switch to B saves it
     assert train[-1] & 3 == m.TRAIN_IDLE and train[-1] & 1 << m.TRAIN_STATUS_DONE
     save_end = first + stream.starts[5] + m.FLAG_ARRIVAL + m.SAVE_LAT
+    assert d.burst_status(save_end - m.SAVE_LAT) & REFINED
     assert d.at(m.ADDR_PROFILE_INFO, save_end + 2) & 1
     stored = d.model.profiles[1].table
     assert stored is not None and not np.array_equal(stored, m.reset_table())
