@@ -4,9 +4,11 @@
 
 import numpy as np
 
+import alignment
 import channel
 import gen_cases as g
 import eru_model as m
+import learn_table
 
 BURST_ON = 1 << m.BURST_CTRL_ENABLE
 LEVEL_ON = 1 << m.BURST_CTRL_LEVEL
@@ -183,15 +185,18 @@ def line(words, seed, length_km=g.SHORT, level="mid"):
 # =============================================================================
 
 
-def play(case, stream, announcements, profile_of):
+def play(case, stream, announcements, profile_of, reads=None):
     """Every word of a burst stream under continuous input, with each
     announcement in the cycle of its word index, the first word at the
-    earliest."""
+    earliest. reads maps a word index to registers read from there."""
     first = case.now
     for index, source in announcements:
         case.announce(profile_of[source], first + max(index, 0))
+    reads = {} if reads is None else reads
     flags = []
     for index in range(len(stream.codes)):
+        for address in reads.get(index, ()):
+            case.read(address)
         case.word(stream.codes[index], int(stream.los[index]), int(stream.burst[index]))
         if stream.burst[index]:
             flags.append(case.now - 1)
@@ -808,6 +813,408 @@ def train_interleaved_case(folder):
     case.summary.append(switch_delays(case))
     return close_case(case, folder)
 
+# =============================================================================
+# Level fit on the preamble
+# =============================================================================
+
+LEVEL_WORDS = 16
+PREAMBLE_WORDS = LEVEL_WORDS + 1
+NOMINAL_WORDS = 160
+# Under continuous input, with the switch in time and the sequencer idle from
+# its copy, word N + FITTED_WORD is the first decoded with the fitted table.
+FITTED_WORD = m.FLAG_ARRIVAL + m.COMMIT_BOUND + m.FIT_SWAP + 2 - (m.RELEASE_DELAY + 1)
+FIT_SPACING = m.FLAG_ARRIVAL + m.COMMIT_BOUND + m.FIT_BOUND
+LEVEL_FAIL = 1 << m.BURST_STATUS_LEVEL_FAIL
+REFINED = 1 << m.BURST_STATUS_REFINED
+
+
+def model_mode(transmitter):
+    return m.MODE_PAM4 if transmitter.mode == "pam4" else m.MODE_NRZ
+
+
+def corrected(codes):
+    return m.correct_samples(codes, 0, 0, 63)[0]
+
+
+def nominal_profile(transmitter, seed):
+    """Table and references of a transmitter as the host stores them from
+    an earlier burst at the nominal level: the table learned from the
+    PRBS31 after the preamble, the references measured on the LEVEL_WORDS
+    preamble words after the flagged word."""
+    stream = channel.burst_stream([transmitter], [channel.Burst(0, NOMINAL_WORDS, 0.0, 0.0)],
+                                  guard_words=1, preamble_words=PREAMBLE_WORDS, seed=seed,
+                                  preamble=True, nominal_db=channel.NOMINAL_DB)
+    first = stream.starts[0]
+    codes = stream.codes[first:first + NOMINAL_WORDS]
+    bits = stream.bits[first + PREAMBLE_WORDS:first + NOMINAL_WORDS].reshape(-1)
+    level = m.level_measure([corrected(word) for word in codes[1:PREAMBLE_WORDS]])
+    training = codes[PREAMBLE_WORDS:].reshape(-1)
+    mode = model_mode(transmitter)
+    table = m.reset_table(mode, transmitter.memory)
+    used = 2 ** m.pattern_width(mode, transmitter.memory)
+    if mode == m.MODE_PAM4:
+        delay = alignment.PAM4_ALIGNMENT_DELAY[transmitter.length_km][transmitter.memory]
+        table[:used] = learn_table.learn_pam4_table(bits, training, transmitter.memory, delay,
+                                                    table[:used])
+    else:
+        delay = channel.ALIGNMENT_DELAY[transmitter.length_km][transmitter.memory]
+        table[:used] = learn_table.learn_table(bits, training, transmitter.memory, delay,
+                                               table[:used])
+    return table, level
+
+
+def nominal_spec(profile, transmitter, stored):
+    """make_profile arguments that store a nominal profile."""
+    table, level = stored
+    mode = model_mode(transmitter)
+    used = 2 ** m.pattern_width(mode, transmitter.memory)
+    return dict(profile=profile, mode=mode, memory=transmitter.memory,
+                changes=[(pattern, table[pattern]) for pattern in range(used)], level=level)
+
+
+def check_fits(case, flags, stored, text):
+    """Each burst is fitted from the stored table and references, and word
+    N + FITTED_WORD is the first decoded with the fitted table."""
+    table, (mean_ref, dev_ref) = stored
+    words = {word.accept_cycle: word for word in case.model.words}
+    gains = []
+    for flag in flags:
+        burst = case.flag_bursts[flag]
+        case.check(burst.level is not None, f"{text}: burst at {flag} has no level result")
+        if burst.level is None:
+            continue
+        mean, dev = burst.level
+        gain = m.level_gain(dev, dev_ref)
+        gains.append(gain)
+        fitted = m.level_fit_table(table, mean, gain, mean_ref)
+        first = next((cycle for cycle in sorted(words) if cycle >= flag
+                      and words[cycle].burst is burst and words[cycle].bank is not None
+                      and (words[cycle].bank.mean, words[cycle].bank.dev) == (mean, dev)), None)
+        case.check(first == flag + FITTED_WORD,
+                   f"{text}: first fitted word at {first}, expected {flag + FITTED_WORD}")
+        if first is not None:
+            case.check(np.array_equal(words[first].bank.entries, fitted),
+                       f"{text}: word {first} is not decoded with the stored table fitted to it")
+            case.check(np.array_equal(words[first - 1].bank.entries, table),
+                       f"{text}: word {first - 1} is not decoded with the stored table")
+    case.summary.append("gains " + " ".join(f"{gain / m.GAIN_ONE:.3f}" for gain in gains))
+
+
+def fit_preamble_case(folder, name, fitted, other, seed):
+    """Transmitter P stored at the nominal level, its bursts with the
+    preamble starting on the flagged word's first symbol and in mid-word,
+    and a short burst of Q between them, whose switch takes P's bank out.
+    Only level fits change P's bank, so P is not saved, and both bursts are
+    fitted from the stored table."""
+    case = BurstCase(name, line(40, seed))
+    p_profile, q_profile = 21, 46 % m.PROFILES
+    stored = nominal_profile(fitted, seed + 1)
+    start(case, [nominal_spec(p_profile, fitted, stored), dict(profile=q_profile)],
+          ctrl=burst_ctrl(level=True, words=LEVEL_WORDS))
+    case.streaming = False
+    mid = 58 if fitted.mode == "pam4" else 57
+    schedule = [channel.Burst(0, FIT_SPACING + 2, 2.0, 5.0),
+                channel.Burst(1, 12),
+                channel.Burst(0, FIT_SPACING, -2.5, -7.0, start=mid, end=90)]
+    stream = channel.burst_stream([fitted, other], schedule, guard_words=[8, 4, 32],
+                                  preamble_words=PREAMBLE_WORDS, seed=seed + 2, preamble=True,
+                                  nominal_db=channel.NOMINAL_DB)
+    profile_of = [p_profile, q_profile]
+    case.announce(p_profile)
+    case.steps(m.PREFETCH_LAT + 4)
+    case.note("P from the first symbol at +2 dB and +5 codes, Q short, P from symbol "
+              f"{mid} at -2.5 dB and -7 codes")
+    reads = {start_word + 3: (m.ADDR_BURST_STATUS,) for start_word in stream.starts}
+    for start_word in stream.starts[0::2]:
+        reads[start_word + FITTED_WORD + 2] = (m.ADDR_BURST_FIT, m.ADDR_BURST_STATUS, m.ADDR_STATUS)
+    reads[stream.starts[1] + 16] = (m.ADDR_BURST_STATUS,)
+    flags = play(case, stream, stream.announcements(m.BURST_LEAD)[1:], profile_of, reads)
+    case.streaming = True
+    case.info(p_profile)
+    for flag in flags:
+        case.expect_switch(flag, flag + m.FLAG_ARRIVAL, "in time")
+    check_fits(case, flags[0::2], stored, "P")
+    case.check(case.flag_bursts[flags[1]].level is None, "the short burst of Q has a level")
+    profile = case.model.profiles[p_profile]
+    case.check(np.array_equal(profile.table, stored[0]) and (profile.mean, profile.dev) == stored[1],
+               "P was saved although only level fits changed its bank")
+    return close_case(case, folder)
+
+
+def fit_los_window_case(folder):
+    """A LOS word and a stuck word among the measured words end the
+    measurement: no fit, and LEVEL_FAIL until the next flag."""
+    case = BurstCase("burst_fit_los_window")
+    case.write(m.ADDR_STUCK_WORDS, 2)
+    two_profiles(case, ctrl=burst_ctrl(level=True, words=LEVEL_WORDS), seed=20)
+    case.announce(A)
+    case.steps(m.PREFETCH_LAT + 4)
+    case.note("A with a LOS word as its fifth measured word")
+    first = case.flag()
+    case.steps(4)
+    case.line_word(los=1)
+    case.steps(4)
+    case.probe((m.ADDR_BURST_STATUS, m.ADDR_STATUS))
+    case.announce(B)
+    case.steps(m.COMMIT_BOUND)
+    case.note("B with railed words as its third and fourth measured words")
+    second = case.flag()
+    case.read(m.ADDR_BURST_STATUS)
+    case.steps(1)
+    railed = g.railed_word(127)
+    case.stream([railed] * 2)
+    case.steps(4)
+    case.probe((m.ADDR_BURST_STATUS, m.ADDR_STATUS, m.ADDR_BURST_FIT))
+    case.announce(A)
+    case.steps(m.COMMIT_BOUND)
+    case.note("A with a clean window, fitted")
+    third = case.flag()
+    case.read(m.ADDR_BURST_STATUS)
+    case.steps(FIT_SPACING)
+    case.probe((m.ADDR_BURST_STATUS, m.ADDR_BURST_FIT))
+    for flag in (first, second, third):
+        case.expect_switch(flag, flag + m.FLAG_ARRIVAL, "in time")
+    case.check(case.flag_bursts[first].level is None and case.flag_bursts[second].level is None,
+               "an ended measurement gave a level")
+    case.check(case.flag_bursts[third].level is not None, "the clean window gave no level")
+    return close_case(case, folder)
+
+
+def short_bursts_case(folder):
+    """Bursts of A shorter than the window: K words then a LOS guard word
+    ends the measurement, a next flag among the measured words drops it
+    without LEVEL_FAIL, and K + 1 words give a fit."""
+    case = BurstCase("burst_short")
+    two_profiles(case, ctrl=burst_ctrl(level=True, words=LEVEL_WORDS), seed=21)
+    flags = []
+    for words, guard in ((8, 4), (LEVEL_WORDS, 4), (10, 0), (LEVEL_WORDS + 1, 4)):
+        case.announce(A)
+        case.steps(m.PREFETCH_LAT + 4 if not flags else 2)
+        case.note(f"A for {words} words, then {guard} LOS words")
+        flags.append(case.flag())
+        case.steps(words - 1)
+        for _ in range(guard):
+            case.line_word(los=1)
+        if guard:
+            case.steps(2)
+            case.probe((m.ADDR_BURST_STATUS, m.ADDR_STATUS))
+    case.steps(FIT_SPACING)
+    case.probe((m.ADDR_BURST_STATUS, m.ADDR_BURST_FIT))
+    case.expect_switch(flags[0], flags[0] + m.FLAG_ARRIVAL, "first")
+    for flag in flags[1:]:
+        case.check(case.flag_bursts[flag].no_swap, f"flag at {flag} swapped")
+    levels = [case.flag_bursts[flag].level for flag in flags]
+    case.check(all(level is None for level in levels[:3]) and levels[3] is not None,
+               f"levels {levels}")
+    return close_case(case, folder)
+
+
+def level_ctrl_case(folder):
+    """LEVEL_WORDS written in a flagged word's accept cycle and during its
+    measurement acts from the next flag, and LEVEL is read in the done
+    cycle. A is active before the first of these flags, so each is served
+    without a swap and a fit is served in its done cycle."""
+    case = BurstCase("burst_level_ctrl")
+    two_profiles(case, ctrl=burst_ctrl(level=False, words=LEVEL_WORDS), seed=22)
+    case.announce(A)
+    case.steps(m.PREFETCH_LAT + 4)
+    case.flag()
+    case.announce(A)
+    case.write(m.ADDR_BURST_CTRL, burst_ctrl(level=True, words=LEVEL_WORDS))
+    case.steps(m.COMMIT_BOUND)
+    case.settle()
+
+    case.note("LEVEL_WORDS 4 written in the flagged word's accept cycle and after it")
+    accept = case.now + 2
+    case.write_in(accept, m.ADDR_BURST_CTRL, burst_ctrl(level=True, words=4))
+    case.steps(2)
+    first = case.flag()
+    case.write(m.ADDR_BURST_CTRL, burst_ctrl(level=True, words=4))
+    done = first + LEVEL_WORDS + m.LEVEL_DELAY
+    case.settle()
+    case.read_in(done - 1, m.ADDR_STATUS)
+    case.read_in(done + 1, m.ADDR_STATUS)
+    case.steps(m.FIT_SWAP + LEVEL_WORDS + 12 - (case.now - first))
+    case.announce(A)
+    case.steps(4)
+
+    case.note("LEVEL cleared before the done cycle of a measurement of 4 words")
+    second = case.flag()
+    done = second + 4 + m.LEVEL_DELAY
+    case.write_in(done - 1, m.ADDR_BURST_CTRL, burst_ctrl(level=False, words=4))
+    case.read_in(done + 1, m.ADDR_STATUS)
+    case.steps(m.COMMIT_BOUND)
+    case.announce(A)
+    case.steps(4)
+
+    case.note("LEVEL set before the done cycle")
+    third = case.flag()
+    done = third + 4 + m.LEVEL_DELAY
+    case.write_in(done - 1, m.ADDR_BURST_CTRL, burst_ctrl(level=True, words=4))
+    case.read_in(done + 1, m.ADDR_STATUS)
+    case.steps(m.FIT_BOUND + 4)
+    case.read(m.ADDR_BURST_FIT)
+    fits = [(burst.level, burst.level_on) for burst in
+            (case.flag_bursts[first], case.flag_bursts[second], case.flag_bursts[third])]
+    case.check([on for _, on in fits] == [True, False, True], f"LEVEL at done {fits}")
+    case.check(all(case.flag_bursts[flag].no_swap for flag in (first, second, third)),
+               "a flag of A swapped")
+    return close_case(case, folder)
+
+
+def fit_not_saved_case(folder):
+    """A burst of A with a level fit and nothing else: the switch to B does
+    not save A, and PROFILE_INFO and a LOAD read A's stored table and
+    references back."""
+    case = BurstCase("burst_fit_not_saved")
+    two_profiles(case, distinct=True, ctrl=burst_ctrl(level=True, words=LEVEL_WORDS), words=700,
+                 seed=23)
+    case.announce(A)
+    case.steps(m.PREFETCH_LAT + 4)
+    flag = case.flag()
+    case.steps(FIT_SPACING - 1)
+    case.probe((m.ADDR_BURST_STATUS, m.ADDR_BURST_FIT, m.ADDR_ACTIVE_TABLE + 4 * 12))
+    case.announce(B)
+    case.steps(m.PREFETCH_LAT + 4)
+    case.note("switch to B, no save of A")
+    other = case.flag()
+    case.steps(m.COMMIT_BOUND)
+    case.info(A)
+    case.pulse(staging_clear=1)
+    case.profile_op(LOAD, A)
+    for pattern in (0, 12, 33, 63):
+        case.read(m.ADDR_SHADOW_TABLE + 4 * pattern)
+    case.read(m.ADDR_SHADOW_INFO)
+    case.pulse(staging_clear=1)
+    case.expect_switch(flag, flag + m.FLAG_ARRIVAL, "A")
+    case.expect_switch(other, other + m.FLAG_ARRIVAL, "B")
+    fitted = case.flag_bursts[flag].level
+    profile = case.model.profiles[A]
+    case.check(fitted is not None and (profile.mean, profile.dev) == (0, DEV_NRZ)
+               and np.array_equal(profile.table, m.reset_table()),
+               "A was saved although only a level fit changed its bank")
+    return close_case(case, folder)
+
+
+def track_saved_case(folder):
+    """A burst of A with a level fit and then a tracker commit, which sets
+    the refined bit: the switch to B saves A's fitted and tracked table with
+    the fit's references."""
+    case = BurstCase("burst_track_saved", line(900, 5524, level="clean"))
+    case.write(m.ADDR_TRACK_CTRL, g.track_ctrl(3, 16))
+    two_profiles(case, ctrl=burst_ctrl(level=True, words=LEVEL_WORDS), tracking=1, seed=24)
+    case.announce(A)
+    case.steps(m.PREFETCH_LAT + 4)
+    flag = case.flag()
+    case.note("fit, then tracker commits after it")
+    case.steps(FIT_SPACING)
+    case.feed_until(lambda c: c.peek(m.ADDR_BURST_STATUS) & REFINED, 200, "tracker commit")
+    case.read(m.ADDR_BURST_STATUS)
+    case.tracking = 0
+    case.pulse()
+    case.settle()
+    case.feed_until(lambda c: not c.status_bit(m.STATUS_BUSY), 100, "unlock")
+    case.steps(4)
+    case.announce(B)
+    case.steps(m.PREFETCH_LAT + 4)
+    case.note("switch to B saves A")
+    other = case.flag()
+    case.read(m.ADDR_BURST_STATUS)
+    case.steps(m.SAVE_LAT + 4)
+    case.info(A)
+    case.pulse(staging_clear=1)
+    case.profile_op(LOAD, A)
+    for pattern in (0, 12, 33, 63):
+        case.read(m.ADDR_SHADOW_TABLE + 4 * pattern)
+    case.read(m.ADDR_SHADOW_INFO)
+    case.pulse(staging_clear=1)
+    case.expect_switch(flag, flag + m.FLAG_ARRIVAL, "A")
+    case.expect_switch(other, other + m.FLAG_ARRIVAL, "B")
+    level = case.flag_bursts[flag].level
+    profile = case.model.profiles[A]
+    case.check(level is not None and profile.valid and (profile.mean, profile.dev) == level,
+               f"A saved with references {(profile.mean, profile.dev)}, fit {level}")
+    if level is not None:
+        fit = m.level_fit_table(m.reset_table(), level[0], m.level_gain(level[1], DEV_NRZ), 0)
+        case.check(profile.table is not None and not np.array_equal(profile.table, fit),
+                   "A's saved table holds no tracker commit")
+    return close_case(case, folder)
+
+
+def enable_clear_at_flag_case(folder):
+    """ENABLE cleared by writes whose access cycle is one before, the same
+    as, one after and two after a flagged word's accept cycle. The flag
+    acts in the last three, and only the last, which arrives in the
+    clearing write's cycle, keeps its announcement and is switched."""
+    case = BurstCase("burst_enable_clear_at_flag")
+    two_profiles(case, ctrl=burst_ctrl(level=True, words=4), seed=25)
+    ctrl = burst_ctrl(level=True, words=4)
+    flags = []
+    for offset, profile in ((-1, A), (0, B), (1, B), (2, B)):
+        case.announce(profile)
+        case.steps(m.COMMIT_BOUND)
+        case.settle()
+        case.note(f"ENABLE cleared {offset:+d} cycles from the flagged word's accept cycle")
+        accept = case.now + 2
+        case.write_in(accept + offset, m.ADDR_BURST_CTRL, ctrl & ~BURST_ON)
+        case.steps(2)
+        flags.append(case.flag())
+        case.steps(3)
+        case.probe((m.ADDR_BURST_STATUS, m.ADDR_STATUS))
+        case.write(m.ADDR_BURST_CTRL, ctrl)
+        case.settle()
+    case.steps(m.COMMIT_BOUND)
+    words = {word.accept_cycle: word for word in case.model.words}
+    case.check([words[flag].flagged for flag in flags] == [False, True, True, True],
+               "a flag acted with ENABLE clear at its acceptance, or did not act with it set")
+    case.check(all(words[flag].burst.profile is None for flag in flags[1:3]),
+               "a flag arriving after the clearing write has a profile")
+    case.expect_switch(flags[3], flags[3] + m.FLAG_ARRIVAL, "flag arriving in the write's cycle")
+    return close_case(case, folder)
+
+
+def switch_acting_flag_case(folder):
+    """The switch cycle of the acting flag under continuous input, after a
+    predecessor released at the hold limit and in the cycle after it, with
+    BURST_STATUS and STATUS read in the arrival cycle and the one after,
+    then flags of B on two consecutive words, the second announced with the
+    first and served without a swap."""
+    case = BurstCase("burst_switch_acting_flag")
+    two_profiles(case, distinct=True, words=800, seed=26)
+    first_burst(case, A, 20)
+    case.pulse(staging_clear=1)
+    case.settle()
+    flags = []
+    variants = ((0, B, m.ADDR_STATUS, 0), (0, A, m.ADDR_BURST_STATUS, 1),
+                (m.HOLD_MAX + 1, B, m.ADDR_BURST_STATUS, 0), (m.HOLD_MAX + 2, A, m.ADDR_STATUS, 1),
+                (m.HOLD_MAX - 1, B, m.ADDR_BURST_STATUS, 1))
+    for gap, profile, first_read, offset in variants:
+        case.note(f"{gap} idle cycles before the flag of {'A' if profile == A else 'B'}")
+        case.announce(profile)
+        case.steps(SPACING)
+        case.settle()
+        for _ in range(gap):
+            case.tick()
+        arrival = case.now + m.FLAG_ARRIVAL
+        second_read = m.ADDR_STATUS + m.ADDR_BURST_STATUS - first_read
+        case.read_in(arrival + offset, first_read)
+        case.read_in(arrival + offset + 2, second_read)
+        flags.append(case.flag())
+        case.steps(12)
+    case.note("flags of B on consecutive words, the second announced with the first")
+    case.announce(B)
+    case.steps(SPACING)
+    case.announce(B)
+    flags += [case.flag(), case.flag()]
+    case.read(m.ADDR_BURST_STATUS)
+    case.steps(m.COMMIT_BOUND)
+    for flag in flags:
+        case.expect_switch(flag, flag + m.FLAG_ARRIVAL, "acting flag")
+    case.check(case.flag_bursts[flags[-1]].no_swap, "the second consecutive flag swapped")
+    case.summary.append(switch_delays(case))
+    return close_case(case, folder)
+
+
 BUILDERS = [four_transmitters_case, save_reload_case, level_fit_case, fit_gain_ends_case,
             announce_in_flag_cycle_case, announce_queued_case, late_and_missing_case,
             least_spacing_case, flag_in_drain_case, commit_l_change_pending_case,
@@ -816,4 +1223,12 @@ BUILDERS = [four_transmitters_case, save_reload_case, level_fit_case, fit_gain_e
             flag_in_fit_case, flag_in_load_case, flag_in_profile_op_case,
             staging_across_switch_case, profile_op_races_case, enable_clear_case,
             stamp_hold_limit_case, los_stuck_case, reset_mid_burst_case,
-            train_interleaved_case]
+            train_interleaved_case,
+            lambda f: fit_preamble_case(f, "burst_fit_preamble_nrz",
+                                        channel.Transmitter(12.0, "nrz", 5, 0.0, 0.0, 27.0),
+                                        channel.Transmitter(15.0, "nrz", 5, 0.0, 0.0, 27.0), 5900),
+            lambda f: fit_preamble_case(f, "burst_fit_preamble_pam4",
+                                        channel.Transmitter(12.0, "pam4", 2, 0.0, 0.0, 30.0),
+                                        channel.Transmitter(15.0, "nrz", 5, 0.0, 0.0, 27.0), 5950),
+            fit_los_window_case, short_bursts_case, level_ctrl_case, fit_not_saved_case,
+            track_saved_case, enable_clear_at_flag_case, switch_acting_flag_case]

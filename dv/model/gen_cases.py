@@ -32,8 +32,10 @@ WORD_DIGITS = m.SYMBOLS // 4
 TRAIN_SYMBOLS = 2 ** 15
 # The NRZ cases keep their 60,000 cycles. The PAM4 line cases and the
 # mode-change cases add 20,000 each, because every mode change is followed by
-# a training load of 822 cycles even at a short TRAIN_COUNT.
-CYCLE_BUDGET = 100000
+# a training load of 822 cycles even at a short TRAIN_COUNT. The burst cases of
+# the level fit on the preamble add 5,000, because a burst that is fitted must
+# outlast the 163 cycles for which its fit holds the sequencer.
+CYCLE_BUDGET = 105000
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending")
 # The reduced cases also run on the synthesized netlist, where a cycle costs
 # far more than in Verilator, so they keep a budget of their own.
