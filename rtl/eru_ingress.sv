@@ -18,11 +18,13 @@ module eru_ingress
     output logic                                 o_valid,
     output sample_t       [         SAMPLES-1:0] o_samples,
     output word_flags_t                          o_flags,
+    output logic                                 o_flag,
     output logic          [    CLIP_COUNT_W-1:0] o_clip_count,
     output logic                                 o_flush,
     output logic                                 o_los,
     output logic                                 o_stuck,
     output level_result_t                        o_level,
+    output logic                                 o_level_fail,
     output irq_t                                 o_events
 );
 
@@ -296,6 +298,7 @@ module eru_ingress
   logic                           valid_r;
   logic                           flush_r;
   word_flags_t                    flags_r;
+  logic                           flag_r;
   logic                           los_r;
   logic                           stuck_r;
   irq_t                           events_r;
@@ -308,6 +311,7 @@ module eru_ingress
       valid_r     <= 1'b0;
       flush_r     <= 1'b0;
       flags_r     <= '0;
+      flag_r      <= 1'b0;
       los_r       <= 1'b0;
       stuck_r     <= 1'b0;
       events_r    <= '0;
@@ -316,6 +320,7 @@ module eru_ingress
     end else begin
       valid_r  <= raw_valid_r;
       flush_r  <= raw_flush_r;
+      flag_r   <= acting;
       events_r <= '0;
       if (raw_valid_r) begin
         flags_r.los         <= raw_los_r;
@@ -346,6 +351,7 @@ module eru_ingress
   assign o_valid      = valid_r;
   assign o_samples    = samples_r;
   assign o_flags      = flags_r;
+  assign o_flag       = flag_r;
   assign o_clip_count = clip_count_r;
   assign o_flush      = flush_r;
   assign o_los        = los_r;
@@ -357,10 +363,10 @@ module eru_ingress
   // ===========================================================================
 
   // The trees run beside the sample path, one stage behind it: the sum of a
-  // word is done when the word leaves, so the mean of the first counted word
+  // word is done when the word leaves, so the mean of the first measured word
   // is ready for the deviation of the second. The first word itself is kept
   // and its deviation is taken in the cycle after the last word's, which no
-  // counted word can need.
+  // measured word can need.
   localparam int SAMPLES_LOG = $clog2(SAMPLES);
   localparam int MEAN_GROUP = 2;
   localparam int MEAN_PARTS = SAMPLES / MEAN_GROUP;
@@ -379,27 +385,28 @@ module eru_ingress
   localparam int DEV_ACC_W = WORD_DEV_W + $clog2(LEVEL_WORDS_MAX);
   localparam int DEV_SHIFT = SAMPLES_LOG;
 
-  // Counted words
-  logic                     clean;
+  // Measured words
+  logic                     measured;
   logic                     counted;
+  logic                     ending;
   logic                     first;
   logic                     last;
   logic                     measuring_r;
   logic                     none_counted_r;
   logic                     one_left_r;
+  logic                     level_fail_r;
   logic [LEVEL_WORDS_W-1:0] remaining_r;
-  logic [LEVEL_WORDS_W-1:0] remaining;
   logic [  WORDS_LOG_W-1:0] words_log;
   logic [  WORDS_LOG_W-1:0] words_log_r;
 
-  assign clean     = ~raw_los_r & ~stuck;
-  assign counted   = raw_valid_r & raw_burst_mode_r & clean & (flag | measuring_r);
-  assign first     = counted & (flag | none_counted_r);
-  assign last      = counted & ~flag & one_left_r;
-
-  // The count keeps a flag for one word left, so that the last word needs no
-  // compare behind the stuck flag.
-  assign remaining = (flag ? raw_level_words_r : remaining_r) - LEVEL_WORDS_W'(clean);
+  // The flagged word only opens the measurement, because its burst may start
+  // after the word's first symbol. A LOS, stuck or burst-mode-off word among
+  // the measured words ends it without a result.
+  assign measured = raw_valid_r & ~flag & measuring_r;
+  assign counted  = measured & raw_burst_mode_r & ~raw_los_r & ~stuck;
+  assign ending   = measured & ~(raw_burst_mode_r & ~raw_los_r & ~stuck);
+  assign first    = counted & none_counted_r;
+  assign last     = counted & one_left_r;
 
   always_comb begin
     words_log = '0;
@@ -425,11 +432,14 @@ module eru_ingress
 
   assign replay = l2_last_r;
 
+  // The count keeps a flag for one word left, so that the last word needs no
+  // compare behind the stuck flag.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       measuring_r      <= 1'b0;
       none_counted_r   <= 1'b0;
       one_left_r       <= 1'b0;
+      level_fail_r     <= 1'b0;
       remaining_r      <= '0;
       l1_counted_r     <= 1'b0;
       l1_first_r       <= 1'b0;
@@ -443,11 +453,20 @@ module eru_ingress
       dev_part_valid_r <= 1'b0;
       dev_word_valid_r <= 1'b0;
     end else begin
-      if (acting || counted) begin
-        measuring_r    <= ~last;
-        none_counted_r <= ~counted & (flag | none_counted_r);
-        one_left_r     <= remaining == LEVEL_WORDS_W'(1);
-        remaining_r    <= remaining;
+      if (acting) begin
+        measuring_r    <= 1'b1;
+        none_counted_r <= 1'b1;
+        one_left_r     <= raw_level_words_r == LEVEL_WORDS_W'(1);
+        level_fail_r   <= 1'b0;
+        remaining_r    <= raw_level_words_r;
+      end else if (counted) begin
+        measuring_r    <= ~one_left_r;
+        none_counted_r <= 1'b0;
+        one_left_r     <= remaining_r == LEVEL_WORDS_W'(2);
+        remaining_r    <= remaining_r - 1'b1;
+      end else if (ending) begin
+        measuring_r  <= 1'b0;
+        level_fail_r <= 1'b1;
       end
       l1_counted_r     <= counted;
       l1_first_r       <= first;
@@ -608,11 +627,12 @@ module eru_ingress
   always_ff @(posedge i_clk) begin
     if (l4_last_r) begin
       level_r.level.mean <= rep_t'(mean_scaled);
-      level_r.level.dev  <= (dev_scaled > DEV_ACC_W'(2 ** DEV_W - 1)) ? '1 : dev_t'(dev_scaled);
+      level_r.level.dev  <= dev_t'(dev_scaled);
     end
   end
 
-  assign o_level = level_r;
+  assign o_level      = level_r;
+  assign o_level_fail = level_fail_r;
 
   // ===========================================================================
   // Assertions
@@ -674,22 +694,46 @@ module eru_ingress
   ) && raw_level_words_r >= LEVEL_WORDS_W'(LEVEL_WORDS_MIN) &&
       raw_level_words_r <= LEVEL_WORDS_W'(LEVEL_WORDS_MAX));
 
-  // The result follows the last of LEVEL_WORDS clean burst-mode words counted
-  // from an acting flag, with no flag among the words after it, counted here
-  // from the output flags.
+  // The acting flag leaves from a register. It equals the form the word's
+  // fields give one stage later, with ENABLE taken in the accept cycle.
+  a_acting_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_flag == $past(
+      acting
+  ));
+
+  a_acting_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flag == (o_valid && burst_flag(
+      o_flags
+  )));
+
+  a_acting_at_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##INGRESS_LAT o_flag == $past(
+      i_adc_burst && i_cfg.burst_enable, INGRESS_LAT
+  ));
+
+  a_flagged_not_measured :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> !counted && !ending);
+
+  // The measured words are the LEVEL_WORDS words accepted after an acting
+  // flag, counted here from the output flags. A LOS, stuck or burst-mode-off
+  // word among them ends the measurement.
   logic [LEVEL_WORDS_W-1:0] check_count_r;
   logic [LEVEL_WORDS_W-1:0] check_words_r;
   logic                     check_open_r;
+  logic                     check_measured;
+  logic                     check_counted;
+  logic                     check_end;
   logic                     check_last;
-  logic                     check_clean;
   logic                     out_acting;
   logic [LEVEL_WORDS_W-1:0] out_words_r;
 
-  assign out_acting = o_valid && burst_flag(o_flags);
-  assign check_clean = o_valid && o_flags.burst_mode && !o_flags.los && !o_flags.stuck;
-  assign check_last = check_clean && (out_acting || check_open_r) &&
-      (out_acting ? LEVEL_WORDS_W'(1) : check_count_r + 1'b1) ==
-      (out_acting ? out_words_r : check_words_r);
+  assign out_acting     = o_valid && burst_flag(o_flags);
+  assign check_measured = o_valid && !out_acting && check_open_r;
+  assign check_counted  = check_measured && o_flags.burst_mode && !o_flags.los && !o_flags.stuck;
+  assign check_end      = check_measured && !check_counted;
+  assign check_last     = check_counted && check_count_r + 1'b1 == check_words_r;
 
   always_ff @(posedge i_clk) out_words_r <= raw_level_words_r;
 
@@ -697,15 +741,27 @@ module eru_ingress
     if (!i_rst_n) begin
       check_open_r  <= 1'b0;
       check_count_r <= '0;
+      check_words_r <= '0;
     end else if (out_acting) begin
-      check_open_r  <= !check_last;
-      check_count_r <= LEVEL_WORDS_W'(check_clean);
+      check_open_r  <= 1'b1;
+      check_count_r <= '0;
       check_words_r <= out_words_r;
-    end else if (check_clean && check_open_r) begin
+    end else if (check_counted) begin
       check_open_r  <= !check_last;
       check_count_r <= check_count_r + 1'b1;
+    end else if (check_end) begin
+      check_open_r <= 1'b0;
     end
   end
+
+  a_measured_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_valid |-> $past(
+      counted
+  ) == check_counted && $past(
+      ending
+  ) == check_end);
 
   a_level_after_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level.valid |-> $past(
@@ -715,6 +771,36 @@ module eru_ingress
   a_level_dropped_by_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_last ##1 !out_acting [* LEVEL_LAT - INGRESS_LAT] |-> o_level.valid);
+
+  // LEVEL_FAIL changes with the output of the word that ends a measurement or
+  // of a flagged word, so it reads as STATUS.LOS does from c + 2.
+  a_level_fail_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_end |-> o_level_fail);
+
+  a_level_fail_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_acting |-> !o_level_fail);
+
+  a_level_fail_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_level_fail && !$past(
+      o_level_fail
+  ) |-> check_end);
+
+  a_level_fail_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !o_level_fail && $past(
+      o_level_fail
+  ) |-> out_acting);
+
+  // Each term |4 s - u| is at most 4 times the code span, so the mean
+  // deviation fits a reference without a limit.
+  localparam int DEV_MAX = 4 * (2 ** SAMPLE_W - 1);
+
+  a_level_dev_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      l4_last_r |-> dev_scaled <= DEV_ACC_W'(DEV_MAX));
 
   a_level_mean_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -714,6 +714,7 @@ package eru_pkg;
   localparam int BURST_STATUS_PREFETCH_DONE = 15;
   localparam int BURST_STATUS_QUEUED = 16;
   localparam int BURST_STATUS_ANNOUNCED = 17;
+  localparam int BURST_STATUS_LEVEL_FAIL = 18;
   localparam int BURST_STATUS_NEXT_LSB = 24;  // 6 bits
 
   // BURST_FIT fields

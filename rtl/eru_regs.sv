@@ -42,6 +42,7 @@ module eru_regs
     input  logic                               i_mon_locked,
     input  logic                               i_ingress_los,
     input  logic                               i_ingress_stuck,
+    input  logic                               i_ingress_level_fail,
     input  irq_t                               i_events
 );
 
@@ -249,6 +250,7 @@ module eru_regs
     burst_status_value[BURST_STATUS_PREFETCH_DONE] = i_profile_status.prefetch.complete;
     burst_status_value[BURST_STATUS_QUEUED] = i_profile_status.queued;
     burst_status_value[BURST_STATUS_ANNOUNCED] = i_profile_status.announced.valid;
+    burst_status_value[BURST_STATUS_LEVEL_FAIL] = i_ingress_level_fail;
     burst_status_value[BURST_STATUS_NEXT_LSB+:PROFILE_W] = i_profile_status.announced.index;
   end
 

@@ -48,6 +48,7 @@ module eru_top
   irq_t                                                                           mon_events;
   logic                                                                           ingress_los;
   logic                                                                           ingress_stuck;
+  logic                                                                           level_fail;
 
   logic                                                                           word_valid;
   sample_t         [     SAMPLES-1:0]                                             word_samples;
@@ -142,33 +143,34 @@ module eru_top
   // ===========================================================================
 
   eru_regs u_regs (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_psel            (i_psel),
-      .i_penable         (i_penable),
-      .i_pwrite          (i_pwrite),
-      .i_paddr           (i_paddr),
-      .i_pwdata          (i_pwdata),
-      .i_pstrb           (i_pstrb),
-      .i_pprot           (i_pprot),
-      .o_pready          (o_pready),
-      .o_prdata          (o_prdata),
-      .o_pslverr         (o_pslverr),
-      .o_irq             (o_irq),
-      .o_cfg             (cfg),
-      .o_host_req        (host_req),
-      .o_host_write      (host_write),
-      .i_host_write_ready(host_write_ready),
-      .i_banks           (banks),
-      .i_table_info      (table_info),
-      .i_reconf_status   (reconf_status),
-      .i_profile_status  (profile_status),
-      .i_train_status    (train_status),
-      .i_mon_counters    (mon_counters),
-      .i_mon_locked      (mon_locked),
-      .i_ingress_los     (ingress_los),
-      .i_ingress_stuck   (ingress_stuck),
-      .i_events          (events)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_psel              (i_psel),
+      .i_penable           (i_penable),
+      .i_pwrite            (i_pwrite),
+      .i_paddr             (i_paddr),
+      .i_pwdata            (i_pwdata),
+      .i_pstrb             (i_pstrb),
+      .i_pprot             (i_pprot),
+      .o_pready            (o_pready),
+      .o_prdata            (o_prdata),
+      .o_pslverr           (o_pslverr),
+      .o_irq               (o_irq),
+      .o_cfg               (cfg),
+      .o_host_req          (host_req),
+      .o_host_write        (host_write),
+      .i_host_write_ready  (host_write_ready),
+      .i_banks             (banks),
+      .i_table_info        (table_info),
+      .i_reconf_status     (reconf_status),
+      .i_profile_status    (profile_status),
+      .i_train_status      (train_status),
+      .i_mon_counters      (mon_counters),
+      .i_mon_locked        (mon_locked),
+      .i_ingress_los       (ingress_los),
+      .i_ingress_stuck     (ingress_stuck),
+      .i_ingress_level_fail(level_fail),
+      .i_events            (events)
   );
 
   // ===========================================================================
@@ -186,16 +188,15 @@ module eru_top
       .o_valid     (word_valid),
       .o_samples   (word_samples),
       .o_flags     (word_flags),
+      .o_flag      (word_flag),
       .o_clip_count(word_clip_count),
       .o_flush     (word_flush),
       .o_los       (ingress_los),
       .o_stuck     (ingress_stuck),
       .o_level     (level),
+      .o_level_fail(level_fail),
       .o_events    (ingress_events)
   );
-
-  // A flag acts when its word reaches the window in burst mode.
-  assign word_flag = word_valid && burst_flag(word_flags);
 
   // ===========================================================================
   // Window

@@ -14,13 +14,23 @@ module tb_edge;
   localparam int SINCE_MAX = 127;
   localparam int HOLDOFF_WORDS = 3;
 
+  // Preamble of eight symbols, two samples each, in codes about the burst's
+  // level. Its period divides the samples of a word in both builds.
+  localparam int PREAMBLE_SAMPLES = 16;
+
+  function automatic int preamble_code(int index);
+    int symbols[PREAMBLE_SAMPLES/2] = '{-27, -9, 27, 9, -26, 26, -10, 8};
+    return symbols[(index%PREAMBLE_SAMPLES)/2] + index % 2;
+  endfunction
+
   typedef enum int {
     DATA_RANDOM,
     DATA_LOW,
     DATA_HIGH,
     DATA_RAMP,
     DATA_LEVEL,
-    DATA_SPIKE
+    DATA_SPIKE,
+    DATA_PREAMBLE
   } data_kind_t;
 
   // Active mode of the table, held or switched every few cycles
@@ -65,12 +75,14 @@ module tb_edge;
   logic                                                      word_valid;
   sample_t         [         SAMPLES-1:0]                    word_samples;
   word_flags_t                                               word_flags;
+  logic                                                      word_flag;
   logic            [    CLIP_COUNT_W-1:0]                    word_clip_count;
   logic                                                      word_flush;
   logic                                                      ingress_los;
   logic                                                      ingress_stuck;
   irq_t                                                      ingress_events;
   level_result_t                                             level;
+  logic                                                      level_fail;
   profile_tag_t                                              burst_profile;
 
   symbol_samples_t [          BLOCKS-1:0][   BLOCK_SPAN-1:0] blocks;
@@ -96,11 +108,13 @@ module tb_edge;
       .o_valid     (word_valid),
       .o_samples   (word_samples),
       .o_flags     (word_flags),
+      .o_flag      (word_flag),
       .o_clip_count(word_clip_count),
       .o_flush     (word_flush),
       .o_los       (ingress_los),
       .o_stuck     (ingress_stuck),
       .o_level     (level),
+      .o_level_fail(level_fail),
       .o_events    (ingress_events)
   );
 
@@ -151,22 +165,23 @@ module tb_edge;
   // Reference model of the ingress
   // ===========================================================================
 
-  int     word_cycle          [MAX_WORDS];
-  bit     word_start          [MAX_WORDS];
-  bit     word_los            [MAX_WORDS];
-  bit     word_stuck          [MAX_WORDS];
-  bit     word_holdoff        [MAX_WORDS];
-  bit     word_event_los      [MAX_WORDS];
-  bit     word_event_stuck    [MAX_WORDS];
-  int     word_clips          [MAX_WORDS];
-  byte    word_mapped         [MAX_WORDS] [SAMPLES];
-  bit     word_flagged        [MAX_WORDS];
-  bit     word_burst_mode     [MAX_WORDS];
-  int     word_profile_cycle  [MAX_WORDS];
+  int     word_cycle            [MAX_WORDS];
+  bit     word_start            [MAX_WORDS];
+  bit     word_los              [MAX_WORDS];
+  bit     word_stuck            [MAX_WORDS];
+  bit     word_holdoff          [MAX_WORDS];
+  bit     word_event_los        [MAX_WORDS];
+  bit     word_event_stuck      [MAX_WORDS];
+  int     word_clips            [MAX_WORDS];
+  byte    word_mapped           [MAX_WORDS] [SAMPLES];
+  bit     word_flagged          [MAX_WORDS];
+  bit     word_acting           [MAX_WORDS];
+  bit     word_burst_mode       [MAX_WORDS];
+  int     word_profile_cycle    [MAX_WORDS];
   int     word_count = 0;
 
-  int     reset_log           [        $];
-  int     disable_log         [        $];
+  int     reset_log             [        $];
+  int     disable_log           [        $];
 
   bit     model_enable;
   bit     model_started;
@@ -184,12 +199,24 @@ module tb_edge;
   int     level_first_mean;
   longint level_sum;
   longint level_deviation;
-  int     level_due           [        $];
-  int     level_mean          [        $];
-  int     level_dev           [        $];
+  int     level_due             [        $];
+  int     level_mean            [        $];
+  int     level_dev             [        $];
   int     level_checked = 0;
   int     level_dropped = 0;
   int     level_sizes = 0;
+  int     level_ended = 0;
+  int     level_last_mean;
+  int     level_last_dev;
+
+  // LEVEL_FAIL as it reads from each logged cycle on
+  int     fail_cycle            [        $];
+  bit     fail_value            [        $];
+  bit     fail_reset            [        $];
+  bit     fail_expected = 1'b0;
+  int     fail_rises = 0;
+  int     fail_flag_clears = 0;
+  int     fail_reset_clears = 0;
   int     holdoff_ended = 0;
   int     run_restarted = 0;
 
@@ -245,6 +272,7 @@ module tb_edge;
     model_started = 1'b1;
     acting = burst && settings.burst_enable;
     word_flagged[n] = burst;
+    word_acting[n] = acting;
     word_burst_mode[n] = settings.burst_enable;
 
     // Burst profile, by the arrival cycle of the flag, and none outside burst
@@ -304,8 +332,10 @@ module tb_edge;
       if (los || word_stuck[n]) zeroed[i] = 0;
     end
 
-    // A flag that arrives no later than a result drops it, and starts the
-    // next measurement.
+    // A flag that arrives no later than a result drops it, and opens the next
+    // measurement on the words accepted after it. A LOS, stuck or
+    // burst-mode-off word among those ends it, and LEVEL_FAIL follows the
+    // flag or the ending word from its arrival cycle.
     if (acting) begin
       while (level_due.size() > 0 && level_due[level_due.size()-1] >= t + INGRESS_LAT) begin
         void'(level_due.pop_back());
@@ -318,8 +348,16 @@ module tb_edge;
       level_words     = int'(settings.level_words);
       level_sum       = 0;
       level_deviation = 0;
-    end
-    if (level_open && settings.burst_enable && !los && !word_stuck[n]) begin
+      fail_cycle.push_back(t + INGRESS_LAT);
+      fail_value.push_back(1'b0);
+      fail_reset.push_back(1'b0);
+    end else if (level_open && (!settings.burst_enable || los || word_stuck[n])) begin
+      level_open = 1'b0;
+      level_ended++;
+      fail_cycle.push_back(t + INGRESS_LAT);
+      fail_value.push_back(1'b1);
+      fail_reset.push_back(1'b0);
+    end else if (level_open) begin
       longint word_sum = 0;
       foreach (corrected[i]) word_sum += longint'(corrected[i]);
       if (level_count == 0) level_first_mean = int'(floor_div(4 * word_sum, longint'(SAMPLES)));
@@ -330,10 +368,11 @@ module tb_edge;
       end
       level_count++;
       if (level_count == level_words) begin
-        longint deviation = floor_div(level_deviation, longint'(SAMPLES * level_words));
+        level_last_mean = int'(floor_div(4 * level_sum, longint'(SAMPLES * level_words)));
+        level_last_dev  = int'(floor_div(level_deviation, longint'(SAMPLES * level_words)));
         level_due.push_back(t + LEVEL_LAT);
-        level_mean.push_back(int'(floor_div(4 * level_sum, longint'(SAMPLES * level_words))));
-        level_dev.push_back((deviation > 511) ? 511 : int'(deviation));
+        level_mean.push_back(level_last_mean);
+        level_dev.push_back(level_last_dev);
         level_open = 1'b0;
       end
     end
@@ -448,6 +487,8 @@ module tb_edge;
       check(word_flags.holdoff == word_holdoff[n], $sformatf("word %0d holdoff flag", n));
       check(word_flags.flagged == word_flagged[n] && word_flags.burst_mode == word_burst_mode[n],
             $sformatf("word %0d burst flag and mode", n));
+      check(word_flag == word_acting[n], $sformatf(
+            "word %0d acting flag %b, expected %b", n, word_flag, word_acting[n]));
       check(int'(word_clip_count) == word_clips[n], $sformatf(
             "word %0d clip count %0d, expected %0d", n, word_clip_count, word_clips[n]));
       check(ingress_los == word_los[n] && ingress_stuck == word_stuck[n], $sformatf(
@@ -472,6 +513,7 @@ module tb_edge;
     end
     if (!matched) begin
       check(!word_valid, "ingress output valid without an accepted word");
+      check(!word_flag, "acting flag without an accepted word");
       check(ingress_events == '0, "ingress event without a word");
     end
     check(word_flush == flush_expected(cycle), $sformatf("flush marker is %b", word_flush));
@@ -502,6 +544,22 @@ module tb_edge;
             ));
     end
     if (!matched) check(!level.valid, "level result without a measurement");
+  endtask
+
+  task automatic check_level_fail();
+    bit value;
+    bit by_reset;
+    while (fail_cycle.size() > 0 && fail_cycle[0] <= cycle) begin
+      void'(fail_cycle.pop_front());
+      value    = fail_value.pop_front();
+      by_reset = fail_reset.pop_front();
+      if (fail_expected && !value && by_reset) fail_reset_clears++;
+      if (fail_expected && !value && !by_reset) fail_flag_clears++;
+      if (!fail_expected && value) fail_rises++;
+      fail_expected = value;
+    end
+    check(level_fail == fail_expected, $sformatf(
+          "LEVEL_FAIL %b, expected %b", level_fail, fail_expected));
   endtask
 
   // ===========================================================================
@@ -795,10 +853,41 @@ module tb_edge;
   int         egress_seq;
 
   int         ramp_start;
+  int         los_positions        [4] = '{1, 4, 8, 9};
   int         level_center;
   int         level_spread;
   int         spike_index;
   int         spike_delta;
+  int         preamble_position;
+  int         preamble_start;
+
+  // Statistics of the preamble alone, from its pattern: every measured word
+  // holds SAMPLES / PREAMBLE_SAMPLES whole periods, and so does the first.
+  int         preamble_checked = 0;
+
+  task automatic check_preamble_level(int start);
+    int period_sum = 0;
+    int period_deviation = 0;
+    int mean;
+    int deviation;
+    for (int i = 0; i < PREAMBLE_SAMPLES; i++)
+      period_sum += level_center + preamble_code(i) - CODE_MID;
+    mean = int'(floor_div(longint'(4 * period_sum), longint'(PREAMBLE_SAMPLES)));
+    for (int i = 0; i < PREAMBLE_SAMPLES; i++) begin
+      int spread = 4 * (level_center + preamble_code(i) - CODE_MID) - mean;
+      period_deviation += (spread < 0) ? -spread : spread;
+    end
+    deviation = int'(floor_div(longint'(period_deviation), longint'(PREAMBLE_SAMPLES)));
+    check(level_last_mean == mean && level_last_dev == deviation, $sformatf(
+          "preamble from sample %0d: level %0d %0d, expected %0d %0d",
+          start,
+          level_last_mean,
+          level_last_dev,
+          mean,
+          deviation
+          ));
+    preamble_checked++;
+  endtask
 
   function automatic logic [SAMPLES*SAMPLE_W-1:0] make_data(data_kind_t kind);
     logic [SAMPLES*SAMPLE_W-1:0] data;
@@ -814,6 +903,14 @@ module tb_edge;
         DATA_LEVEL: begin
           int code = level_center + $urandom_range(0, 2 * level_spread) - level_spread;
           data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'((code < 0) ? 0 : (code > CODE_MAX) ? CODE_MAX : code);
+        end
+        // dark before the burst's first sample, then the preamble
+        DATA_PREAMBLE: begin
+          int code = CODE_MID + $urandom_range(0, 4) - 2;
+          if (i >= preamble_start) begin
+            code = level_center + preamble_code(preamble_position + i - preamble_start);
+          end
+          data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(code);
         end
         default:   data[i*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($urandom_range(0, CODE_MAX));
       endcase
@@ -866,9 +963,14 @@ module tb_edge;
       collect_release();
       check_egress();
       check_level();
+      check_level_fail();
 
       data = make_data(stim_kind);
       if (stim_kind == DATA_RAMP) ramp_start = ramp_start + SAMPLES;
+      if (stim_kind == DATA_PREAMBLE) begin
+        preamble_position = preamble_position + SAMPLES - preamble_start;
+        preamble_start    = 0;
+      end
       rst_n                    = !stim_reset;
       adc_valid                = stim_valid;
       adc_los                  = stim_los;
@@ -904,6 +1006,14 @@ module tb_edge;
         model_profile_cycle = -1;
         level_open          = 1'b0;
         egress_previous     = '0;
+        while (fail_cycle.size() > 0 && fail_cycle[fail_cycle.size()-1] > cycle) begin
+          void'(fail_cycle.pop_back());
+          void'(fail_value.pop_back());
+          void'(fail_reset.pop_back());
+        end
+        fail_cycle.push_back(cycle + 1);
+        fail_value.push_back(1'b0);
+        fail_reset.push_back(1'b1);
       end else begin
         if (model_enable && !stim_cfg.enable) disable_log.push_back(cycle - 1);
         if (!stim_cfg.enable) model_started = 1'b0;
@@ -1001,6 +1111,8 @@ module tb_edge;
     level_open          = 1'b0;
     level_center        = CODE_MID;
     level_spread        = 20;
+    preamble_position   = 0;
+    preamble_start      = 0;
     stim_egress_valid   = 1'b0;
     stim_cfg            = '0;
     default_settings();
@@ -1229,8 +1341,8 @@ module tb_edge;
     end
     default_settings();
 
-    // A LOS-flagged flagged word and a stuck run inside the burst, neither
-    // counted
+    // A LOS-flagged flagged word opens a measurement, and a stuck word among
+    // the measured words ends it
     stim_cfg.level_words = LEVEL_WORDS_W'(8);
     stim_cfg.stuck_words = 8'd2;
     send_word(1'b1, DATA_LEVEL, 1'b1);
@@ -1246,12 +1358,12 @@ module tb_edge;
     send_word(1'b0, DATA_LEVEL);
     default_settings();
 
-    // The next flag accepted 1 to 6 cycles after the last counted word, so
+    // The next flag accepted 1 to 6 cycles after the last measured word, so
     // that it arrives before, with and after the result
     stim_cfg.level_words = LEVEL_WORDS_W'(4);
     for (int gap = 1; gap <= 6; gap++) begin
       send_word(1'b0, DATA_LEVEL, 1'b1);
-      repeat (3) send_word(1'b0, DATA_LEVEL);
+      repeat (4) send_word(1'b0, DATA_LEVEL);
       send_idle(gap - 1);
       send_word(1'b0, DATA_LEVEL, 1'b1);
       repeat (5) send_word(1'b0, DATA_LEVEL);
@@ -1260,14 +1372,16 @@ module tb_edge;
 
     // Mapped to the next phase, sample 0 of a word is the last sample of the
     // word before, and the deviation must take the word's own. The flagged
-    // word ends on a raised sample and the deviation is set just below a step
-    // of the result, so that a wrong sample in the second word changes it.
+    // word and the first measured word end on a raised sample and the
+    // deviation is set just below a step of the result, so that a wrong
+    // sample in the first or second measured word changes it.
     for (int phase = 0; phase < PHASES; phase++) begin
       stim_cfg.phase = 1'(phase);
       level_center   = 24;
       spike_index    = SAMPLES - 1;
       spike_delta    = 60;
       send_word(1'b0, DATA_SPIKE, 1'b1);
+      send_word(1'b0, DATA_SPIKE);
       spike_index = SAMPLES / 2;
       spike_delta = 50;
       repeat (3) send_word(1'b0, DATA_SPIKE);
@@ -1275,19 +1389,118 @@ module tb_edge;
     end
     stim_cfg.phase = 1'b0;
 
-    // Gaps, a hold-limit release and words outside burst mode inside a
-    // measurement. The words after burst mode returns have no profile.
+    // Gaps and a hold-limit release inside a measurement
     stim_cfg.level_words = LEVEL_WORDS_W'(8);
     send_word(1'b0, DATA_LEVEL, 1'b1);
     send_idle(3);
     repeat (2) send_word(1'b0, DATA_LEVEL);
-    stim_cfg.burst_enable = 1'b0;
-    send_word(1'b0, DATA_LEVEL, 1'b1);
-    send_word(1'b0, DATA_LEVEL);
-    stim_cfg.burst_enable = 1'b1;
-    repeat (3) send_word(1'b0, DATA_LEVEL);
     send_idle(HOLD_MAX + 2);
-    repeat (4) send_word(1'b0, DATA_LEVEL);
+    repeat (7) send_word(1'b0, DATA_LEVEL);
+
+    // A word accepted with burst mode off, flagged or not, ends a
+    // measurement. The words after burst mode returns have no profile.
+    for (int flagged = 0; flagged < 2; flagged++) begin
+      send_word(1'b0, DATA_LEVEL, 1'b1);
+      repeat (2) send_word(1'b0, DATA_LEVEL);
+      stim_cfg.burst_enable = 1'b0;
+      send_word(1'b0, DATA_LEVEL, 1'(flagged));
+      send_word(1'b0, DATA_LEVEL);
+      stim_cfg.burst_enable = 1'b1;
+      repeat (8) send_word(1'b0, DATA_LEVEL);
+    end
+
+    // A LOS word as the first, the fourth and the last measured word ends the
+    // measurement. One right after the last measured word ends nothing.
+    foreach (los_positions[i]) begin
+      send_word(1'b0, DATA_LEVEL, 1'b1);
+      repeat (los_positions[i] - 1) send_word(1'b0, DATA_LEVEL);
+      send_word(1'b1, DATA_LEVEL);
+      repeat (9) send_word(1'b0, DATA_LEVEL);
+    end
+
+    // A burst shorter than the window, ended by its guard, then one ended by
+    // the next flag
+    repeat (3) send_word(1'b1);
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    repeat (5) send_word(1'b0, DATA_LEVEL);
+    repeat (3) send_word(1'b1);
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    repeat (5) send_word(1'b0, DATA_LEVEL);
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    repeat (8) send_word(1'b0, DATA_LEVEL);
+
+    // reset clears LEVEL_FAIL, and so does a flag in the first cycle after
+    repeat (2) begin
+      send_word(1'b0, DATA_LEVEL, 1'b1);
+      send_word(1'b1, DATA_LEVEL);
+      repeat (3) send_word(1'b0, DATA_LEVEL);
+      stim_reset = 1'b1;
+      send_word(1'b0, DATA_LEVEL);
+      stim_reset = 1'b0;
+    end
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    send_word(1'b1, DATA_LEVEL);
+    repeat (3) send_word(1'b0, DATA_LEVEL);
+    stim_reset = 1'b1;
+    send_idle(1);
+    stim_reset = 1'b0;
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    repeat (8) send_word(1'b0, DATA_LEVEL);
+
+    // LEVEL_WORDS written during a measurement acts from the next flag, and
+    // one written in the flagged word's accept cycle acts at that flag
+    send_idle(4);
+    stim_cfg.level_words = LEVEL_WORDS_W'(8);
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    repeat (2) send_word(1'b0, DATA_LEVEL);
+    stim_cfg.level_words = LEVEL_WORDS_W'(4);
+    repeat (10) send_word(1'b0, DATA_LEVEL);
+    stim_cfg.level_words = LEVEL_WORDS_W'(16);
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    stim_cfg.level_words = LEVEL_WORDS_W'(4);
+    repeat (17) send_word(1'b0, DATA_LEVEL);
+    stim_cfg.level_words = LEVEL_WORDS_W'(32);
+    send_word(1'b0, DATA_LEVEL);
+    stim_cfg.level_words = LEVEL_WORDS_W'(4);
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    repeat (5) send_word(1'b0, DATA_LEVEL);
+
+    // BURST_CTRL.ENABLE cleared by a write in the flagged word's accept
+    // cycle: the flag acts, and the next word, accepted with burst mode off,
+    // ends its measurement. Then the same with ENABLE set in that cycle.
+    send_idle(4);
+    repeat (2) send_word(1'b1);
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    stim_cfg.burst_enable = 1'b0;
+    repeat (3) send_word(1'b0, DATA_LEVEL);
+    stim_cfg.burst_enable = 1'b1;
+    send_word(1'b0, DATA_LEVEL, 1'b1);
+    stim_cfg.burst_enable = 1'b0;
+    repeat (3) send_word(1'b0, DATA_LEVEL);
+    stim_cfg.burst_enable = 1'b1;
+    repeat (2) send_word(1'b0, DATA_LEVEL);
+    send_idle(8);
+
+    // The preamble starting on the flagged word's first sample and later in
+    // it, under both sample phases and at two levels. Every measured word
+    // holds whole periods, so each burst gives the preamble's own statistics.
+    stim_cfg.level_words = LEVEL_WORDS_W'(LEVEL_WORDS_RESET);
+    for (int burst = 0; burst < 8; burst++) begin
+      automatic int start = (burst % 4 < 2) ? 0 : SAMPLES / 2 + 6 + 2 * burst;
+      stim_cfg.phase    = 1'(burst % 2);
+      level_center      = (burst < 4) ? 60 : 90;
+      preamble_position = 0;
+      preamble_start    = start;
+      level_last_mean   = 9999;
+      level_last_dev    = -1;
+      repeat (3) send_word(1'b1);
+      send_word(1'b0, DATA_PREAMBLE, 1'b1);
+      repeat (LEVEL_WORDS_RESET) send_word(1'b0, DATA_PREAMBLE);
+      repeat (2) send_word();
+      check_preamble_level(start);
+    end
+    default_settings();
+    stim_cfg.level_words = LEVEL_WORDS_W'(8);
 
     // reset in mid-measurement, then a measurement from the first cycle after
     send_word(1'b0, DATA_LEVEL, 1'b1);
@@ -1301,7 +1514,7 @@ module tb_edge;
     // reset in the cycles before the result
     for (int lead = 1; lead <= LEVEL_LAT; lead++) begin
       send_word(1'b0, DATA_LEVEL, 1'b1);
-      repeat (7) send_word(1'b0, DATA_LEVEL);
+      repeat (8) send_word(1'b0, DATA_LEVEL);
       send_idle(lead - 1);
       stim_reset = 1'b1;
       send_idle(1);
@@ -1378,12 +1591,17 @@ module tb_edge;
     $display(
         "tb_edge: %0d level results checked, %0d dropped by a flag, %0d holdoffs ended, %0d runs restarted, %0d flagged egress words",
         level_checked, level_dropped, holdoff_ended, run_restarted, egress_flagged);
+    $display(
+        "tb_edge: %0d measurements ended early, LEVEL_FAIL set %0d times, cleared %0d times by a flag and %0d by reset, %0d preamble bursts",
+        level_ended, fail_rises, fail_flag_clears, fail_reset_clears, preamble_checked);
     $display("tb_edge: %0d errors", errors);
     if (errors != 0 || release_words == 0 || egress_checked == 0 || release_tap_unused < L_MAX ||
         release_pam4 == 0 || pam4_unused_at[0] == 0 || pam4_unused_at[1] == 0 ||
         pam4_used_at_two == 0 || egress_pam4_early == 0 || level_checked < level_sizes ||
         level_dropped < 4 || release_profile == 0 || release_burst_clean == 0 ||
-        release_burst_edge == 0 || holdoff_ended == 0 || run_restarted == 0 || egress_flagged == 0)
+        release_burst_edge == 0 || holdoff_ended == 0 || run_restarted == 0 || egress_flagged == 0 ||
+        level_ended < 8 || fail_rises < 8 || fail_flag_clears < 4 || fail_reset_clears < 2 ||
+        preamble_checked != 8)
       $fatal(1, "tb_edge: FAIL");
     $display("PASS tb_edge");
     $finish;
