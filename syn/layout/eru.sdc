@@ -130,6 +130,7 @@ array set port_kind {
     i_mon_locked        gate
     i_ingress_los       register
     i_ingress_stuck     register
+    i_ingress_level_fail register
     i_events            events
     o_cfg               config
     o_pready            host
@@ -149,10 +150,12 @@ array set port_kind {
     o_valid             gate
     o_samples           gate
     o_flags             gate
+    o_flag              gate
     o_clip_count        gate
     o_flush             gate
     o_los               register_read
     o_stuck             register_read
+    o_level_fail        register_read
     o_level             table_info
     o_events            gate
   }
