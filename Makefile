@@ -567,11 +567,12 @@ acquire:
 	done; done; exit $$rc
 
 # Error rate after the burst level fit against a table learned at the
-# burst's own level, at burst gains and offsets, in each mode, both fiber
-# lengths in parallel. Every mode runs even after one fails, and the target
-# then fails.
+# burst's own level: the gain and offset grid, fits across the range after
+# tracking at one edge, and a transmitter's chain of saved bursts, in each
+# mode, the parts in parallel. Every mode runs even after one fails, and the
+# target then fails.
 BURST_BER_MODES ?= nrz pam4
-BURST_BER_JOBS  ?= 2
+BURST_BER_JOBS  ?= 4
 BURST_BER_WORDS ?= 16
 BURST_BER_DIR   := $(BUILD)/burst-ber
 
