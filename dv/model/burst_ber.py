@@ -169,9 +169,13 @@ class Setup:
                                    self.snr_db)
 
 
+def generators(seed, count=2):
+    return [np.random.default_rng(child) for child in np.random.SeedSequence(seed).spawn(count)]
+
+
 def burst_record(transmitter, words, start, preamble_words, seed):
     """Bits, lit symbols and unquantized samples of one burst."""
-    bit_rng, noise_rng = np.random.default_rng(seed), np.random.default_rng(seed + 1)
+    bit_rng, noise_rng = generators(seed)
     bits, lit = channel.burst_bits(transmitter.mode, words, start, None, preamble_words, bit_rng,
                                    WORD)
     return bits, lit, channel.lit_analog(bits, lit, transmitter, noise_rng)
@@ -188,7 +192,7 @@ def make_setup(task):
     setup = Setup(mode_name, length_km, seed, snr_db, None, None, counted)
     preamble = level_words + 1
     words = preamble + math.ceil(TRAIN_SYMBOLS / WORD) + MARGIN_WORDS
-    bits, _, analog = burst_record(setup.transmitter, words, REFERENCE_START, preamble, seed + 2)
+    bits, _, analog = burst_record(setup.transmitter, words, REFERENCE_START, preamble, [seed, 1])
     codes = channel.level_codes(analog, channel.front_end(setup.transmitter))
     setup.reference = measure(codes.reshape(-1, m.SAMPLES)[1:1 + level_words])
     first = preamble * WORD
@@ -219,8 +223,7 @@ def counted_record(setup, start, level_words):
     preamble = level_words + 1
     symbols = TRAIN_SYMBOLS + setup.bits + 2 * WORD + setup.shift
     words = preamble + math.ceil(symbols / WORD)
-    seed = setup.seed + 1 + (start > 0)
-    bits, _, analog = burst_record(setup.transmitter, words, start, preamble, seed)
+    bits, _, analog = burst_record(setup.transmitter, words, start, preamble, [setup.seed, 2, start])
     return Record(start, bits, analog, preamble)
 
 
@@ -768,7 +771,7 @@ def edge_task(task):
                   dict(profile=PROFILE, words=OTHER_WORDS[1], gain_db=gain_b, offset=offset_b,
                        start=MID_START, end=WORD)]
         plan = ChainPlan(bursts, [GUARD_WORDS[1], GUARD_WORDS[0], GUARD_WORDS[0]])
-        chain, _ = run_chain(setup, plan, level_words, True, seed + index)
+        chain, _ = run_chain(setup, plan, level_words, True, seed + [index])
         tracked, judged = chain[0], chain[2]
         if not tracked.saved or judged.fitted is None:
             raise RuntimeError("edge burst not saved or opposite burst not fitted")
@@ -787,10 +790,10 @@ def chain_task(task):
     switch is served without a swap."""
     setup, level_words, tracking, count, seed, alone = task
     started = time.time()
-    rng = np.random.default_rng(seed)
-    plan = draw_chain(count, rng, other_words=None if alone else OTHER_WORDS,
+    plan_rng, = generators(seed, 1)
+    plan = draw_chain(count, plan_rng, other_words=None if alone else OTHER_WORDS,
                       pam4=setup.mode_name == "pam4")
-    chain, sequencer = run_chain(setup, plan, level_words, tracking, seed + 1)
+    chain, _ = run_chain(setup, plan, level_words, tracking, seed + [1])
     own = [burst for burst in chain if burst.profile == PROFILE]
     record = counted_record(setup, MID_START, level_words)
     rows = []
@@ -910,20 +913,20 @@ def main(argv=None):
         jobs = []
         if "chain" in parts:
             jobs += [(chain_task, (setup, level_words, tracking, args.chain_bursts,
-                                   args.seed + 1000 + 10 * index + tracking, False))
+                                   [args.seed, 3, index, tracking], False))
                      for index, setup in enumerate(setups) for tracking in (False, True)]
         if "alone" in parts:
             jobs += [(chain_task, (setup, level_words, tracking, args.chain_bursts,
-                                   args.seed + 1500 + 10 * index + tracking, True))
+                                   [args.seed, 4, index, tracking], True))
                      for index, setup in enumerate(setups) for tracking in (False, True)]
         if "grid" in parts:
             jobs += [(grid_task, (setup, start, points[parity::2], level_words))
                      for setup in setups for parity, start in enumerate((0, MID_START))]
         if "edge" in parts:
-            jobs += [(edge_task, (setup, level_words, args.seed + 2000 + index))
+            jobs += [(edge_task, (setup, level_words, [args.seed, 5, index]))
                      for index, setup in enumerate(setups)]
         if "check" in parts:
-            jobs += [(check_task, (setup, level_words, args.seed + 3000 + index, alone))
+            jobs += [(check_task, (setup, level_words, [args.seed, 6, index, alone], alone))
                      for index, setup in enumerate(setups) for alone in (False, True)]
         pending = [(function.__name__, pool.apply_async(function, (task,))) for function, task in jobs]
         results = [(name, job.get()) for name, job in pending]
