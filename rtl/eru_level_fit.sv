@@ -26,10 +26,11 @@ module eru_level_fit
   localparam int READ_FIRST = FIT_FIRST_WRITE - STAGES;
   localparam int READ_LAST = READ_FIRST + PATTERNS - 1;
 
-  // Divide: the quotient is formed in GAIN_W bits, and a quotient of
-  // 2^GAIN_W or more, which a >= 4 a_ref gives, saturates instead.
-  localparam int QUOTIENT_W = GAIN_W;
-  localparam int DIVIDEND_W = DEV_W + 8;
+  // Divide: 512 a / a_ref is formed in one bit more than the gain, so that
+  // its last bit rounds the gain to nearest. A quotient of 2^QUOTIENT_W or
+  // more, which a >= 4 a_ref gives, saturates instead.
+  localparam int QUOTIENT_W = GAIN_W + 1;
+  localparam int DIVIDEND_W = DEV_W + 9;
   localparam int PARTIAL_W = DEV_W + 1;
   localparam int DIVIDE_LAST = QUOTIENT_W;
   localparam int CLAMP = DIVIDE_LAST + 1;
@@ -103,7 +104,7 @@ module eru_level_fit
   // Gain divide
   // ===========================================================================
 
-  // Restoring divide of 256 a by a_ref, one quotient bit a cycle from cycle
+  // Restoring divide of 512 a by a_ref, one quotient bit a cycle from cycle
   // t + 1. The partial remainder starts with the dividend bits above the
   // quotient and stays below a_ref unless the quotient overflows.
   logic  [     DEV_W-1:0] partial_r;
@@ -114,11 +115,12 @@ module eru_level_fit
   logic                   trial_fits;
   logic                   dividing;
   logic                   overflow;
+  logic  [      GAIN_W:0] rounded;
   gain_t                  gain_nxt;
   gain_t                  gain_r;
   logic  [DIVIDEND_W-1:0] dividend;
 
-  assign dividend     = {i_level.dev, 8'b0};
+  assign dividend     = {i_level.dev, 9'b0};
   assign dividing     = busy_r && count_r <= COUNT_W'(DIVIDE_LAST);
   assign partial_next = {partial_r, low_r[QUOTIENT_W-1]};
   assign trial        = partial_next - PARTIAL_W'(reference_r.dev);
@@ -136,13 +138,15 @@ module eru_level_fit
     end
   end
 
-  // Clamp
+  // Round and clamp: (q + 1) >> 1 of q = floor(512 a / a_ref) equals
+  // floor((512 a + a_ref) / (2 a_ref)).
   assign overflow = {2'b00, level_r.dev} >= {reference_r.dev, 2'b00};
+  assign rounded  = (GAIN_W + 1)'(quotient_r[QUOTIENT_W-1:1]) + (GAIN_W + 1)'(quotient_r[0]);
 
   always_comb begin
-    if (overflow || quotient_r > QUOTIENT_W'(GAIN_MAX)) gain_nxt = gain_t'(GAIN_MAX);
-    else if (quotient_r < QUOTIENT_W'(GAIN_MIN)) gain_nxt = gain_t'(GAIN_MIN);
-    else gain_nxt = gain_t'(quotient_r);
+    if (overflow || rounded > (GAIN_W + 1)'(GAIN_MAX)) gain_nxt = gain_t'(GAIN_MAX);
+    else if (rounded < (GAIN_W + 1)'(GAIN_MIN)) gain_nxt = gain_t'(GAIN_MIN);
+    else gain_nxt = gain_t'(rounded);
   end
 
   always_ff @(posedge i_clk) begin
@@ -258,6 +262,14 @@ module eru_level_fit
   default clocking @(posedge i_clk);
   endclocking
 
+  int reference_dev;
+  int gain_numerator;
+  int gain_floor;
+
+  assign reference_dev  = int'(reference_r.dev);
+  assign gain_numerator = 512 * int'(level_r.dev) + reference_dev;
+  assign gain_floor     = 2 * reference_dev * int'(gain_nxt);
+
   a_control_known :
   assert property (disable iff (!i_rst_n) !$isunknown({i_start, i_abandon}));
 
@@ -296,6 +308,15 @@ module eru_level_fit
   a_gain_range :
   assert property (disable iff (!i_rst_n)
       o_gain >= gain_t'(GAIN_MIN) && o_gain <= gain_t'(GAIN_MAX));
+
+  // The gain is floor((512 a + a_ref) / (2 a_ref)) within 128 to 512, so
+  // 2 a_ref g <= 512 a + a_ref < 2 a_ref (g + 1) unless a clamp holds it.
+  a_gain_nearest :
+  assert property (disable iff (!i_rst_n)
+      busy_r && count_r == COUNT_W'(CLAMP) |->
+          gain_nxt >= gain_t'(GAIN_MIN) && gain_nxt <= gain_t'(GAIN_MAX) &&
+          (gain_nxt == gain_t'(GAIN_MIN) || gain_floor <= gain_numerator) &&
+          (gain_nxt == gain_t'(GAIN_MAX) || gain_numerator < gain_floor + 2 * reference_dev));
   // verilog_format: on
 
 `endif

@@ -486,6 +486,7 @@ package eru_pkg;
     l_t           l;            // memory length of the new active bank
     profile_tag_t profile;      // profile tag of the new active bank
     level_t       level;        // level references of the new active bank
+    logic         refined;      // refined bit of the new active bank
     logic         copy;         // active bank copied into the shadow
     logic         shadow_meta;  // without a swap: the shadow takes mode, L, profile, level
   } table_ctrl_t;
@@ -497,11 +498,13 @@ package eru_pkg;
     l_t           active_l;
     profile_tag_t active_profile;
     level_t       active_level;
+    logic         active_refined;  // changed by more than level fits since its switch
     epoch_t       shadow_epoch;
     mode_t        shadow_mode;
     l_t           shadow_l;
     profile_tag_t shadow_profile;
     level_t       shadow_level;
+    logic         shadow_refined;
   } table_info_t;
 
   // Prefetch bank as the sequencer sees it
@@ -709,6 +712,7 @@ package eru_pkg;
   // BURST_STATUS fields
   localparam int BURST_STATUS_ACTIVE_LSB = 0;  // 6 bits
   localparam int BURST_STATUS_ACTIVE_HELD = 6;
+  localparam int BURST_STATUS_REFINED = 7;
   localparam int BURST_STATUS_PREFETCH_LSB = 8;  // 6 bits
   localparam int BURST_STATUS_PREFETCH_HELD = 14;
   localparam int BURST_STATUS_PREFETCH_DONE = 15;

@@ -825,7 +825,8 @@ module eru_profile
 
   a_save_with_switch :
   assert property (disable iff (!i_rst_n)
-      i_save |-> i_switch && swapped && i_table_info.active_profile.valid);
+      i_save |-> i_switch && swapped && i_table_info.active_profile.valid
+      && i_table_info.active_refined);
 
   a_arrival_queued :
   assert property (disable iff (!i_rst_n) arrival && pending_flagged && !drop |=> queued_r);

@@ -157,6 +157,7 @@ module eru_reconf
   logic         switch_ready;
   logic         serve_switch;
   logic         fit_end;
+  logic         save_due;
 
   assign flag = i_flag;
   assign flag_profile = flag && i_burst_profile.valid;
@@ -168,6 +169,11 @@ module eru_reconf
   assign switch_ready = want_switch && prefetch_ready;
   assign serve_switch = switch_ready && !draining && !profiling;
   assign fit_end = fitting && flag;
+
+  // A swapping switch saves the outgoing bank only when something other
+  // than a level fit has changed it since its own switch.
+  assign save_due = i_cfg.burst_save && i_table_info.active_profile.valid
+      && i_table_info.active_refined;
 
   // ===========================================================================
   // Other requests and service order
@@ -513,7 +519,9 @@ module eru_reconf
   // Bank control
   // ===========================================================================
 
-  // new active bank fields by operation, and the shadow's after a LOAD
+  // New active bank fields by operation, and the shadow's after a LOAD. A
+  // swap sets the refined bit, except that of a switch, which clears it,
+  // and that of a fit, which keeps the bit of the bank it fits.
   always_comb begin
     o_table_ctrl             = '0;
     o_table_ctrl.swap        = swap;
@@ -525,16 +533,19 @@ module eru_reconf
     o_table_ctrl.l           = i_table_info.active_l;
     o_table_ctrl.profile     = i_table_info.active_profile;
     o_table_ctrl.level       = i_table_info.active_level;
+    o_table_ctrl.refined     = 1'b1;
     if (serve_switch) begin
       o_table_ctrl.mode    = i_profile_status.prefetch.meta.mode;
       o_table_ctrl.l       = i_profile_status.prefetch.meta.l;
       o_table_ctrl.profile = switch_target;
       o_table_ctrl.level   = i_profile_status.prefetch.meta.level;
+      o_table_ctrl.refined = 1'b0;
     end else if (writing) begin
       o_table_ctrl.mode = mode_target;
       o_table_ctrl.l    = l_target;
     end else if (fitting) begin
-      o_table_ctrl.level = fit_level_r;
+      o_table_ctrl.level   = fit_level_r;
+      o_table_ctrl.refined = i_table_info.active_refined;
     end else if (profiling) begin
       o_table_ctrl.mode    = i_profile_status.op_meta.mode;
       o_table_ctrl.l       = i_profile_status.op_meta.l;
@@ -557,7 +568,7 @@ module eru_reconf
   assign o_mode_restart = mode_restart_r;
 
   assign o_switch       = serve_switch || same_profile;
-  assign o_save         = serve_switch && i_cfg.burst_save && i_table_info.active_profile.valid;
+  assign o_save         = serve_switch && save_due;
   assign o_save_valid   = acquired_r;
   assign o_load_abandon = serve_switch && loading;
   assign o_track_reload = copy && ((draining && kind_r == KIND_SWITCH) || cutting);
@@ -766,6 +777,26 @@ module eru_reconf
 
   a_save_with_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save |-> serve_switch && swap);
+
+  // save only of a refined bank that holds a profile, with SAVE set
+  a_save_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_save == (serve_switch && i_cfg.burst_save && i_table_info.active_profile.valid
+      && i_table_info.active_refined));
+
+  // refined bit of the new active bank: set by a commit, an L or mode
+  // change and a training load, cleared by a switch, kept by a fit
+  a_refined_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_commit || serve_track || l_change_swap || load_swap |-> swap && o_table_ctrl.refined);
+
+  a_refined_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_switch |-> swap && !o_table_ctrl.refined);
+
+  a_refined_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fit_swap |-> swap && o_table_ctrl.refined == i_table_info.active_refined);
 
   a_abandon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

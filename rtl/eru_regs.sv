@@ -245,6 +245,7 @@ module eru_regs
     burst_status_value = '0;
     burst_status_value[BURST_STATUS_ACTIVE_LSB+:PROFILE_W] = i_table_info.active_profile.index;
     burst_status_value[BURST_STATUS_ACTIVE_HELD] = i_table_info.active_profile.valid;
+    burst_status_value[BURST_STATUS_REFINED] = i_table_info.active_refined;
     burst_status_value[BURST_STATUS_PREFETCH_LSB+:PROFILE_W] = i_profile_status.prefetch.target.index;
     burst_status_value[BURST_STATUS_PREFETCH_HELD] = i_profile_status.prefetch.target.valid;
     burst_status_value[BURST_STATUS_PREFETCH_DONE] = i_profile_status.prefetch.complete;
@@ -655,6 +656,14 @@ module eru_regs
   assert property (@(posedge i_clk)
       access && i_pwrite && shadow_hit && i_reconf_status.staging_lost
       |-> o_pready && o_pslverr && !o_host_write.valid);
+
+  // BURST_STATUS shows the active bank's refined bit and the ingress's
+  // LEVEL_FAIL of the read's own cycle.
+  a_burst_status_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && !i_pwrite && register_addr == ADDR_BURST_STATUS && aligned
+      |-> o_prdata[BURST_STATUS_REFINED] == i_table_info.active_refined
+      && o_prdata[BURST_STATUS_LEVEL_FAIL] == i_ingress_level_fail);
 `endif
 
 endmodule

@@ -40,6 +40,8 @@ module eru_table
   profile_tag_t [1:0] profile_nxt;
   level_t       [1:0] level_r;
   level_t       [1:0] level_nxt;
+  logic         [1:0] refined_r;
+  logic         [1:0] refined_nxt;
   table_info_t        info_r;
   table_info_t        info_nxt;
 
@@ -52,6 +54,7 @@ module eru_table
     l_nxt       = l_r;
     profile_nxt = profile_r;
     level_nxt   = level_r;
+    refined_nxt = refined_r;
     if (i_ctrl.swap) begin
       active_nxt          = shadow;
       epoch_nxt[shadow]   = i_ctrl.epoch;
@@ -59,12 +62,14 @@ module eru_table
       l_nxt[shadow]       = i_ctrl.l;
       profile_nxt[shadow] = i_ctrl.profile;
       level_nxt[shadow]   = i_ctrl.level;
+      refined_nxt[shadow] = i_ctrl.refined;
     end else if (i_ctrl.copy) begin
       epoch_nxt[shadow]   = epoch_r[active_r];
       mode_nxt[shadow]    = mode_r[active_r];
       l_nxt[shadow]       = l_r[active_r];
       profile_nxt[shadow] = profile_r[active_r];
       level_nxt[shadow]   = level_r[active_r];
+      refined_nxt[shadow] = refined_r[active_r];
     end else if (i_ctrl.shadow_meta) begin
       mode_nxt[shadow]    = i_ctrl.mode;
       l_nxt[shadow]       = i_ctrl.l;
@@ -86,8 +91,10 @@ module eru_table
     info_nxt.shadow_l       = l_nxt[!active_nxt];
     info_nxt.active_profile = profile_nxt[active_nxt];
     info_nxt.active_level   = level_nxt[active_nxt];
+    info_nxt.active_refined = refined_nxt[active_nxt];
     info_nxt.shadow_profile = profile_nxt[!active_nxt];
     info_nxt.shadow_level   = level_nxt[!active_nxt];
+    info_nxt.shadow_refined = refined_nxt[!active_nxt];
   end
 
   always_ff @(posedge i_clk) begin
@@ -98,6 +105,7 @@ module eru_table
       l_r <= {2{l_t'(L_MAX)}};
       profile_r <= '0;
       level_r <= {2{RESET_LEVEL}};
+      refined_r <= '0;
       info_r <= '{
           bank: 1'b0,
           active_epoch: '0,
@@ -108,8 +116,10 @@ module eru_table
           shadow_l: l_t'(L_MAX),
           active_profile: '0,
           active_level: RESET_LEVEL,
+          active_refined: 1'b0,
           shadow_profile: '0,
-          shadow_level: RESET_LEVEL
+          shadow_level: RESET_LEVEL,
+          shadow_refined: 1'b0
       };
     end else begin
       active_r  <= active_nxt;
@@ -118,6 +128,7 @@ module eru_table
       l_r       <= l_nxt;
       profile_r <= profile_nxt;
       level_r   <= level_nxt;
+      refined_r <= refined_nxt;
       info_r    <= info_nxt;
     end
   end
@@ -188,11 +199,13 @@ module eru_table
         l_r[active_r],
         profile_r[active_r],
         level_r[active_r],
+        refined_r[active_r],
         epoch_r[shadow],
         mode_r[shadow],
         l_r[shadow],
         profile_r[shadow],
-        level_r[shadow]
+        level_r[shadow],
+        refined_r[shadow]
       });
 
   a_swap_copy_exclusive :
@@ -255,8 +268,24 @@ module eru_table
 
   a_copy_info :
   assert property (disable iff (!i_rst_n)
-      i_ctrl.copy |=> {epoch_r[0], mode_r[0], l_r[0], profile_r[0], level_r[0]} ==
-                      {epoch_r[1], mode_r[1], l_r[1], profile_r[1], level_r[1]});
+      i_ctrl.copy |=> {epoch_r[0], mode_r[0], l_r[0], profile_r[0], level_r[0], refined_r[0]} ==
+                      {epoch_r[1], mode_r[1], l_r[1], profile_r[1], level_r[1], refined_r[1]});
+
+  // The refined bit of the active bank changes only at a swap, to the
+  // sequencer's value, and reset clears both.
+  a_swap_refined :
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.swap |=> refined_r[active_r] == $past(i_ctrl.refined));
+
+  a_refined_held :
+  assert property (disable iff (!i_rst_n)
+      !i_ctrl.swap |=> o_info.active_refined == $past(o_info.active_refined));
+
+  a_shadow_meta_refined :
+  assert property (disable iff (!i_rst_n) i_ctrl.shadow_meta |=> $stable(refined_r));
+
+  a_reset_refined :
+  assert property (!i_rst_n |=> refined_r == '0 && !o_info.active_refined && !o_info.shadow_refined);
   // verilog_format: on
 
 `endif

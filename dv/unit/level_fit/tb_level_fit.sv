@@ -85,9 +85,14 @@ module tb_level_fit;
     return (value < low) ? low : (value > high) ? high : value;
   endfunction
 
+  // 256 a / a_ref rounded to nearest, halves up, and clamped
   function automatic int reference_gain(int deviation, int reference);
     if (reference == 0) return GAIN_MAX;
-    return clamp((256 * deviation) / reference, GAIN_MIN, GAIN_MAX);
+    return clamp((512 * deviation + reference) / (2 * reference), GAIN_MIN, GAIN_MAX);
+  endfunction
+
+  function automatic int truncated_gain(int deviation, int reference);
+    return (256 * deviation) / reference;
   endfunction
 
   function automatic int reference_entry(int entry, int gain_value, int mean, int reference_mean);
@@ -108,6 +113,8 @@ module tb_level_fit;
   longint gains_zero_reference;
   longint gains_inside;
   longint gains_edge;
+  longint gains_rounded_up;
+  longint gains_rounded_to_min;
   longint entries_low;
   longint entries_high;
   longint abandons_early;
@@ -152,6 +159,11 @@ module tb_level_fit;
       5: begin
         reference = DEV_MAX;
         deviation = chance(50) ? DEV_MAX : pick(0, DEV_MAX);
+      end
+      // quotients just below 128 that round up to it
+      6: begin
+        reference = 2 * pick(128, 255) + 1;
+        deviation = (reference - 1) / 2;
       end
       default: begin
         reference = pick(1, DEV_MAX);
@@ -246,6 +258,7 @@ module tb_level_fit;
     int mean;
     int reference_mean;
     int gain_value;
+    int truncated;
     bit expect_write;
 
     draw_levels(deviation, reference);
@@ -258,6 +271,10 @@ module tb_level_fit;
     else gains_inside++;
     if (reference != 0 && (256 * deviation == GAIN_MIN * reference || 256 * deviation == GAIN_MAX * reference))
       gains_edge++;
+    truncated = (reference == 0) ? GAIN_MAX : truncated_gain(deviation, reference);
+    if (gain_value > GAIN_MIN && gain_value < GAIN_MAX && gain_value == truncated + 1)
+      gains_rounded_up++;
+    if (gain_value == GAIN_MIN && truncated == GAIN_MIN - 1) gains_rounded_to_min++;
 
     // start cycle
     @(negedge clk);
@@ -370,6 +387,8 @@ module tb_level_fit;
     if (gains_zero_reference == 0) $fatal(1, "no fit with a zero reference deviation");
     if (gains_inside == 0) $fatal(1, "no gain inside its range");
     if (gains_edge == 0) $fatal(1, "no quotient exactly at a clamp");
+    if (gains_rounded_up == 0) $fatal(1, "no gain rounded up inside its range");
+    if (gains_rounded_to_min == 0) $fatal(1, "no quotient below GAIN_MIN rounded up to it");
     if (entries_low == 0) $fatal(1, "no entry saturated low");
     if (entries_high == 0) $fatal(1, "no entry saturated high");
     if (abandons_early == 0) $fatal(1, "no fit abandoned before its first write");
@@ -380,10 +399,11 @@ module tb_level_fit;
     if (starts_after_reset == 0) $fatal(1, "no start in the first cycle after a reset");
 
     $display(
-        "PASS tb_level_fit seed=%0d cycles=%0d fits=%0d completed=%0d writes=%0d gains_low=%0d gains_high=%0d zero_reference=%0d inside=%0d edge=%0d entries_low=%0d entries_high=%0d abandons=%0d/%0d/%0d back_to_back=%0d resets=%0d starts_after_reset=%0d",
+        "PASS tb_level_fit seed=%0d cycles=%0d fits=%0d completed=%0d writes=%0d gains_low=%0d gains_high=%0d zero_reference=%0d inside=%0d edge=%0d rounded_up=%0d rounded_to_min=%0d entries_low=%0d entries_high=%0d abandons=%0d/%0d/%0d back_to_back=%0d resets=%0d starts_after_reset=%0d",
         seed, cycle, fits, completed, checked_writes, gains_low, gains_high, gains_zero_reference,
-        gains_inside, gains_edge, entries_low, entries_high, abandons_early, abandons_writing,
-        abandons_last, back_to_back, resets_inside, starts_after_reset);
+        gains_inside, gains_edge, gains_rounded_up, gains_rounded_to_min, entries_low,
+        entries_high, abandons_early, abandons_writing, abandons_last, back_to_back, resets_inside,
+        starts_after_reset);
     $finish;
   end
 

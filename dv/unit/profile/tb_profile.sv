@@ -56,6 +56,9 @@ module tb_profile;
     COV_SWITCH_SAME,
     COV_SAVE,
     COV_SAVE_INVALID,
+    COV_SAVE_AFTER_FIT,
+    COV_NO_SAVE_UNREFINED,
+    COV_SAME_KEEPS_REFINED,
     COV_LOAD_VALID,
     COV_LOAD_INVALID,
     COV_HOST_SAVE,
@@ -679,10 +682,12 @@ module tb_profile;
   // The testbench serves the switch, host operations and commits as the
   // sequencer does, and holds the two banks with their metadata.
   logic         seq_bank;
-  profile_tag_t seq_profile                                   [2];
-  mode_t        seq_mode                                      [2];
-  l_t           seq_l                                         [2];
-  level_t       seq_level                                     [2];
+  profile_tag_t seq_profile                                    [2];
+  mode_t        seq_mode                                       [2];
+  l_t           seq_l                                          [2];
+  level_t       seq_level                                      [2];
+  bit           seq_refined                                    [2];
+  bit           seq_last_fit;  // the last swap was a level fit
   bit           seq_acquired;
   int           seq_drain_end;  // copy cycle of the last swap
   int           seq_host_last;
@@ -697,6 +702,8 @@ module tb_profile;
     seq_mode       = '{default: MODE_NRZ};
     seq_l          = '{default: l_t'(5)};
     seq_level      = '{default: spec_level(MODE_NRZ, l_t'(5))};
+    seq_refined    = '{default: 1'b0};
+    seq_last_fit   = 1'b0;
     seq_acquired   = 1'b0;
     seq_drain_end  = -1;
     seq_host       = 1'b0;
@@ -719,10 +726,12 @@ module tb_profile;
     table_info.active_l       = seq_l[seq_bank];
     table_info.active_profile = seq_profile[seq_bank];
     table_info.active_level   = seq_level[seq_bank];
+    table_info.active_refined = seq_refined[seq_bank];
     table_info.shadow_mode    = seq_mode[!seq_bank];
     table_info.shadow_l       = seq_l[!seq_bank];
     table_info.shadow_profile = seq_profile[!seq_bank];
     table_info.shadow_level   = seq_level[!seq_bank];
+    table_info.shadow_refined = seq_refined[!seq_bank];
   endtask
 
   // Outputs and serves of the cycle that just ended, applied to the banks
@@ -732,6 +741,8 @@ module tb_profile;
   profile_tag_t  last_op_profile;
   profile_meta_t last_op_meta;
   bit            swap_due;
+  bit            refined_due;
+  bit            fit_due;
   bit            switch_due;
   table_t        switch_table;
   profile_tag_t  switch_profile;
@@ -765,6 +776,7 @@ module tb_profile;
       seq_mode[shadow]    = seq_mode[seq_bank];
       seq_l[shadow]       = seq_l[seq_bank];
       seq_level[shadow]   = seq_level[seq_bank];
+      seq_refined[shadow] = seq_refined[seq_bank];
     end
     if (last_write.valid) banks[shadow][last_write.pattern] = last_write.entry;
     if (seq_host && ended == seq_host_last) begin
@@ -785,9 +797,11 @@ module tb_profile;
       switch_due          = 1'b0;
     end
     if (swap_due) begin
-      seq_bank      = !seq_bank;
-      seq_drain_end = ended + COPY_AFTER;
-      swap_due      = 1'b0;
+      seq_bank              = !seq_bank;
+      seq_refined[seq_bank] = refined_due;
+      seq_last_fit          = fit_due;
+      seq_drain_end         = ended + COPY_AFTER;
+      swap_due              = 1'b0;
     end
   endtask
 
@@ -824,14 +838,21 @@ module tb_profile;
   endfunction
 
   // A swapping switch: the prefetch bank becomes the active bank and the
-  // outgoing one the shadow, saved when SAVE is on and it holds a profile.
+  // outgoing one the shadow, saved when SAVE is on, it holds a profile and
+  // something other than a level fit has changed it since its switch.
   task automatic serve_switch(profile_tag_t profile);
+    bit save_on;
     switch_served = 1'b1;
     switches++;
     if (now != seq_flag_cycle) late_switches++;
     hit(COV_SWITCH_IN_TIME, now == seq_flag_cycle);
     hit(COV_SWITCH_LATE, now != seq_flag_cycle);
-    save           = chance(phase_now.save_enable) && seq_profile[seq_bank].valid;
+    save_on = chance(phase_now.save_enable);
+    save    = save_on && seq_profile[seq_bank].valid && seq_refined[seq_bank];
+    hit(COV_NO_SAVE_UNREFINED, save_on && seq_profile[seq_bank].valid && !seq_refined[seq_bank]);
+    hit(COV_SAVE_AFTER_FIT, save && seq_last_fit);
+    refined_due    = 1'b0;
+    fit_due        = 1'b0;
     save_valid     = seq_acquired;
     seq_acquired   = status.prefetch.meta.valid;
     switch_due     = 1'b1;
@@ -849,6 +870,7 @@ module tb_profile;
     profile_tag_t profile;
     mode_t        mode;
     l_t           l;
+    int           swap_kind;
 
     now = int'(cycle);
     sequencer_step();
@@ -894,13 +916,29 @@ module tb_profile;
 
     if (flag_pending && same && flag) begin
       hit(COV_SWITCH_SAME, 1'b1);
+      hit(COV_SAME_KEEPS_REFINED, seq_refined[seq_bank]);
       switch_served = 1'b1;
     end else if (flag_pending && !same && ready && !chance(phase_now.hold_rate)) begin
       serve_switch(profile);
     end else if (idle && !flag_pending && chance(phase_now.commit_rate)) begin
-      // Host commit: the shadow with its metadata becomes active.
+      // A host commit or a tracker commit makes the shadow active and sets
+      // the refined bit. A level fit rewrites the active table at a new level
+      // and keeps the bank's tag and refined bit.
       swap_due = 1'b1;
-      seq_acquired = 1'b1;
+      refined_due = 1'b1;
+      fit_due = 1'b0;
+      swap_kind = $urandom_range(2);
+      if (swap_kind == 0) begin
+        seq_acquired = 1'b1;
+      end else if (swap_kind == 2) begin
+        for (int q = 0; q < PATTERNS; q++) banks[!seq_bank][q] = {pick_entry(), pick_entry()};
+        seq_profile[!seq_bank] = seq_profile[seq_bank];
+        seq_mode[!seq_bank] = seq_mode[seq_bank];
+        seq_l[!seq_bank] = seq_l[seq_bank];
+        seq_level[!seq_bank] = '{mean: rep_t'($urandom), dev: dev_t'($urandom)};
+        refined_due = seq_refined[seq_bank];
+        fit_due = 1'b1;
+      end
     end else if (idle && !busy_now(
             flag
         ) && (chance(
@@ -1108,6 +1146,15 @@ module tb_profile;
     check(found == flag_cycle + 35, "queued prefetch not complete in s + 35");
     repeat (D_DRAIN + 2) idle_cycle();
 
+    // A tracker commit refines the first profile's bank, so the next
+    // switch saves it.
+    swap_due    = 1'b1;
+    refined_due = 1'b1;
+    fit_due     = 1'b0;
+    drive_once();
+    repeat (D_DRAIN + 2) idle_cycle();
+    check(table_info.active_refined, "bank not refined after a tracker commit");
+
     // Flag of the second burst with the third announcement: the switch
     // saves the first profile, and the queued prefetch starts after it.
     announce_valid   = 1'b1;
@@ -1154,6 +1201,32 @@ module tb_profile;
     save = 1'b0;
     drive_once();
     repeat (D_DRAIN + 2) idle_cycle();
+
+    // A reset in the middle of a save of the refined third profile
+    swap_due    = 1'b1;
+    refined_due = 1'b1;
+    fit_due     = 1'b0;
+    drive_once();
+    repeat (D_DRAIN + 2) idle_cycle();
+    announce_valid   = 1'b1;
+    announce_profile = first;
+    drive_once();
+    repeat (ANNOUNCE_LAT + 1) idle_cycle();
+    wait_complete(60, found);
+    check(found >= 0, "prefetch before the save not complete");
+    flag = 1'b1;
+    now  = int'(cycle);
+    serve_switch('{valid: 1'b1, index: first});
+    save = 1'b1;
+    drive_once();
+    repeat (SAVE_LAT / 2) idle_cycle();
+    check(m_save && m_save_index == third, "save of the refined third profile not running");
+    rst_n = 1'b0;
+    idle_cycle();
+    idle_cycle();
+    rst_n = 1'b1;
+    idle_cycle();
+    check(covered[COV_RESET_SAVE] != 0, "reset did not meet the save");
   endtask
 
   // ===========================================================================
@@ -1176,14 +1249,14 @@ module tb_profile;
   // verilog_format: off
   localparam int PLAN[PHASE_COUNT][KNOB_COUNT] = '{
   //  cycles announce flag  hot  host  set  save commit write hold  save disable reset
-    '{ 12000,     10,   8, 500,    0,   0,    0,     0,   50,   0,  900,     0,    0},
+    '{ 12000,     10,   8, 500,    0,   0,    0,    10,   50,   0,  900,     0,    0},
     '{ 12000,      6,   5, 800,   40, 300,  500,     3,   50,   0,  800,     0,    0},
     '{ 12000,     40,  25, 600,    5, 300,  500,     1,   30,   0,  700,     0,    0},
     '{ 12000,     30,  30, 500,   10, 300,  500,     5,   30, 300,  800,     0,    0},
     '{ 12000,     30,  15, 900,   60, 500,  500,     2,   30,  50,  800,     0,    0},
     '{ 12000,     30,  20, 700,   10, 300,  500,     2,   30,  50,  800,     5,    0},
-    '{ 15000,     30,  20, 700,   15, 300,  500,     2,   30,  50,  800,     2,    3},
-    '{ 25000,     35,  20, 600,   15, 300,  400,     3,   40, 100,  700,     2,    1}
+    '{ 15000,     30,  20, 700,   15, 300,  500,    10,   30,  50,  800,     2,    3},
+    '{ 25000,     35,  20, 600,   15, 300,  400,    10,   40, 100,  700,     2,    1}
   };
   // verilog_format: on
 
@@ -1237,6 +1310,8 @@ module tb_profile;
     save_valid = 1'b0;
     cmd = '0;
     swap_due = 1'b0;
+    refined_due = 1'b0;
+    fit_due = 1'b0;
     switch_due = 1'b0;
     last_reset = 1'b0;
     last_write = '0;

@@ -92,6 +92,7 @@ module tb_reconf;
   irq_t                  tb_events;
   logic                  ingress_los;
   logic                  ingress_stuck;
+  logic                  ingress_level_fail;
   train_status_t         train_status;
   mon_counters_t         mon_counters;
   logic                  mon_locked;
@@ -107,33 +108,34 @@ module tb_reconf;
   logic                  mode_restart;
 
   eru_regs u_regs (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_psel            (psel),
-      .i_penable         (penable),
-      .i_pwrite          (pwrite),
-      .i_paddr           (paddr),
-      .i_pwdata          (pwdata),
-      .i_pstrb           (pstrb),
-      .i_pprot           (pprot),
-      .o_pready          (pready),
-      .o_prdata          (prdata),
-      .o_pslverr         (pslverr),
-      .o_irq             (irq),
-      .o_cfg             (cfg),
-      .o_host_req        (host_req),
-      .o_host_write      (host_write),
-      .i_host_write_ready(host_write_ready),
-      .i_banks           (banks),
-      .i_table_info      (table_info),
-      .i_reconf_status   (status),
-      .i_profile_status  (profile_status),
-      .i_train_status    (train_status),
-      .i_mon_counters    (mon_counters),
-      .i_mon_locked      (mon_locked),
-      .i_ingress_los     (ingress_los),
-      .i_ingress_stuck   (ingress_stuck),
-      .i_events          (tb_events | reconf_events)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_psel              (psel),
+      .i_penable           (penable),
+      .i_pwrite            (pwrite),
+      .i_paddr             (paddr),
+      .i_pwdata            (pwdata),
+      .i_pstrb             (pstrb),
+      .i_pprot             (pprot),
+      .o_pready            (pready),
+      .o_prdata            (prdata),
+      .o_pslverr           (pslverr),
+      .o_irq               (irq),
+      .o_cfg               (cfg),
+      .o_host_req          (host_req),
+      .o_host_write        (host_write),
+      .i_host_write_ready  (host_write_ready),
+      .i_banks             (banks),
+      .i_table_info        (table_info),
+      .i_reconf_status     (status),
+      .i_profile_status    (profile_status),
+      .i_train_status      (train_status),
+      .i_mon_counters      (mon_counters),
+      .i_mon_locked        (mon_locked),
+      .i_ingress_los       (ingress_los),
+      .i_ingress_stuck     (ingress_stuck),
+      .i_ingress_level_fail(ingress_level_fail),
+      .i_events            (tb_events | reconf_events)
   );
 
   // Burst settings and profile requests are driven here, not through the
@@ -588,6 +590,7 @@ module tb_reconf;
   bit           exp_staging_lost;
   profile_tag_t exp_profile;
   level_t       exp_level;
+  bit           exp_refined;
 
   function automatic int width_of(input int mode, input int l);
     return (mode == PAM4) ? 2 * l + 2 : l + 1;
@@ -716,6 +719,7 @@ module tb_reconf;
     exp_staging_lost = 1'b0;
     exp_profile      = '0;
     exp_level        = '{mean: rep_t'(0), dev: dev_t'(96)};
+    exp_refined      = 1'b0;
   endtask
 
   function automatic logic [31:0] word_of(input entry_t entry);
@@ -768,9 +772,10 @@ module tb_reconf;
       exp_active[p] = next[p];
       exp_shadow[p] = next[p];
     end
-    exp_bank  = 1 - exp_bank;
-    exp_epoch = (exp_epoch + 1) % 16;
-    exp_l     = l_next;
+    exp_bank    = 1 - exp_bank;
+    exp_epoch   = (exp_epoch + 1) % 16;
+    exp_l       = l_next;
+    exp_refined = 1'b1;
   endtask
 
   task automatic model_commit();
@@ -799,10 +804,28 @@ module tb_reconf;
     expect_reg(ADDR_STATUS, status_word());
   endtask
 
+  // BURST_STATUS as the register map places its fields
+  function automatic logic [31:0] burst_status_word();
+    logic [31:0] expected;
+    expected        = '0;
+    expected[5:0]   = exp_profile.index;
+    expected[6]     = exp_profile.valid;
+    expected[7]     = exp_refined;
+    expected[13:8]  = profile_status.prefetch.target.index;
+    expected[14]    = profile_status.prefetch.target.valid;
+    expected[15]    = profile_status.prefetch.complete;
+    expected[16]    = profile_status.queued;
+    expected[17]    = profile_status.announced.valid;
+    expected[18]    = ingress_level_fail;
+    expected[29:24] = profile_status.announced.index;
+    return expected;
+  endfunction
+
   task automatic check_tables();
     check(bank_epochs[exp_bank] == 4'(exp_epoch) && bank_epochs[1-exp_bank] == 4'(exp_epoch),
           "bank epochs differ from the model");
     expect_status();
+    expect_reg(ADDR_BURST_STATUS, burst_status_word());
     expect_reg(ADDR_ACTIVE_INFO, 32'(exp_bank << 8 | exp_mode << 7 | exp_l << 4 | exp_epoch));
     expect_reg(ADDR_SHADOW_INFO, 32'((1 - exp_bank) << 8 | exp_mode << 7 | exp_l << 4 | exp_epoch));
     /*verilator unroll_disable*/
@@ -1127,6 +1150,7 @@ module tb_reconf;
   int unsigned reload_cycles  [$];
   int unsigned save_cycles    [$];
   bit          save_valids    [$];
+  level_t      save_levels    [$];
   int unsigned abandon_cycles [$];
   int unsigned late_cycles    [$];
   int unsigned burst_cycles   [$];
@@ -1146,6 +1170,7 @@ module tb_reconf;
       if (save) begin
         save_cycles.push_back(cycle);
         save_valids.push_back(save_valid);
+        save_levels.push_back(table_info.active_level);
       end
       if (load_abandon) abandon_cycles.push_back(cycle);
       if (burst_events.late) begin
@@ -1167,6 +1192,7 @@ module tb_reconf;
     reload_cycles.delete();
     save_cycles.delete();
     save_valids.delete();
+    save_levels.delete();
     abandon_cycles.delete();
     late_cycles.delete();
     burst_cycles.delete();
@@ -1262,6 +1288,7 @@ module tb_reconf;
     exp_acquired = meta.valid;
     exp_profile  = '{valid: 1'b1, index: profile_t'(profile)};
     exp_level    = meta.level;
+    exp_refined  = 1'b0;
     if (exp_staging) begin
       exp_staging      = 1'b0;
       exp_staging_lost = 1'b1;
@@ -1310,13 +1337,17 @@ module tb_reconf;
     int unsigned   expected        [$];
     profile_meta_t meta;
     bit            acquired_before;
+    bit            refined_before;
     profile_tag_t  outgoing;
+    level_t        outgoing_level;
     meta = random_meta($urandom_range(3) != 0);
     random_table_into(next_entries);
     set_prefetch(profile, 1'b1, meta, next_entries);
     burst_save = save_on;
     outgoing = exp_profile;
+    outgoing_level = exp_level;
     acquired_before = exp_acquired;
+    refined_before = exp_refined;
     epoch = (exp_epoch + 1) % 16;
     clear_burst_logs();
     arrival = cycle;
@@ -1328,12 +1359,15 @@ module tb_reconf;
     check(late_cycles.size() == 0, "switch in time reported late");
     expected = '{arrival};
     expect_cycles("burst event", burst_cycles, expected);
-    if (save_on && outgoing.valid) begin
+    if (save_on && outgoing.valid && refined_before) begin
       expect_cycles("save", save_cycles, expected);
       check(save_valids.size() == 1 && save_valids[0] == acquired_before,
             "save valid bit is not ACQUIRED before the switch");
+      check(save_levels.size() == 1 && save_levels[0] == outgoing_level,
+            "saved bank does not carry the references of its last swap");
     end else begin
-      check(save_cycles.size() == 0, "save without SAVE or without an outgoing profile");
+      check(save_cycles.size() == 0,
+            "save without SAVE, without an outgoing profile or of a bank only fits changed");
     end
     model_switch(next_entries, meta, profile);
     check_tables();
@@ -1592,7 +1626,7 @@ module tb_reconf;
   function automatic int fit_gain_of(input int deviation, input int reference);
     int gain;
     if (reference == 0) return 512;
-    gain = (256 * deviation) / reference;
+    gain = (512 * deviation + reference) / (2 * reference);
     return (gain < 128) ? 128 : (gain > 512) ? 512 : gain;
   endfunction
 
@@ -1613,8 +1647,9 @@ module tb_reconf;
   // unlock, done event and BURST_FIT.
   task automatic check_fit(input int unsigned serve, input level_t measured);
     int          gain;
-    int unsigned expected[       $];
-    entry_t      result  [PATTERNS];
+    int unsigned expected       [       $];
+    entry_t      result         [PATTERNS];
+    bit          refined_before;
     gain = fit_gain_of(int'(measured.dev), int'(exp_level.dev));
     if (seq_cycles.size() != PATTERNS) begin
       check(1'b0, $sformatf("%0d fit writes, expected %0d", seq_cycles.size(), PATTERNS));
@@ -1636,8 +1671,10 @@ module tb_reconf;
     expect_cycles("BUSY fall after a fit", busy_falls, expected);
     check(status.fit_gain == gain_t'(gain) && status.fit_mean == measured.mean,
           "BURST_FIT gain or mean differs");
+    refined_before = exp_refined;
     model_swap(result, exp_l);
-    exp_level = measured;
+    exp_level   = measured;
+    exp_refined = refined_before;
   endtask
 
   task automatic test_level_fit();
@@ -1884,6 +1921,110 @@ module tb_reconf;
     write_reg(ADDR_CTRL, BIT_STAGING_CLEAR);
     exp_staging_lost = 1'b0;
     expect_status();
+    burst_enable = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Save rule and refined bit
+  // ===========================================================================
+
+  // A fit of the active bank served in the cycle its measurement is done
+  task automatic fit_now();
+    int unsigned serve;
+    level_t      measured;
+    measured.mean = rep_t'(int'($urandom_range(100)) - 50);
+    measured.dev  = dev_t'($urandom_range(200, 20));
+    clear_burst_logs();
+    serve = cycle;
+    raise_level(measured);
+    wait_idle();
+    check_fit(serve, measured);
+    check_tables();
+    check_bank_tags();
+  endtask
+
+  // The active profile flagged again: served without a swap
+  task automatic same_profile_flag();
+    clear_burst_logs();
+    raise_flag(1'b1, int'(exp_profile.index));
+    wait_idle();
+    check(switch_cycles.size() == 1 && swap_cycles.size() == 0 && save_cycles.size() == 0,
+          "same-profile switch swapped or saved");
+    check_tables();
+  endtask
+
+  function automatic int other_profile();
+    return (exp_profile.valid && exp_profile.index == profile_t'(1)) ? 2 : 1;
+  endfunction
+
+  task automatic test_save_rule();
+    int l_to;
+
+    burst_enable = 1'b1;
+    burst_level  = 1'b1;
+
+    // a bank that only fits have changed is not saved
+    switch_in_time(other_profile(), 1'b1);
+    check(!exp_refined, "model refined after a switch");
+    fit_now();
+    fit_now();
+    switch_in_time(other_profile(), 1'b1);
+    check(save_cycles.size() == 0, "switch after only level fits saved");
+
+    // a tracker commit, then a fit: saved with the fit's references
+    fit_now();
+    track_idle();
+    check_tables();
+    fit_now();
+    switch_in_time(other_profile(), 1'b1);
+    check(save_cycles.size() == 1, "switch after a tracker commit and a fit not saved");
+
+    // a tracker commit as the last swap: saved with the bank's references
+    track_idle();
+    check_tables();
+    switch_in_time(other_profile(), 1'b1);
+    check(save_cycles.size() == 1, "switch after a tracker commit not saved");
+
+    // host commit
+    commit_idle();
+    switch_in_time(other_profile(), 1'b1);
+    check(save_cycles.size() == 1, "switch after a host commit not saved");
+
+    // L change, then a fit
+    l_to = (exp_mode == NRZ) ? ((exp_l == L_MAX) ? L_MIN : L_MAX)
+                             : ((exp_l == PAM4_LONGEST) ? PAM4_SHORTEST : PAM4_LONGEST);
+    l_change_idle(l_to);
+    fit_now();
+    switch_in_time(other_profile(), 1'b1);
+    check(save_cycles.size() == 1, "switch after an L change not saved");
+
+    // training load
+    load_idle();
+    switch_in_time(other_profile(), 1'b1);
+    check(save_cycles.size() == 1, "switch after a training load not saved");
+
+    // a switch without a swap keeps the bit, set or clear
+    commit_idle();
+    same_profile_flag();
+    check(exp_refined, "model lost the refined bit at a same-profile switch");
+    switch_in_time(other_profile(), 1'b1);
+    check(save_cycles.size() == 1, "refined bank not saved after a same-profile switch");
+    same_profile_flag();
+    switch_in_time(other_profile(), 1'b1);
+    check(save_cycles.size() == 0, "unrefined bank saved after a same-profile switch");
+
+    // SAVE off
+    commit_idle();
+    switch_in_time(other_profile(), 1'b0);
+    check(save_cycles.size() == 0, "switch saved with SAVE off");
+
+    // reset clears the bit
+    commit_idle();
+    check(exp_refined, "model not refined after a commit");
+    apply_reset(2);
+    check_tables();
+
+    burst_level  = 1'b0;
     burst_enable = 1'b0;
   endtask
 
@@ -2616,6 +2757,7 @@ module tb_reconf;
             | 32'(train_status.done) << 5 | 32'(train_status.count) << 12;
       end
       ADDR_STATUS:        return status_word();
+      ADDR_BURST_STATUS:  return burst_status_word();
       ADDR_MON_BITS_LO:   return mon_counters.bits[31:0];
       ADDR_MON_BITS_HI:   return 32'(mon_counters.bits[47:32]);
       ADDR_MON_ERRORS:    return mon_counters.errors;
@@ -2631,13 +2773,15 @@ module tb_reconf;
   // The inputs change in the access cycle, so the read shows that cycle's
   // values and not those of the setup cycle.
   task automatic test_unit_status();
-    logic          [11:0] addrs    [10];
+    logic          [11:0] addrs      [11];
     train_status_t        train;
     mon_counters_t        counters;
     logic                 locked;
+    logic                 level_fail;
     addrs = '{
         ADDR_TRAIN_STATUS,
         ADDR_STATUS,
+        ADDR_BURST_STATUS,
         ADDR_MON_BITS_LO,
         ADDR_MON_BITS_HI,
         ADDR_MON_ERRORS,
@@ -2653,19 +2797,22 @@ module tb_reconf;
         train = train_status_t'($bits(train_status_t)'($urandom));
         if (i < 4) train.state = train_state_t'(i);
         counters = random_counters();
-        locked   = 1'($urandom);
+        locked = 1'($urandom);
+        level_fail = 1'($urandom);
         if (i == 4) begin
-          train    = '1;
-          counters = '1;
-          locked   = 1'b1;
+          train      = '1;
+          counters   = '1;
+          locked     = 1'b1;
+          level_fail = 1'b1;
         end
         fork
           transfer(1'b0, addrs[a], '0, 4'h0);
           begin
             @(negedge clk);
-            train_status = train;
-            mon_counters = counters;
-            mon_locked   = locked;
+            train_status       = train;
+            mon_counters       = counters;
+            mon_locked         = locked;
+            ingress_level_fail = level_fail;
           end
         join
         check(!last_error && last_waits == 0, $sformatf("read of 0x%03h refused", addrs[a]));
@@ -2674,9 +2821,10 @@ module tb_reconf;
       end
     end
 
-    train_status = '0;
-    mon_counters = '0;
-    mon_locked   = 1'b0;
+    train_status       = '0;
+    mon_counters       = '0;
+    mon_locked         = 1'b0;
+    ingress_level_fail = 1'b0;
     foreach (addrs[a]) expect_reg(addrs[a], unit_word(addrs[a]));
   endtask
 
@@ -3288,35 +3436,36 @@ module tb_reconf;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors          = 0;
-    cycle           = 0;
-    psel            = 1'b0;
-    penable         = 1'b0;
-    pwrite          = 1'b0;
-    paddr           = '0;
-    pwdata          = '0;
-    pstrb           = '0;
-    pprot           = '0;
-    tb_events       = '0;
-    ingress_los     = 1'b0;
-    ingress_stuck   = 1'b0;
-    train_status    = '0;
-    mon_counters    = '0;
-    mon_locked      = 1'b0;
-    load_request    = 1'b0;
-    train_granted   = 1'b0;
-    train_running   = 1'b0;
-    burst_enable    = 1'b0;
-    burst_level     = 1'b0;
-    burst_save      = 1'b0;
-    profile_level   = '0;
-    profile_request = '0;
-    flag            = 1'b0;
-    burst_profile   = '0;
-    profile_status  = '0;
-    level           = '0;
-    prefetch_table  = '0;
-    rst_n           = 1'b0;
+    errors             = 0;
+    cycle              = 0;
+    psel               = 1'b0;
+    penable            = 1'b0;
+    pwrite             = 1'b0;
+    paddr              = '0;
+    pwdata             = '0;
+    pstrb              = '0;
+    pprot              = '0;
+    tb_events          = '0;
+    ingress_los        = 1'b0;
+    ingress_stuck      = 1'b0;
+    ingress_level_fail = 1'b0;
+    train_status       = '0;
+    mon_counters       = '0;
+    mon_locked         = 1'b0;
+    load_request       = 1'b0;
+    train_granted      = 1'b0;
+    train_running      = 1'b0;
+    burst_enable       = 1'b0;
+    burst_level        = 1'b0;
+    burst_save         = 1'b0;
+    profile_level      = '0;
+    profile_request    = '0;
+    flag               = 1'b0;
+    burst_profile      = '0;
+    profile_status     = '0;
+    level              = '0;
+    prefetch_table     = '0;
+    rst_n              = 1'b0;
 
     if (SYMBOLS == 128) begin
       check(
@@ -3371,6 +3520,8 @@ module tb_reconf;
     test_level_fit();
     $display("tb_reconf: host profile operations");
     test_profile_ops();
+    $display("tb_reconf: save rule and refined bit");
+    test_save_rule();
 
     if (errors != 0) $fatal(1, "tb_reconf: %0d errors", errors);
     $display("PASS tb_reconf (%0d cycles, seed %0d)", cycle, seed);
