@@ -575,6 +575,33 @@ package eru_pkg;
     logic                     locked;
   } train_status_t;
 
+  // Captured tap word, as the trainer's PRBS31 checker takes it
+  typedef struct packed {
+    logic                valid;
+    logic                usable;    // the run may learn from it
+    logic [SYMBOLS-1:0]  bits;      // raw decisions
+    logic [SYMBOL_W-1:0] position;  // tap position in the word
+  } train_tap_t;
+
+  // What the trainer does with the word that the checker has predicted
+  typedef struct packed {
+    logic         restart;     // the run restarts
+    logic         locking;     // taken in TRAIN_LOCK
+    logic         accumulate;  // usable and taken in TRAIN_ACCUMULATE
+    logic         paused;      // taken and pausing the run
+    logic         drop;        // an unusable word or a failed group clears the sums
+    logic         load;        // TRAIN_COUNT reached
+    logic         usable;
+    train_state_t state_next;  // trainer state in the next cycle
+  } train_step_t;
+
+  // Checker outcome for that word
+  typedef struct packed {
+    logic lock;
+    logic timeout;       // TRAIN_TIMEOUT words in TRAIN_LOCK
+    logic group_failed;  // error threshold exceeded in TRAIN_ACCUMULATE
+  } train_check_t;
+
   typedef struct packed {
     logic [MON_BITS_W-1:0] bits;
     logic [COUNTER_W-1:0]  errors;

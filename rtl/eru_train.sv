@@ -31,15 +31,6 @@ module eru_train
   // Constants
   // ===========================================================================
 
-  localparam int WORD_COUNT_W = $clog2(SYMBOLS + 1);
-  localparam int CHECK_W = $bits(i_cfg.train_check_words);
-  localparam int TIMEOUT_W = $bits(i_cfg.train_timeout);
-  localparam int MIN_ONES_W = $bits(i_cfg.train_min_ones);
-  localparam int GROUP_W = $clog2((2 ** CHECK_W - 1) * SYMBOLS + 1) + 1;
-  localparam int SEQUENCE_W = SYMBOLS + L_MAX;
-  localparam int SEED_W = SYMBOLS - PRBS_W;
-  localparam int SEQUENCE_INDEX_W = $clog2(SEQUENCE_W);
-
   localparam int SPAN_MAX = L_MAX - L_MIN;
   localparam int SLOT_W = PATTERN_W + 1;
   localparam int POSITION_W = $clog2(LOAD_SLOT);
@@ -63,8 +54,6 @@ module eru_train
   logic                                                                 done_nxt;
   logic         [TRAIN_COUNT_W-1:0]                                     count_r;
   logic         [TRAIN_COUNT_W-1:0]                                     count_nxt;
-  logic         [    TIMEOUT_W-1:0]                                     lock_words_r;
-  logic         [    TIMEOUT_W-1:0]                                     lock_words_nxt;
   logic                                                                 served_r;
   logic                                                                 served_nxt;
   logic                                                                 retrain_pending_r;
@@ -73,16 +62,6 @@ module eru_train
   mode_t                                                                run_mode_nxt;
   profile_tag_t                                                         run_profile_r;
   profile_tag_t                                                         run_profile_nxt;
-
-  // PRBS checker
-  logic                                                                 seeded_r;
-  logic                                                                 seeded_nxt;
-  logic         [      CHECK_W-1:0]                                     group_words_r;
-  logic         [      CHECK_W-1:0]                                     group_words_nxt;
-  logic         [      GROUP_W-1:0]                                     group_errors_r;
-  logic         [      GROUP_W-1:0]                                     group_errors_nxt;
-  logic         [      GROUP_W-1:0]                                     group_ones_r;
-  logic         [      GROUP_W-1:0]                                     group_ones_nxt;
 
   // Per-pattern sums at L_MAX
   logic signed  [     PATTERNS-1:0][       PHASES-1:0][TRAIN_SUM_W-1:0] sums_r;
@@ -164,226 +143,92 @@ module eru_train
   end
 
   // ===========================================================================
-  // Stage two: prediction, errors and predicted pattern
+  // Stage two: word flags, pattern select and samples
   // ===========================================================================
 
-  logic                               word_valid_r;
-  logic                               word_pause_r;
-  logic                               word_usable_r;
-  logic                               word_seedable_r;
-  logic            [WORD_COUNT_W-1:0] word_errors_r;
-  logic            [WORD_COUNT_W-1:0] word_ones_r;
-  logic            [    PATTERNS-1:0] word_select_r;
-  symbol_samples_t                    word_samples_r;
-  logic            [      PRBS_W-1:0] word_history_r;
-  logic            [      PRBS_W-1:0] word_seed_history_r;
-
-  // The history for this word is the one left by the last word that entered
-  // stage three, and whether that word was a seed is settled as it enters,
-  // so the select comes straight from a register.
-  logic                               history_select_r;
-  logic                               history_select_nxt;
-  logic            [      PRBS_W-1:0] history_in;
-  logic            [     SYMBOLS-1:0] predicted;
-  logic            [      PRBS_W-1:0] predicted_history;
-  logic            [WORD_COUNT_W-1:0] errors;
-  logic            [WORD_COUNT_W-1:0] ones;
-  logic            [      PRBS_W-1:0] seed_history;
-  logic            [  SEQUENCE_W-1:0] sequence_bits;
-
-  assign history_in = history_select_r ? word_seed_history_r : word_history_r;
-
-  eru_prbs31 u_predict (
-      .i_history  (history_in),
-      .i_bits     (tap_bits_r),
-      .o_predicted(predicted),
-      .o_history  (predicted_history),
-      .o_errors   (errors),
-      .o_ones     (ones)
-  );
-
-  // seed history only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SEED_W-1:0] seed_predicted;
-  logic [$clog2(SEED_W+1)-1:0] seed_errors;
-  logic [$clog2(SEED_W+1)-1:0] seed_ones;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  eru_prbs31 #(
-      .WIDTH(SEED_W)
-  ) u_seed (
-      .i_history  (tap_bits_r[PRBS_W-1:0]),
-      .i_bits     (tap_bits_r[SYMBOLS-1:PRBS_W]),
-      .o_predicted(seed_predicted),
-      .o_history  (seed_history),
-      .o_errors   (seed_errors),
-      .o_ones     (seed_ones)
-  );
-
-  // Positions below 0 are the last predicted bits of the word before, which
-  // are the newest bits of the history. The pattern leaves this stage
-  // decoded, so that the sums are read and written by single registers.
-  pattern_t predicted_pattern;
-  logic     tap_seedable;
-
-  assign tap_seedable = |tap_bits_r[PRBS_W-1:0];
-  assign sequence_bits = {predicted, history_in[PRBS_W-1-:L_MAX]};
-  assign predicted_pattern = sequence_bits[SEQUENCE_INDEX_W'(tap_position_r)+:PATTERN_W];
+  // The pattern leaves this stage decoded, so that the sums are read and
+  // written by single registers.
+  logic                           word_valid_r;
+  logic                           word_pause_r;
+  logic                           word_usable_r;
+  logic            [PATTERNS-1:0] word_select_r;
+  symbol_samples_t                word_samples_r;
+  pattern_t                       predicted_pattern;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      word_valid_r     <= 1'b0;
-      history_select_r <= 1'b0;
+      word_valid_r <= 1'b0;
     end else begin
-      word_valid_r     <= tap_valid_r && !restart;
-      history_select_r <= history_select_nxt;
+      word_valid_r <= tap_valid_r && !restart;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (tap_valid_r) begin
-      word_pause_r        <= tap_pause_r;
-      word_usable_r       <= tap_usable_r;
-      word_seedable_r     <= tap_seedable;
-      word_errors_r       <= errors;
-      word_ones_r         <= ones;
-      word_select_r       <= PATTERNS'(1) << predicted_pattern;
-      word_samples_r      <= tap_samples_r;
-      word_history_r      <= predicted_history;
-      word_seed_history_r <= seed_history;
+      word_pause_r   <= tap_pause_r;
+      word_usable_r  <= tap_usable_r;
+      word_select_r  <= PATTERNS'(1) << predicted_pattern;
+      word_samples_r <= tap_samples_r;
     end
   end
 
   // ===========================================================================
-  // Stage three: checker and trainer state
+  // Stage three: trainer state
   // ===========================================================================
 
-  logic                     taken;
-  logic                     locking;
-  logic                     paused;
-  logic [        CHECK_W:0] group_words_next;
-  logic [      GROUP_W-1:0] group_errors_next;
-  logic [      GROUP_W-1:0] group_ones_next;
-  logic                     group_end;
-  logic                     errors_ok;
-  logic                     ones_ok;
-  logic                     lock;
-  logic [      TIMEOUT_W:0] lock_words_next;
-  logic                     timeout;
-  logic                     accumulate;
-  logic                     group_failed;
-  logic                     drop;
-  logic [TRAIN_COUNT_W-1:0] count_next;
-  logic                     count_full;
-  logic                     clear;
+  logic                             taken;
+  logic                             locking;
+  logic                             paused;
+  logic                             accumulate;
+  logic                             drop;
+  logic         [TRAIN_COUNT_W-1:0] count_next;
+  logic                             count_full;
+  logic                             clear;
+  train_check_t                     check;
 
   assign taken = word_valid_r && (state_r == TRAIN_LOCK || state_r == TRAIN_ACCUMULATE);
   assign locking = taken && state_r == TRAIN_LOCK;
   assign paused = taken && word_pause_r;
 
-  assign group_words_next = {1'b0, group_words_r} + 1'b1;
-  assign group_errors_next = group_errors_r + GROUP_W'(word_errors_r);
-  assign group_ones_next = group_ones_r + GROUP_W'(word_ones_r);
-  assign group_end = group_words_next >= {1'b0, i_cfg.train_check_words};
-  assign errors_ok = group_errors_next <= GROUP_W'(i_cfg.train_err_max);
-  assign ones_ok = {{(MIN_ONES_W + 1 - GROUP_W) {1'b0}}, group_ones_next}
-      >= {1'b0, i_cfg.train_min_ones};
-
-  assign lock = locking && seeded_r && word_usable_r && group_end && errors_ok && ones_ok;
-  assign lock_words_next = {1'b0, lock_words_r} + 1'b1;
-  assign timeout = locking && !paused && !lock && lock_words_next >= {1'b0, i_cfg.train_timeout};
-
   assign accumulate = taken && state_r == TRAIN_ACCUMULATE && word_usable_r;
-  assign group_failed = accumulate && group_end && !errors_ok;
   assign drop = taken && state_r == TRAIN_ACCUMULATE
-      && ((!word_usable_r && !word_pause_r) || group_failed);
+      && ((!word_usable_r && !word_pause_r) || check.group_failed);
   assign count_next = count_r + 1'b1;
-  assign count_full = accumulate && !group_failed && count_next >= i_cfg.train_count;
+  assign count_full = accumulate && !check.group_failed && count_next >= i_cfg.train_count;
   assign clear = restart || drop;
-
-  assign history_select_nxt = tap_valid_r ? tap_usable_r && tap_seedable
-      && state_nxt == TRAIN_LOCK && !seeded_nxt : history_select_r;
 
   always_comb begin
     state_nxt           = state_r;
     failed_nxt          = failed_r;
     done_nxt            = done_r;
     count_nxt           = count_r;
-    lock_words_nxt      = lock_words_r;
     served_nxt          = served_r || grant;
     retrain_pending_nxt = retrain_pending_r || retrain_kept;
     run_mode_nxt        = run_mode_r;
     run_profile_nxt     = run_profile_r;
-    seeded_nxt          = seeded_r;
-    group_words_nxt     = group_words_r;
-    group_errors_nxt    = group_errors_r;
-    group_ones_nxt      = group_ones_r;
 
     // lock state
     if (locking) begin
-      if (!word_pause_r) lock_words_nxt = lock_words_next[TIMEOUT_W-1:0];
-      if (!word_usable_r) begin
-        seeded_nxt = 1'b0;
-      end else if (!seeded_r) begin
-        seeded_nxt       = word_seedable_r;
-        group_words_nxt  = '0;
-        group_errors_nxt = '0;
-        group_ones_nxt   = '0;
-      end else if (group_end) begin
-        seeded_nxt       = lock;
-        group_words_nxt  = '0;
-        group_errors_nxt = '0;
-        group_ones_nxt   = '0;
-      end else begin
-        group_words_nxt  = group_words_next[CHECK_W-1:0];
-        group_errors_nxt = group_errors_next;
-        group_ones_nxt   = group_ones_next;
-      end
-
-      if (lock) begin
-        state_nxt      = TRAIN_ACCUMULATE;
-        lock_words_nxt = '0;
-      end else if (timeout) begin
-        state_nxt      = TRAIN_IDLE;
-        failed_nxt     = 1'b1;
-        lock_words_nxt = '0;
-        seeded_nxt     = 1'b0;
+      if (check.lock) begin
+        state_nxt = TRAIN_ACCUMULATE;
+      end else if (check.timeout) begin
+        state_nxt  = TRAIN_IDLE;
+        failed_nxt = 1'b1;
       end
     end
 
     // accumulate state
     if (accumulate) begin
       count_nxt = count_next;
-      if (group_end) begin
-        group_words_nxt  = '0;
-        group_errors_nxt = '0;
-        group_ones_nxt   = '0;
-      end else begin
-        group_words_nxt  = group_words_next[CHECK_W-1:0];
-        group_errors_nxt = group_errors_next;
-      end
-      if (count_full) begin
-        state_nxt  = TRAIN_LOAD;
-        seeded_nxt = 1'b0;
-      end
+      if (count_full) state_nxt = TRAIN_LOAD;
     end
 
     // pause
-    if (paused) begin
-      state_nxt        = TRAIN_LOCK;
-      seeded_nxt       = 1'b0;
-      group_words_nxt  = '0;
-      group_errors_nxt = '0;
-      group_ones_nxt   = '0;
-    end
+    if (paused) state_nxt = TRAIN_LOCK;
 
     if (drop) begin
-      state_nxt        = TRAIN_LOCK;
-      count_nxt        = '0;
-      seeded_nxt       = 1'b0;
-      group_words_nxt  = '0;
-      group_errors_nxt = '0;
-      group_ones_nxt   = '0;
+      state_nxt = TRAIN_LOCK;
+      count_nxt = '0;
     end
 
     // load state
@@ -401,17 +246,43 @@ module eru_train
       failed_nxt          = 1'b0;
       done_nxt            = 1'b0;
       count_nxt           = '0;
-      lock_words_nxt      = '0;
       served_nxt          = 1'b0;
       retrain_pending_nxt = 1'b0;
       run_mode_nxt        = i_target_mode;
       run_profile_nxt     = i_table_info.active_profile;
-      seeded_nxt          = 1'b0;
-      group_words_nxt     = '0;
-      group_errors_nxt    = '0;
-      group_ones_nxt      = '0;
     end
   end
+
+  // ===========================================================================
+  // PRBS31 lock
+  // ===========================================================================
+
+  train_tap_t  tap_word;
+  train_step_t step;
+
+  assign tap_word.valid    = tap_valid_r;
+  assign tap_word.usable   = tap_usable_r;
+  assign tap_word.bits     = tap_bits_r;
+  assign tap_word.position = tap_position_r;
+
+  assign step.restart      = restart;
+  assign step.locking      = locking;
+  assign step.accumulate   = accumulate;
+  assign step.paused       = paused;
+  assign step.drop         = drop;
+  assign step.load         = count_full;
+  assign step.usable       = word_usable_r;
+  assign step.state_next   = state_nxt;
+
+  eru_train_lock u_lock (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (i_cfg),
+      .i_tap    (tap_word),
+      .i_step   (step),
+      .o_pattern(predicted_pattern),
+      .o_check  (check)
+  );
 
   // ===========================================================================
   // Accumulation
@@ -591,15 +462,10 @@ module eru_train
       failed_r          <= 1'b0;
       done_r            <= 1'b0;
       count_r           <= '0;
-      lock_words_r      <= '0;
       served_r          <= 1'b0;
       retrain_pending_r <= 1'b0;
       run_mode_r        <= MODE_NRZ;
       run_profile_r     <= '0;
-      seeded_r          <= 1'b0;
-      group_words_r     <= '0;
-      group_errors_r    <= '0;
-      group_ones_r      <= '0;
       sums_r            <= '0;
       counts_r          <= '0;
       loading_r         <= 1'b0;
@@ -619,15 +485,10 @@ module eru_train
       failed_r          <= failed_nxt;
       done_r            <= done_nxt;
       count_r           <= count_nxt;
-      lock_words_r      <= lock_words_nxt;
       served_r          <= served_nxt;
       retrain_pending_r <= retrain_pending_nxt;
       run_mode_r        <= run_mode_nxt;
       run_profile_r     <= run_profile_nxt;
-      seeded_r          <= seeded_nxt;
-      group_words_r     <= group_words_nxt;
-      group_errors_r    <= group_errors_nxt;
-      group_ones_r      <= group_ones_nxt;
       sums_r            <= sums_nxt;
       counts_r          <= counts_nxt;
       loading_r         <= loading_nxt;
@@ -664,7 +525,7 @@ module eru_train
   // alone, so that it waits on no handshake with the sequencer.
   always_comb begin
     o_events                 = '0;
-    o_events[IRQ_TRAIN_FAIL] = timeout && !i_retrain && !i_mode_restart && i_rst_n;
+    o_events[IRQ_TRAIN_FAIL] = check.timeout && !i_retrain && !i_mode_restart && i_rst_n;
   end
 
   // ===========================================================================
@@ -746,15 +607,6 @@ module eru_train
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (served_r || loading_r || retrain_pending_r) |-> load_state && served_r);
 
-  a_checker_by_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == TRAIN_ACCUMULATE |-> seeded_r)
-      and (state_r == TRAIN_IDLE || state_r == TRAIN_LOAD |-> !seeded_r));
-
-  a_lock_words_in_lock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != TRAIN_LOCK |-> lock_words_r == '0);
-
   a_count_held_in_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == TRAIN_LOCK && !restart |=> state_r != TRAIN_LOCK || $stable(
@@ -784,16 +636,12 @@ module eru_train
   a_select_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accumulate |-> $onehot(word_select_r));
 
-  a_history_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_valid_r |-> history_select_r == (
-      locking && !seeded_r && word_usable_r && word_seedable_r));
-
   a_unserved_in_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == TRAIN_LOCK |-> !served_r);
 
   a_fail_event_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      timeout |-> o_events[IRQ_TRAIN_FAIL] == !restart);
+      check.timeout |-> o_events[IRQ_TRAIN_FAIL] == !restart);
 
   a_fail_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -853,16 +701,6 @@ module eru_train
   ) && $stable(
       count_r
   ));
-
-  a_pause_not_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      paused && !restart |-> !timeout ##1 $stable(
-      lock_words_r
-  ));
-
-  a_pause_unseeds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      paused && !restart |=> state_r == TRAIN_LOCK && !seeded_r);
 
   a_request_in_run_profile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -31,7 +31,7 @@ shipped: read_slang -DFORMAL --top reconf_proof -f rtl/eru.f reconf_proof.sv --b
 prep -flatten -top reconf_proof
 cutpoint -blackbox
 cutpoint w:*u_table.g_bank*.entries_r
-cutpoint w:u_top.u_train.lock w:u_top.u_train.timeout w:u_top.u_train.count_full w:u_top.u_train.group_failed w:u_top.u_train.word_valid_r w:u_top.u_train.word_usable_r
+cutpoint w:u_top.u_train.check w:u_top.u_train.count_full w:u_top.u_train.word_valid_r w:u_top.u_train.word_usable_r
 chformal -remove c:u_top.*
 full_reach: chformal -cover -remove c:*c_load_retrain c:*g_reach?2?.c_unlock
 opt_dff
