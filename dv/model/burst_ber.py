@@ -306,7 +306,7 @@ class Sequencer:
         self.tracking = tracking
         self.shift = shift
         self.interval = interval
-        self.copy = (self.active.entries << m.TRACK_FRACTION).tolist()
+        self.tracker = m.Tracker(self.active.entries)
         self.busy_until = 0
         self.last_serve = None
         self.last_applied = None
@@ -356,7 +356,7 @@ class Sequencer:
             burst.stored = (entries.copy(), mean, dev)
             self._swap(entries.copy(), mean, dev, burst.profile, False)
             self.acquired = valid
-            self.copy = (self.active.entries << m.TRACK_FRACTION).tolist()
+            self.tracker = m.Tracker(self.active.entries)
             self.busy_until = cycle + SWITCH_BUSY
             burst.served = cycle
         elif operation == "fit":
@@ -366,12 +366,12 @@ class Sequencer:
             burst.gain, burst.fitted = fit(bank.entries, (bank.mean, bank.dev), burst.level)
             burst.fit_serve = cycle
             self.fit_swap = (cycle + m.FIT_SWAP, burst)
-            self.copy = (burst.fitted << m.TRACK_FRACTION).tolist()
+            self.tracker = m.Tracker(burst.fitted)
             self.busy_until = cycle + m.FIT_BOUND
         elif operation == "track":
             self.track_pending = False
             bank = self.active
-            entries = np.array(self.copy, dtype=np.int64) >> m.TRACK_FRACTION
+            entries = self.tracker.copy >> m.TRACK_FRACTION
             self._swap(entries, bank.mean, bank.dev, bank.profile, True)
             self.busy_until = cycle + m.COMMIT_BOUND
             if self.current is not None:
@@ -390,7 +390,7 @@ class Sequencer:
         flag_at = {burst.flag + FLAG_AFTER: burst for burst in bursts}
         stamp_epoch = np.zeros(words, dtype=np.int64)
         stamp_valid = np.zeros(words, dtype=bool)
-        samples = (m.TRACK_SCALE * np.asarray(samples, dtype=np.int64)).tolist()
+        samples = np.asarray(samples, dtype=np.int64).tolist()
         patterns = np.asarray(patterns, dtype=np.int64).tolist()
         wanted = set(snapshots)
         taken = {}
@@ -437,9 +437,9 @@ class Sequencer:
             if self.tracking and 0 <= word < words:
                 if (stamp_valid[word] and stamp_epoch[word] == self.active.epoch
                         and operation is None and cycle >= self.busy_until):
-                    entry = self.copy[patterns[word]]
-                    entry[0] += (samples[word][0] - entry[0]) >> self.shift
-                    entry[1] += (samples[word][1] - entry[1]) >> self.shift
+                    pattern = patterns[word]
+                    self.tracker.copy[pattern] = self.tracker.offer(pattern, samples[word],
+                                                                    self.shift)
                     self.last_applied = cycle
                     self.applied.append(word)
                     bursts[burst_of[word]].updates += 1
