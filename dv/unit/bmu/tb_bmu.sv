@@ -4,6 +4,7 @@
 
 module tb_bmu;
   import eru_pkg::*;
+  import tb_util_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -66,36 +67,6 @@ module tb_bmu;
     test_en = 1'b0;
     forever #5 clk = !clk;
   end
-
-  // ===========================================================================
-  // Random numbers
-  // ===========================================================================
-
-  longint unsigned rng_state;
-
-  function automatic int unsigned next_random();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state[47:16];
-  endfunction
-
-  // Two calls in one expression would be evaluated in an order that depends
-  // on the simulator, so wide values are built here.
-  function automatic logic [63:0] next_random_wide();
-    logic [63:0] result;
-    result[63:32] = next_random();
-    result[31:0]  = next_random();
-    return result;
-  endfunction
-
-  function automatic int pick(int low, int high);
-    return low + int'(next_random() % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'(next_random() % 100) < percent;
-  endfunction
 
   // ===========================================================================
   // Modes and memory lengths
@@ -687,8 +658,7 @@ module tb_bmu;
 
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
-    repeat (4) void'(next_random());
+    seed_xorshift(64'h9E37_79B9_7F4A_7C15, seed);
 
     // reset table with back-to-back words, then a mix of traffic and swaps
     plan.push_back(make_segment(120, 100, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0));

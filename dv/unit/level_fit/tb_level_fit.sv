@@ -4,6 +4,7 @@
 
 module tb_level_fit;
   import eru_pkg::*;
+  import tb_util_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -50,27 +51,6 @@ module tb_level_fit;
     clk = 1'b0;
     forever #5 clk = !clk;
   end
-
-  // ===========================================================================
-  // Random numbers
-  // ===========================================================================
-
-  longint unsigned rng_state;
-
-  function automatic int unsigned next_random();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state[47:16];
-  endfunction
-
-  function automatic int pick(int low, int high);
-    return low + int'(next_random() % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'(next_random() % 100) < percent;
-  endfunction
 
   // ===========================================================================
   // Reference
@@ -305,8 +285,7 @@ module tb_level_fit;
 
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
-    rng_state = 64'h2545_F491_4F6C_DD1D ^ longint'(seed);
-    repeat (4) void'(next_random());
+    seed_xorshift(64'h2545_F491_4F6C_DD1D, seed);
 
     cycle         = 0;
     expected_gain = GAIN_ONE;

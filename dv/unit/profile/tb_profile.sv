@@ -4,6 +4,7 @@
 
 module tb_profile;
   import eru_pkg::*;
+  import tb_util_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -800,12 +801,8 @@ module tb_profile;
   int       disable_left;
   profile_t hot          [HOT_PROFILES];
 
-  function automatic bit chance(int rate);
-    return $urandom_range(999) < rate;
-  endfunction
-
   function automatic profile_t pick_profile();
-    if (chance(phase_now.hot_rate)) return hot[$urandom_range(HOT_PROFILES-1)];
+    if (urandom_chance(phase_now.hot_rate)) return hot[$urandom_range(HOT_PROFILES-1)];
     return profile_t'($urandom_range(PROFILES - 1));
   endfunction
 
@@ -831,7 +828,7 @@ module tb_profile;
     if (now != seq_flag_cycle) late_switches++;
     hit(COV_SWITCH_IN_TIME, now == seq_flag_cycle);
     hit(COV_SWITCH_LATE, now != seq_flag_cycle);
-    save           = chance(phase_now.save_enable) && seq_profile[seq_bank].valid;
+    save           = urandom_chance(phase_now.save_enable) && seq_profile[seq_bank].valid;
     save_valid     = seq_acquired;
     seq_acquired   = status.prefetch.meta.valid;
     switch_due     = 1'b1;
@@ -852,7 +849,7 @@ module tb_profile;
 
     now = int'(cycle);
     sequencer_step();
-    if (reset_left == 0 && chance(phase_now.reset_rate)) reset_left = $urandom_range(1, 3);
+    if (reset_left == 0 && urandom_chance(phase_now.reset_rate)) reset_left = $urandom_range(1, 3);
     rst_n = reset_left == 0;
     if (reset_left > 0) reset_left--;
 
@@ -872,17 +869,17 @@ module tb_profile;
     if (disable_left > 0) begin
       disable_left--;
       cfg.burst_enable = disable_left != 0 ? 1'b0 : 1'b1;
-    end else if (chance(phase_now.disable_rate)) begin
+    end else if (urandom_chance(phase_now.disable_rate)) begin
       disable_left = $urandom_range(1, 40);
       cfg.burst_enable = 1'b0;
     end
 
     // MAC and ingress
-    if (chance(phase_now.announce_rate)) begin
+    if (urandom_chance(phase_now.announce_rate)) begin
       announce_valid   = 1'b1;
       announce_profile = pick_profile();
     end
-    flag = chance(phase_now.flag_rate);
+    flag = urandom_chance(phase_now.flag_rate);
     if (flag) seq_flag_cycle = now;
 
     // Switch, first in rank
@@ -895,15 +892,15 @@ module tb_profile;
     if (flag_pending && same && flag) begin
       hit(COV_SWITCH_SAME, 1'b1);
       switch_served = 1'b1;
-    end else if (flag_pending && !same && ready && !chance(phase_now.hold_rate)) begin
+    end else if (flag_pending && !same && ready && !urandom_chance(phase_now.hold_rate)) begin
       serve_switch(profile);
-    end else if (idle && !flag_pending && chance(phase_now.commit_rate)) begin
+    end else if (idle && !flag_pending && urandom_chance(phase_now.commit_rate)) begin
       // Host commit: the shadow with its metadata becomes active.
       swap_due = 1'b1;
       seq_acquired = 1'b1;
     end else if (idle && !busy_now(
             flag
-        ) && (chance(
+        ) && (urandom_chance(
             phase_now.host_rate
         ) || (phase_now.reset_rate > 0 && now == reset_end))) begin
       hit(COV_HOST_AFTER_PREFETCH, m_live && now == m_start + PREFETCH_LAT);
@@ -919,7 +916,7 @@ module tb_profile;
       seq_host_op = cmd.op;
       seq_host_last = now + (cmd.op == PROFILE_LOAD ? LOAD_LAST :
           cmd.op == PROFILE_SAVE ? SAVE_LAST : SET_LAST);
-    end else if (idle && chance(phase_now.write_rate)) begin
+    end else if (idle && urandom_chance(phase_now.write_rate)) begin
       // A host or tracker write to the unlocked shadow
       banks[!seq_bank][$urandom_range(PATTERNS-1)] = {pick_entry(), pick_entry()};
       seq_mode[!seq_bank] = $urandom_range(1) != 0 ? seq_mode[!seq_bank] : mode_t'($urandom);

@@ -4,6 +4,7 @@
 
 module tb_track;
   import eru_pkg::*;
+  import tb_util_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -209,7 +210,7 @@ module tb_track;
     if (serve) begin
       env_epoch  = env_epoch + 1'b1;
       lock_left  = lock_next;
-      env_switch = chance(phase_now.switch_rate);
+      env_switch = urandom_chance(phase_now.switch_rate);
       if (env_switch) begin
         for (int p = 0; p < PATTERNS; p++) banks[env_epoch[0]][p] = {pick_entry(), pick_entry()};
       end
@@ -521,10 +522,6 @@ module tb_track;
   int     busy_left;
   int     pool_values[POOL_MAX];
 
-  function automatic bit chance(int rate);
-    return $urandom_range(999) < rate;
-  endfunction
-
   // A pool value wider than the pattern keeps its low bits.
   function automatic int pick_pattern(int width);
     if (phase_now.pool == 0) return $urandom_range((2 ** width) - 1);
@@ -532,16 +529,16 @@ module tb_track;
   endfunction
 
   function automatic rep_t pick_entry();
-    if (chance(phase_now.extreme_rate))
+    if (urandom_chance(phase_now.extreme_rate))
       return $urandom_range(1) != 0 ? rep_t'(ENTRY_MAX) : rep_t'(ENTRY_MIN);
     return rep_t'($urandom_range((2 ** REP_W) - 1));
   endfunction
 
   function automatic sample_t pick_sample(int pattern, int phase);
     int value;
-    if (chance(phase_now.extreme_rate)) begin
+    if (urandom_chance(phase_now.extreme_rate)) begin
       value = $urandom_range(1) != 0 ? SAMPLE_MAX : SAMPLE_MIN;
-    end else if (chance(phase_now.near_rate)) begin
+    end else if (urandom_chance(phase_now.near_rate)) begin
       value = (estimate[pattern][phase] >>> 10) + $urandom_range(2) - 1;
       if (value < SAMPLE_MIN) value = SAMPLE_MIN;
       if (value > SAMPLE_MAX) value = SAMPLE_MAX;
@@ -583,23 +580,23 @@ module tb_track;
     int pattern;
     epoch_t epoch;
     tap = '0;
-    if (!chance(phase_now.word_rate)) return;
-    mode = chance(phase_now.pam4_rate) ? MODE_PAM4 : MODE_NRZ;
+    if (!urandom_chance(phase_now.word_rate)) return;
+    mode = urandom_chance(phase_now.pam4_rate) ? MODE_PAM4 : MODE_NRZ;
     if (mode == MODE_PAM4) l = $urandom_range(PAM4_L_MAX - PAM4_L_MIN) + PAM4_L_MIN;
     else l = phase_now.random_l ? $urandom_range(L_MAX - L_MIN) + L_MIN : L_MAX;
     width   = width_of(mode, l);
     pattern = pick_pattern(phase_now.random_l ? L_MIN + 1 : width);
     epoch   = env_epoch;
-    if (chance(phase_now.stale_rate)) epoch = env_epoch - epoch_t'($urandom_range(1, 3));
+    if (urandom_chance(phase_now.stale_rate)) epoch = env_epoch - epoch_t'($urandom_range(1, 3));
     tap.valid = 1'b1;
     tap.tag.valid = 1'b1;
     tap.tag.bank = epoch[0];
     tap.tag.epoch = epoch;
     tap.tag.mode = mode;
     tap.tag.l = l_t'(l);
-    if (chance(phase_now.squelch_rate)) tap.tag.squelch = squelch_t'($urandom_range(1, 31));
+    if (urandom_chance(phase_now.squelch_rate)) tap.tag.squelch = squelch_t'($urandom_range(1, 31));
     tap.tag.tap_pos = SYMBOL_W'($urandom);
-    tap.tag.tap_unused = chance(phase_now.unused_rate);
+    tap.tag.tap_unused = urandom_chance(phase_now.unused_rate);
     for (int phase = 0; phase < PHASES; phase++) begin
       tap.tag.tap_samples[phase] = pick_sample(pattern, phase);
     end
@@ -611,7 +608,7 @@ module tb_track;
   endtask
 
   task automatic drive_cycle();
-    if (reset_left == 0 && chance(phase_now.reset_rate)) reset_left = $urandom_range(1, 3);
+    if (reset_left == 0 && urandom_chance(phase_now.reset_rate)) reset_left = $urandom_range(1, 3);
     rst_n = reset_left == 0;
     if (reset_left > 0) reset_left--;
 
@@ -632,12 +629,13 @@ module tb_track;
     end
 
     // Configuration
-    if (chance(phase_now.toggle_rate)) cfg.track_enable = !cfg.track_enable;
-    if (chance(phase_now.shift_rate)) cfg.track_shift = 4'(pick_shift());
-    if (chance(phase_now.interval_rate)) cfg.track_interval = 16'(pick_interval());
+    if (urandom_chance(phase_now.toggle_rate)) cfg.track_enable = !cfg.track_enable;
+    if (urandom_chance(phase_now.shift_rate)) cfg.track_shift = 4'(pick_shift());
+    if (urandom_chance(phase_now.interval_rate)) cfg.track_interval = 16'(pick_interval());
 
     // Trainer
-    if (busy_left == 0 && chance(phase_now.busy_rate)) busy_left = $urandom_range(1, BUSY_MAX);
+    if (busy_left == 0 && urandom_chance(phase_now.busy_rate))
+      busy_left = $urandom_range(1, BUSY_MAX);
     trainer_idle = busy_left == 0;
     if (busy_left > 0) busy_left--;
 
@@ -649,14 +647,14 @@ module tb_track;
     table_info.active_epoch = env_epoch;
     table_info.bank = env_epoch[0];
     table_info.shadow_epoch = env_epoch;
-    operation_due = env_operation || chance(phase_now.operation_rate);
-    if (!locked && chance(phase_now.host_rate)) begin
+    operation_due = env_operation || urandom_chance(phase_now.operation_rate);
+    if (!locked && urandom_chance(phase_now.host_rate)) begin
       host_write.valid   = 1'b1;
       host_write.src     = SRC_HOST;
       host_write.pattern = pattern_t'(pick_pattern(PATTERN_W));
       host_write.entry   = {pick_entry(), pick_entry()};
     end
-    if (locked && !reload && chance(phase_now.locked_write_rate)) begin
+    if (locked && !reload && urandom_chance(phase_now.locked_write_rate)) begin
       locked_write.valid   = 1'b1;
       locked_write.src     = $urandom_range(1) != 0 ? SRC_SEQUENCER : SRC_TRAIN;
       locked_write.pattern = pattern_t'($urandom_range(PATTERNS - 1));

@@ -4,6 +4,7 @@
 
 package train_stimulus_pkg;
   import eru_pkg::*;
+  import tb_util_pkg::*;
 
   typedef enum int {
     SAMPLES_RANDOM,
@@ -32,30 +33,28 @@ package train_stimulus_pkg;
 
   // The words are built in a class so that the simulator keeps one copy of
   // each routine instead of one per call site.
-  class word_source;
+  class word_source extends xorshift_star_source;
 
     // knobs
-    bit                           stream;
-    int                           word_rate;
-    int                           errors_low;
-    int                           errors_high;
-    int                           unusable_rate;
-    int                           other_mode_rate;
-    int                           pause_rate;
-    int                           zero_rate;
-    int                           ones_rate;
-    int                           garbage_rate;
-    int                           jump_rate;
-    sample_mode_t                 sample_mode;
+    bit                        stream;
+    int                        word_rate;
+    int                        errors_low;
+    int                        errors_high;
+    int                        unusable_rate;
+    int                        other_mode_rate;
+    int                        pause_rate;
+    int                        zero_rate;
+    int                        ones_rate;
+    int                        garbage_rate;
+    int                        jump_rate;
+    sample_mode_t              sample_mode;
 
-    bit              [PRBS_W-1:0] line;
-    bit              [PRBS_W-1:0] head;
-    bit                           head_pending;
-    longint unsigned              rng_state;
+    bit           [PRBS_W-1:0] line;
+    bit           [PRBS_W-1:0] head;
+    bit                        head_pending;
 
     function new(int unsigned seed);
-      rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) * 64'hBF58_476D_1CE4_E5B9);
-      if (rng_state == 0) rng_state = 1;
+      super.new(seed);
       head_pending = 1'b0;
       defaults();
       jump_line();
@@ -80,21 +79,10 @@ package train_stimulus_pkg;
     // Random numbers
     // =========================================================================
 
-    // xorshift64*, so a seed gives the same run on every simulator
-    function int unsigned next_random();
-      rng_state = rng_state ^ (rng_state >> 12);
-      rng_state = rng_state ^ (rng_state << 25);
-      rng_state = rng_state ^ (rng_state >> 27);
-      return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
-    endfunction
-
-    function int pick(int low, int high);
+    // A range of one value takes no draw.
+    virtual function int pick(int low, int high);
       if (high <= low) return low;
-      return low + int'(next_random() % (high - low + 1));
-    endfunction
-
-    function bit chance(int percent);
-      return pick(0, 99) < percent;
+      return super.pick(low, high);
     endfunction
 
     // =========================================================================

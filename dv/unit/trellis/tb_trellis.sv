@@ -4,6 +4,7 @@
 
 module tb_trellis;
   import eru_pkg::*;
+  import tb_util_pkg::*;
   import trellis_model_pkg::*;
 
   // ===========================================================================
@@ -136,7 +137,7 @@ module tb_trellis;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
-    seed_random(seed);
+    seed_xorshift_star(seed);
     for (int i = 0; i < NOISE_ROWS * WINDOWS; i++)
     noise[i/WINDOWS][i%WINDOWS] = bm4_t'(next_random());
     add_item(ITEM_RESET, 4);

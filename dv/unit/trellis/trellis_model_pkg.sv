@@ -4,6 +4,7 @@
 
 package trellis_model_pkg;
   import eru_pkg::*;
+  import tb_util_pkg::*;
 
   // ===========================================================================
   // Constants
@@ -44,30 +45,6 @@ package trellis_model_pkg;
     int         length;
     int         count;
   } plan_item_t;
-
-  // ===========================================================================
-  // Random numbers
-  // ===========================================================================
-
-  // xorshift64*, so a seed gives the same run on every simulator
-  longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
-
-  function automatic void seed_random(int unsigned seed);
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) * 64'hBF58_476D_1CE4_E5B9);
-    if (rng_state == 0) rng_state = 1;
-  endfunction
-
-  function automatic int unsigned next_random();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
-  endfunction
-
-  // Uniform in low..high
-  function automatic int pick(int low, int high);
-    return low + int'(next_random() % 32'(high - low + 1));
-  endfunction
 
   // ===========================================================================
   // Word under test
