@@ -4,24 +4,12 @@
 
 module burst_proof
   import eru_pkg::*;
+  import top_harness_pkg::*;
   import burst_spec_pkg::*;
 (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input logic                            i_test_en,
-    input logic                            i_adc_valid,
-    input logic                            i_adc_los,
-    input logic                            i_adc_burst,
-    input logic     [SAMPLES*SAMPLE_W-1:0] i_adc_data,
-    input logic                            i_burst_next_valid,
-    input profile_t                        i_burst_next_profile,
-    input logic                            i_psel,
-    input logic                            i_penable,
-    input logic                            i_pwrite,
-    input logic     [      APB_ADDR_W-1:0] i_paddr,
-    input logic     [      APB_DATA_W-1:0] i_pwdata,
-    input logic     [    APB_DATA_W/8-1:0] i_pstrb,
-    input logic     [                 2:0] i_pprot
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input top_inputs_t i_top
 );
 
   localparam int AGE_W = 8;
@@ -32,42 +20,10 @@ module burst_proof
   // Design under proof
   // ===========================================================================
 
-  logic                    dec_valid;
-  logic                    dec_squelch;
-  logic                    dec_burst;
-  epoch_t                  dec_epoch;
-  logic   [   SYMBOLS-1:0] dec_data;
-  logic                    pready;
-  logic   [APB_DATA_W-1:0] prdata;
-  logic                    pslverr;
-  logic                    irq;
-
-  eru_top u_top (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_test_en           (i_test_en),
-      .i_adc_valid         (i_adc_valid),
-      .i_adc_los           (i_adc_los),
-      .i_adc_burst         (i_adc_burst),
-      .i_adc_data          (i_adc_data),
-      .i_burst_next_valid  (i_burst_next_valid),
-      .i_burst_next_profile(i_burst_next_profile),
-      .o_dec_valid         (dec_valid),
-      .o_dec_squelch       (dec_squelch),
-      .o_dec_burst         (dec_burst),
-      .o_dec_epoch         (dec_epoch),
-      .o_dec_data          (dec_data),
-      .i_psel              (i_psel),
-      .i_penable           (i_penable),
-      .i_pwrite            (i_pwrite),
-      .i_paddr             (i_paddr),
-      .i_pwdata            (i_pwdata),
-      .i_pstrb             (i_pstrb),
-      .i_pprot             (i_pprot),
-      .o_pready            (pready),
-      .o_prdata            (prdata),
-      .o_pslverr           (pslverr),
-      .o_irq               (irq)
+  top_harness u_harness (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_top  (i_top)
   );
 
   // Nets of the top read by the properties
@@ -94,28 +50,28 @@ module burst_proof
   logic            [RAM_ADDR_W-1:0] ram_addr;
   row_t                             ram_wdata;
 
-  assign cfg           = u_top.cfg;
-  assign host_req      = u_top.host_req;
-  assign host_write    = u_top.host_write;
-  assign table_write   = u_top.table_write;
-  assign ctrl          = u_top.table_ctrl;
-  assign info          = u_top.table_info;
-  assign banks         = u_top.banks;
-  assign status        = u_top.reconf_status;
-  assign store         = u_top.profile_status;
-  assign command       = u_top.profile_cmd;
-  assign events        = u_top.events;
-  assign flag          = u_top.word_flag;
-  assign burst_profile = u_top.burst_profile;
-  assign serve         = u_top.serve;
-  assign serve_switch  = u_top.u_reconf.serve_switch;
-  assign serve_fit     = u_top.u_reconf.serve_fit;
-  assign serve_profile = u_top.u_reconf.serve_profile;
-  assign save          = u_top.save;
-  assign ram_enable    = u_top.u_profile.u_ram.i_enable;
-  assign ram_write     = u_top.u_profile.u_ram.i_write;
-  assign ram_addr      = u_top.u_profile.u_ram.i_addr;
-  assign ram_wdata     = u_top.u_profile.u_ram.i_wdata;
+  assign cfg           = u_harness.u_top.cfg;
+  assign host_req      = u_harness.u_top.host_req;
+  assign host_write    = u_harness.u_top.host_write;
+  assign table_write   = u_harness.u_top.table_write;
+  assign ctrl          = u_harness.u_top.table_ctrl;
+  assign info          = u_harness.u_top.table_info;
+  assign banks         = u_harness.u_top.banks;
+  assign status        = u_harness.u_top.reconf_status;
+  assign store         = u_harness.u_top.profile_status;
+  assign command       = u_harness.u_top.profile_cmd;
+  assign events        = u_harness.u_top.events;
+  assign flag          = u_harness.u_top.word_flag;
+  assign burst_profile = u_harness.u_top.burst_profile;
+  assign serve         = u_harness.u_top.serve;
+  assign serve_switch  = u_harness.u_top.u_reconf.serve_switch;
+  assign serve_fit     = u_harness.u_top.u_reconf.serve_fit;
+  assign serve_profile = u_harness.u_top.u_reconf.serve_profile;
+  assign save          = u_harness.u_top.save;
+  assign ram_enable    = u_harness.u_top.u_profile.u_ram.i_enable;
+  assign ram_write     = u_harness.u_top.u_profile.u_ram.i_write;
+  assign ram_addr      = u_harness.u_top.u_profile.u_ram.i_addr;
+  assign ram_wdata     = u_harness.u_top.u_profile.u_ram.i_wdata;
 
   // ===========================================================================
   // Environment
@@ -149,11 +105,11 @@ module burst_proof
   // The cover tasks hold off the requests that no cover needs, which keeps
   // their search short. The proof task makes no such assumption.
   always_comb begin
-    assume (!u_top.load_request && !u_top.track_request && !host_write.valid);
+    assume (!u_harness.u_top.load_request && !u_harness.u_top.track_request && !host_write.valid);
     assume (!host_req.l_change && !host_req.retrain && !host_req.staging_clear);
     assume (cfg.burst_enable && cfg.burst_level && cfg.burst_save);
     assume (host_req.profile_op != PROFILE_SET && host_req.profile_index[PROFILE_W-1:1] == '0);
-    assume (i_burst_next_profile[PROFILE_W-1:1] == '0);
+    assume (i_top.burst_next_profile[PROFILE_W-1:1] == '0);
   end
 `endif
 
@@ -174,17 +130,17 @@ module burst_proof
   logic [AGE_W-1:0] fit_age;
   logic [AGE_W-1:0] wait_now;
 
-  assign draining        = u_top.u_burst_check.draining;
-  assign profile_running = u_top.u_burst_check.profile_running;
-  assign pending         = u_top.u_burst_check.pending;
-  assign ready           = u_top.u_burst_check.ready;
-  assign switching       = u_top.u_burst_check.switching;
-  assign fitting         = u_top.u_burst_check.fitting;
-  assign fit_end         = u_top.u_burst_check.fit_end;
-  assign fit_writing     = u_top.u_burst_check.fit_writing;
-  assign switch_age      = u_top.u_burst_check.switch_age_r;
-  assign fit_age         = u_top.u_burst_check.fit_age_r;
-  assign wait_now        = u_top.u_burst_check.wait_now;
+  assign draining        = u_harness.u_top.u_burst_check.draining;
+  assign profile_running = u_harness.u_top.u_burst_check.profile_running;
+  assign pending         = u_harness.u_top.u_burst_check.pending;
+  assign ready           = u_harness.u_top.u_burst_check.ready;
+  assign switching       = u_harness.u_top.u_burst_check.switching;
+  assign fitting         = u_harness.u_top.u_burst_check.fitting;
+  assign fit_end         = u_harness.u_top.u_burst_check.fit_end;
+  assign fit_writing     = u_harness.u_top.u_burst_check.fit_writing;
+  assign switch_age      = u_harness.u_top.u_burst_check.switch_age_r;
+  assign fit_age         = u_harness.u_top.u_burst_check.fit_age_r;
+  assign wait_now        = u_harness.u_top.u_burst_check.wait_now;
 
   // ===========================================================================
   // Properties: switch
@@ -196,9 +152,9 @@ module burst_proof
       if (serve_switch) begin
         a_switch_ready : assert (ready);
         a_switch_swap :
-        assert (ctrl.swap && ctrl.prefetch && ctrl.profile == u_top.u_burst_check.target);
+        assert (ctrl.swap && ctrl.prefetch && ctrl.profile == u_harness.u_top.u_burst_check.target);
       end
-      if (u_top.u_burst_check.same_profile) begin
+      if (u_harness.u_top.u_burst_check.same_profile) begin
         a_same_profile : assert (!serve_switch && !ctrl.prefetch);
       end
 
@@ -207,15 +163,16 @@ module burst_proof
       if (switching) begin
         a_switch_busy : assert (status.busy && !serve && !ctrl.swap);
         a_switch_copy : assert (ctrl.copy == (switch_age == AGE_W'(SPEC_COPY)));
-        a_switch_reload : assert (u_top.track_reload == (switch_age == AGE_W'(SPEC_COPY)));
+        a_switch_reload :
+        assert (u_harness.u_top.track_reload == (switch_age == AGE_W'(SPEC_COPY)));
       end
       if (switch_age == AGE_W'(SPEC_SWITCH)) a_switch_unlocked : assert (!status.busy);
 
       // a ready switch waits only for a drain or a host profile operation
       if (ready && !serve_switch) a_wait_reason : assert (draining || profile_running);
       a_wait_bound : assert (wait_now <= AGE_W'(SPEC_WAIT));
-      if (u_top.u_burst_check.pend_r) begin
-        a_late_bound : assert (u_top.u_burst_check.pend_age_r <= AGE_W'(SPEC_LATE));
+      if (u_harness.u_top.u_burst_check.pend_r) begin
+        a_late_bound : assert (u_harness.u_top.u_burst_check.pend_age_r <= AGE_W'(SPEC_LATE));
       end
     end
   end
@@ -249,16 +206,18 @@ module burst_proof
 
       // an ended fit copies in the next cycle unless a switch takes the
       // shadow there, and unlocks in the cycle after
-      if (u_top.u_burst_check.cut_r) begin
+      if (u_harness.u_top.u_burst_check.cut_r) begin
         a_cut_copy : assert (status.busy && (ctrl.copy || serve_switch));
-        a_cut_reload : assert (u_top.track_reload == ctrl.copy);
+        a_cut_reload : assert (u_harness.u_top.track_reload == ctrl.copy);
       end
-      if (u_top.u_burst_check.cut_done_r) a_cut_unlocked : assert (!status.busy);
+      if (u_harness.u_top.u_burst_check.cut_done_r) a_cut_unlocked : assert (!status.busy);
 
       // the level fit unit runs from the serve to the swap or the end
       a_fit_unit_busy :
-      assert (u_top.u_reconf.u_level_fit.busy_r == (fitting && fit_age <= AGE_W'(SPEC_FIT_SWAP)));
-      a_fit_unit_writes : assert (u_top.u_reconf.u_level_fit.o_write.valid == fit_writing);
+      assert (u_harness.u_top.u_reconf.u_level_fit.busy_r
+          == (fitting && fit_age <= AGE_W'(SPEC_FIT_SWAP)));
+      a_fit_unit_writes :
+      assert (u_harness.u_top.u_reconf.u_level_fit.o_write.valid == fit_writing);
     end
   end
 
@@ -269,7 +228,7 @@ module burst_proof
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       if (profile_running) a_profile_busy : assert (status.busy && !serve);
-      if (u_top.u_burst_check.profile_end) a_profile_unlocked : assert (!status.busy);
+      if (u_harness.u_top.u_burst_check.profile_end) a_profile_unlocked : assert (!status.busy);
     end
   end
 
@@ -283,34 +242,36 @@ module burst_proof
   logic fetching;
   logic ram_read;
 
-  assign save_on      = u_top.u_burst_check.save_on;
-  assign host_save_on = u_top.u_burst_check.host_save_on;
-  assign load_on      = u_top.u_burst_check.load_on;
-  assign fetching     = u_top.u_burst_check.fetching;
+  assign save_on      = u_harness.u_top.u_burst_check.save_on;
+  assign host_save_on = u_harness.u_top.u_burst_check.host_save_on;
+  assign load_on      = u_harness.u_top.u_burst_check.load_on;
+  assign fetching     = u_harness.u_top.u_burst_check.fetching;
   assign ram_read     = ram_enable && !ram_write;
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       // one user at a time, and no access outside a user's cycles
-      a_one_user : assert (u_top.u_burst_check.users <= 3'd1);
-      if (u_top.u_burst_check.users == '0) a_port_idle : assert (!ram_enable);
+      a_one_user : assert (u_harness.u_top.u_burst_check.users <= 3'd1);
+      if (u_harness.u_top.u_burst_check.users == '0) a_port_idle : assert (!ram_enable);
 
       if (save_on) begin
-        a_save_row : assert (ram_enable && ram_write && ram_addr == u_top.u_burst_check.save_addr);
-        a_save_data : assert (ram_wdata == u_top.u_burst_check.save_data);
+        a_save_row :
+        assert (ram_enable && ram_write && ram_addr == u_harness.u_top.u_burst_check.save_addr);
+        a_save_data : assert (ram_wdata == u_harness.u_top.u_burst_check.save_data);
       end
       if (host_save_on) begin
         a_host_save_row :
-        assert (ram_enable && ram_write && ram_addr == u_top.u_burst_check.host_save_addr);
-        a_host_save_data : assert (ram_wdata == u_top.u_burst_check.host_save_data);
+        assert (ram_enable && ram_write
+            && ram_addr == u_harness.u_top.u_burst_check.host_save_addr);
+        a_host_save_data : assert (ram_wdata == u_harness.u_top.u_burst_check.host_save_data);
       end
       if (load_on && ram_enable) begin
         a_load_read :
-        assert (!ram_write && !u_top.u_burst_check.load_step[0]
-            && ram_addr == u_top.u_burst_check.load_addr);
+        assert (!ram_write && !u_harness.u_top.u_burst_check.load_step[0]
+            && ram_addr == u_harness.u_top.u_burst_check.load_addr);
       end
       if (fetching && ram_enable) begin
-        a_fetch_read : assert (!ram_write && ram_addr == u_top.u_burst_check.fetch_addr);
+        a_fetch_read : assert (!ram_write && ram_addr == u_harness.u_top.u_burst_check.fetch_addr);
       end
 
       // the save ends before the copy of its switch
@@ -320,15 +281,15 @@ module burst_proof
       // runs, and none before its first write since reset
       if (ram_read) begin
         a_read_after_write :
-        assert (!u_top.u_burst_check.writing[u_top.u_burst_check.read_profile]
-            && u_top.u_burst_check.written_r[u_top.u_burst_check.read_profile]);
+        assert (!u_harness.u_top.u_burst_check.writing[u_harness.u_top.u_burst_check.read_profile]
+            && u_harness.u_top.u_burst_check.written_r[u_harness.u_top.u_burst_check.read_profile]);
       end
-      if (u_top.u_profile.fetch_start) begin
+      if (u_harness.u_top.u_profile.fetch_start) begin
         a_fetch_after_write :
-        assert (!u_top.u_burst_check.writing[u_top.u_burst_check.fetch_index]);
+        assert (!u_harness.u_top.u_burst_check.writing[u_harness.u_top.u_burst_check.fetch_index]);
       end
-      if (u_top.u_burst_check.load_serve) begin
-        a_load_after_write : assert (!u_top.u_burst_check.writing[command.index]);
+      if (u_harness.u_top.u_burst_check.load_serve) begin
+        a_load_after_write : assert (!u_harness.u_top.u_burst_check.writing[command.index]);
       end
     end
   end
@@ -354,7 +315,7 @@ module burst_proof
       waited_drain_r <= waited_drain_r || draining;
     end
     if (!i_rst_n) saved_r <= 1'b0;
-    else if (u_top.u_burst_check.save_age_r == AGE_W'(SPEC_SAVE)) saved_r <= 1'b1;
+    else if (u_harness.u_top.u_burst_check.save_age_r == AGE_W'(SPEC_SAVE)) saved_r <= 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -363,13 +324,14 @@ module burst_proof
       c_wait_drain : cover (wait_now == AGE_W'(SPEC_COPY));
       c_wait_host : cover (ready && !draining && wait_now == AGE_W'(SPEC_PROFILE_LOAD - 1));
       c_late :
-      cover (serve_switch && u_top.u_burst_check.pend_r
-          && u_top.u_burst_check.pend_age_r == AGE_W'(SPEC_LATE));
+      cover (serve_switch && u_harness.u_top.u_burst_check.pend_r
+          && u_harness.u_top.u_burst_check.pend_age_r == AGE_W'(SPEC_LATE));
       c_fit_done : cover (events[IRQ_FIT_DONE]);
-      c_fit_cut : cover (u_top.u_burst_check.cut_done_r);
+      c_fit_cut : cover (u_harness.u_top.u_burst_check.cut_done_r);
       c_read_after_save :
-      cover (saved_r && u_top.u_profile.fetch_start && ram_enable
-          && u_top.u_burst_check.fetch_index == u_top.u_burst_check.save_index_r);
+      cover (saved_r && u_harness.u_top.u_profile.fetch_start && ram_enable
+          && u_harness.u_top.u_burst_check.fetch_index
+          == u_harness.u_top.u_burst_check.save_index_r);
       c_load_read : cover (load_on && ram_enable);
     end
   end

@@ -18,7 +18,7 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --blackboxed-module eru_profile --blackboxed-module eru_level_fit --top epoch_proof -f rtl/eru.f epoch_word_pkg.sv epoch_proof.sv
+read_slang -DFORMAL -DERU_REDUCED --blackboxed-module eru_acs4 --blackboxed-module eru_profile --blackboxed-module eru_level_fit --top epoch_proof -f rtl/eru.f top_harness_pkg.sv top_harness.sv epoch_word_pkg.sv epoch_proof.sv
 hierarchy -top epoch_proof
 proc
 flatten
@@ -30,8 +30,8 @@ flatten
 # that the profile store gives an allowed mode and L pair.
 cutpoint -blackbox
 cutpoint w:*u_table.g_bank*.entries_r
-cutpoint w:u_top.u_egress.word_bits_r
-chformal -remove c:u_top.*
+cutpoint w:u_harness.u_top.u_egress.word_bits_r
+chformal -remove c:u_harness.u_top.*
 opt_clean -purge
 prep -top epoch_proof
 # A register or operator whose output is only partly read keeps all of its
@@ -44,5 +44,7 @@ stat
 
 [files]
 rtl/eru.f
+dv/formal/top_harness_pkg.sv
+dv/formal/top_harness.sv
 dv/formal/epoch/epoch_word_pkg.sv
 dv/formal/epoch/epoch_proof.sv

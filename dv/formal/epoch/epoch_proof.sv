@@ -4,71 +4,33 @@
 
 module epoch_proof
   import eru_pkg::*;
+  import top_harness_pkg::*;
   import epoch_word_pkg::*;
 (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input logic                            i_test_en,
-    // ADC
-    input logic                            i_adc_valid,
-    input logic                            i_adc_los,
-    input logic                            i_adc_burst,
-    input logic     [SAMPLES*SAMPLE_W-1:0] i_adc_data,
-    // burst announcement
-    input logic                            i_burst_next_valid,
-    input profile_t                        i_burst_next_profile,
-    // APB4
-    input logic                            i_psel,
-    input logic                            i_penable,
-    input logic                            i_pwrite,
-    input logic     [      APB_ADDR_W-1:0] i_paddr,
-    input logic     [      APB_DATA_W-1:0] i_pwdata,
-    input logic     [    APB_DATA_W/8-1:0] i_pstrb,
-    input logic     [                 2:0] i_pprot,
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input top_inputs_t i_top,
     // picks the followed word
-    input logic                            i_pick
+    input logic        i_pick
 );
 
   // ===========================================================================
   // Design under proof
   // ===========================================================================
 
-  logic                    dec_valid;
-  logic                    dec_squelch;
-  logic                    dec_burst;
-  epoch_t                  dec_epoch;
-  logic   [   SYMBOLS-1:0] dec_data;
-  logic                    pready;
-  logic   [APB_DATA_W-1:0] prdata;
-  logic                    pslverr;
-  logic                    irq;
+  logic   dec_valid;
+  logic   dec_squelch;
+  logic   dec_burst;
+  epoch_t dec_epoch;
 
-  eru_top u_top (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_test_en           (i_test_en),
-      .i_adc_valid         (i_adc_valid),
-      .i_adc_los           (i_adc_los),
-      .i_adc_burst         (i_adc_burst),
-      .i_adc_data          (i_adc_data),
-      .i_burst_next_valid  (i_burst_next_valid),
-      .i_burst_next_profile(i_burst_next_profile),
-      .o_dec_valid         (dec_valid),
-      .o_dec_squelch       (dec_squelch),
-      .o_dec_burst         (dec_burst),
-      .o_dec_epoch         (dec_epoch),
-      .o_dec_data          (dec_data),
-      .i_psel              (i_psel),
-      .i_penable           (i_penable),
-      .i_pwrite            (i_pwrite),
-      .i_paddr             (i_paddr),
-      .i_pwdata            (i_pwdata),
-      .i_pstrb             (i_pstrb),
-      .i_pprot             (i_pprot),
-      .o_pready            (pready),
-      .o_prdata            (prdata),
-      .o_pslverr           (pslverr),
-      .o_irq               (irq)
+  top_harness u_harness (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_top        (i_top),
+      .o_dec_valid  (dec_valid),
+      .o_dec_squelch(dec_squelch),
+      .o_dec_burst  (dec_burst),
+      .o_dec_epoch  (dec_epoch)
   );
 
   // ===========================================================================
@@ -89,9 +51,12 @@ module epoch_proof
   // the register file accepts or that a bank held.
   always_comb begin
     assume (word_allowed(
-        u_top.profile_status.prefetch.meta.mode, u_top.profile_status.prefetch.meta.l
+        u_harness.u_top.profile_status.prefetch.meta.mode,
+        u_harness.u_top.profile_status.prefetch.meta.l
     ));
-    assume (word_allowed(u_top.profile_status.op_meta.mode, u_top.profile_status.op_meta.l));
+    assume (word_allowed(
+        u_harness.u_top.profile_status.op_meta.mode, u_harness.u_top.profile_status.op_meta.l
+    ));
   end
 
   // ===========================================================================
@@ -104,12 +69,12 @@ module epoch_proof
   logic [1:0] bank_written;
   logic [1:0] bank_written_r;
 
-  assign bank_written[0] = u_top.u_bmu.u_table.g_bank[0].write_in
-      || u_top.u_bmu.u_table.g_bank[0].copy_in
-      || (u_top.table_ctrl.swap && u_top.u_bmu.u_table.shadow == 1'b0);
-  assign bank_written[1] = u_top.u_bmu.u_table.g_bank[1].write_in
-      || u_top.u_bmu.u_table.g_bank[1].copy_in
-      || (u_top.table_ctrl.swap && u_top.u_bmu.u_table.shadow == 1'b1);
+  assign bank_written[0] = u_harness.u_top.u_bmu.u_table.g_bank[0].write_in
+      || u_harness.u_top.u_bmu.u_table.g_bank[0].copy_in
+      || (u_harness.u_top.table_ctrl.swap && u_harness.u_top.u_bmu.u_table.shadow == 1'b0);
+  assign bank_written[1] = u_harness.u_top.u_bmu.u_table.g_bank[1].write_in
+      || u_harness.u_top.u_bmu.u_table.g_bank[1].copy_in
+      || (u_harness.u_top.table_ctrl.swap && u_harness.u_top.u_bmu.u_table.shadow == 1'b1);
 
   always_ff @(posedge i_clk) bank_written_r <= bank_written;
 
@@ -120,7 +85,7 @@ module epoch_proof
   // Placement of the window in the release cycle
   logic place_pam4_r;
 
-  always_ff @(posedge i_clk) place_pam4_r <= u_top.u_window.pam4;
+  always_ff @(posedge i_clk) place_pam4_r <= u_harness.u_top.u_window.pam4;
 
   // ===========================================================================
   // Followed word
@@ -143,14 +108,14 @@ module epoch_proof
   logic                    reading;
 
   // The pick cycle is age 0, the word's release into the branch metrics.
-  assign start   = u_top.window_tag.valid && i_pick && !followed_r;
+  assign start   = u_harness.u_top.window_tag.valid && i_pick && !followed_r;
   assign active  = start || following_r;
   assign age     = start ? '0 : age_r;
-  assign word    = start ? u_top.window_tag : word_r;
+  assign word    = start ? u_harness.u_top.window_tag : word_r;
   assign reading = active && age <= AGE_W'(LAST_READ);
 
   always_ff @(posedge i_clk) begin
-    info_r <= u_top.table_info;
+    info_r <= u_harness.u_top.table_info;
     if (!i_rst_n) begin
       following_r <= 1'b0;
       followed_r  <= 1'b0;
@@ -159,7 +124,7 @@ module epoch_proof
       following_r <= 1'b1;
       followed_r  <= 1'b1;
       age_r       <= AGE_W'(1);
-      word_r      <= u_top.window_tag;
+      word_r      <= u_harness.u_top.window_tag;
     end else if (following_r) begin
       age_r <= age_r + 1'b1;
       if (age_r == AGE_W'(RELEASE_TO_OUT)) following_r <= 1'b0;
@@ -182,13 +147,13 @@ module epoch_proof
 
   always_comb begin
     accepted_burst = held_burst_r;
-    if (burst_flag(u_top.word_flags)) accepted_burst = u_top.burst_profile;
-    if (!u_top.word_flags.burst_mode) accepted_burst = '0;
+    if (burst_flag(u_harness.u_top.word_flags)) accepted_burst = u_harness.u_top.burst_profile;
+    if (!u_harness.u_top.word_flags.burst_mode) accepted_burst = '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) held_burst_r <= '0;
-    else if (u_top.word_valid) held_burst_r <= accepted_burst;
+    else if (u_harness.u_top.word_valid) held_burst_r <= accepted_burst;
     stamped_burst_r <= held_burst_r;
     if (start) word_burst_r <= stamped_burst_r;
   end
@@ -201,16 +166,16 @@ module epoch_proof
   // release, and that bank took no write in that cycle.
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r && start) begin
-      a_stamp_bank : assert (u_top.window_tag.bank == info_r.bank);
-      a_stamp_epoch : assert (u_top.window_tag.epoch == info_r.active_epoch);
-      a_stamp_mode : assert (u_top.window_tag.mode == info_r.active_mode);
-      a_stamp_l : assert (u_top.window_tag.l == info_r.active_l);
-      a_stamp_profile : assert (u_top.window_tag.profile == info_r.active_profile);
-      a_stamp_unwritten : assert (!bank_written_r[u_top.window_tag.bank]);
+      a_stamp_bank : assert (u_harness.u_top.window_tag.bank == info_r.bank);
+      a_stamp_epoch : assert (u_harness.u_top.window_tag.epoch == info_r.active_epoch);
+      a_stamp_mode : assert (u_harness.u_top.window_tag.mode == info_r.active_mode);
+      a_stamp_l : assert (u_harness.u_top.window_tag.l == info_r.active_l);
+      a_stamp_profile : assert (u_harness.u_top.window_tag.profile == info_r.active_profile);
+      a_stamp_unwritten : assert (!bank_written_r[u_harness.u_top.window_tag.bank]);
       a_stamp_burst :
-      assert (u_top.window_tag.squelch.profile == (u_top.window_tag.burst_mode
-          && !(stamped_burst_r.valid && stamped_burst_r == u_top.window_tag.profile)));
-      a_place_mode : assert (place_pam4_r == (u_top.window_tag.mode == MODE_PAM4));
+      assert (u_harness.u_top.window_tag.squelch.profile == (u_harness.u_top.window_tag.burst_mode
+          && !(stamped_burst_r.valid && stamped_burst_r == u_harness.u_top.window_tag.profile)));
+      a_place_mode : assert (place_pam4_r == (u_harness.u_top.window_tag.mode == MODE_PAM4));
     end
   end
 
@@ -220,13 +185,15 @@ module epoch_proof
   // profile.
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
-      if (u_top.table_ctrl.swap && u_top.table_ctrl.prefetch) begin
+      if (u_harness.u_top.table_ctrl.swap && u_harness.u_top.table_ctrl.prefetch) begin
         a_switch_profile :
-        assert (u_top.profile_status.prefetch.complete
-            && u_top.table_ctrl.profile == u_top.profile_status.prefetch.target);
+        assert (u_harness.u_top.profile_status.prefetch.complete
+            && u_harness.u_top.table_ctrl.profile
+            == u_harness.u_top.profile_status.prefetch.target);
       end
-      if (u_top.table_ctrl.shadow_meta) begin
-        a_load_profile : assert (u_top.table_ctrl.profile == u_top.profile_status.op_profile);
+      if (u_harness.u_top.table_ctrl.shadow_meta) begin
+        a_load_profile :
+        assert (u_harness.u_top.table_ctrl.profile == u_harness.u_top.profile_status.op_profile);
       end
     end
   end
@@ -236,7 +203,7 @@ module epoch_proof
   always_ff @(posedge i_clk) begin
     if (i_rst_n && reading) begin
       a_bank_unwritten : assert (!bank_written[word.bank]);
-      a_bank_profile : assert (u_top.u_bmu.u_table.profile_r[word.bank] == word.profile);
+      a_bank_profile : assert (u_harness.u_top.u_bmu.u_table.profile_r[word.bank] == word.profile);
     end
   end
 
@@ -246,17 +213,18 @@ module epoch_proof
     always_ff @(posedge i_clk) begin
       if (i_rst_n && active && age == AGE_W'(2 * step)) begin
         a_step_load :
-        assert (u_top.u_bmu.g_step[step].u_step.i_valid
-            && u_top.u_bmu.g_step[step].u_step.i_bank == word.bank
-            && u_top.u_bmu.g_step[step].u_step.i_mode == word.mode
-            && u_top.u_bmu.g_step[step].u_step.i_l == word.l);
+        assert (u_harness.u_top.u_bmu.g_step[step].u_step.i_valid
+            && u_harness.u_top.u_bmu.g_step[step].u_step.i_bank == word.bank
+            && u_harness.u_top.u_bmu.g_step[step].u_step.i_mode == word.mode
+            && u_harness.u_top.u_bmu.g_step[step].u_step.i_l == word.l);
       end
       if (i_rst_n && following_r && age_r == AGE_W'(2 * step + BMU_LAT)) begin
         a_step_tag :
-        assert (u_top.step_tags[step].valid && u_top.step_tags[step].bank == word_r.bank
-            && u_top.step_tags[step].epoch == word_r.epoch
-            && u_top.step_tags[step].mode == word_r.mode
-            && u_top.step_tags[step].l == word_r.l);
+        assert (u_harness.u_top.step_tags[step].valid
+            && u_harness.u_top.step_tags[step].bank == word_r.bank
+            && u_harness.u_top.step_tags[step].epoch == word_r.epoch
+            && u_harness.u_top.step_tags[step].mode == word_r.mode
+            && u_harness.u_top.step_tags[step].l == word_r.l);
       end
     end
   end
@@ -272,15 +240,16 @@ module epoch_proof
 
     always_ff @(posedge i_clk) begin
       if (i_rst_n && active && age == AGE_W'(2 * step)) begin
-        a_load_mode : assert ((u_top.u_bmu.g_step[step].u_step.load_on & needed) == needed);
+        a_load_mode :
+        assert ((u_harness.u_top.u_bmu.g_step[step].u_step.load_on & needed) == needed);
       end
       if (i_rst_n && following_r && age_r == AGE_W'(2 * step + 1)) begin
         a_metric_mode :
-        assert (u_top.u_bmu.g_step[step].u_step.high_clear == (word_r.mode == MODE_PAM4));
+        assert (u_harness.u_top.u_bmu.g_step[step].u_step.high_clear == (word_r.mode == MODE_PAM4));
       end
       if (i_rst_n && following_r && age_r == AGE_W'(2 * step + 2)) begin
         a_pair_mode :
-        assert (int'(u_top.u_bmu.g_step[step].u_step.pair_width_r) == word_width(
+        assert (int'(u_harness.u_top.u_bmu.g_step[step].u_step.pair_width_r) == word_width(
             word_r.mode, word_r.l
         ));
       end
@@ -300,8 +269,9 @@ module epoch_proof
       l_t                stage_l;
       logic [GROUPS-1:0] clocked;
 
-      assign stage_l = u_top.g_block[0].g_direction[direction].u_trellis.stage_l[stage];
-      assign clocked = u_top.g_block[0].g_direction[direction].u_trellis.gate_enable[stage];
+      assign stage_l = u_harness.u_top.g_block[0].g_direction[direction].u_trellis.stage_l[stage];
+      assign clocked =
+          u_harness.u_top.g_block[0].g_direction[direction].u_trellis.gate_enable[stage];
 
       always_ff @(posedge i_clk) begin
         if (i_rst_n && following_r && age_r == AGE_W'(BMU_LAT + stage)) begin
@@ -314,10 +284,10 @@ module epoch_proof
   always_ff @(posedge i_clk) begin
     if (i_rst_n && following_r) begin
       if (age_r == AGE_W'(TRELLIS_OUT)) begin
-        a_sum_mode : assert (int'(u_top.g_block[0].u_merge.sum_l) == length);
+        a_sum_mode : assert (int'(u_harness.u_top.g_block[0].u_merge.sum_l) == length);
       end
       if (age_r == AGE_W'(MERGE_OUT - 1)) begin
-        a_splice_mode : assert (int'(u_top.g_block[0].u_merge.splice_l) == length);
+        a_splice_mode : assert (int'(u_harness.u_top.g_block[0].u_merge.splice_l) == length);
       end
     end
   end
@@ -333,22 +303,23 @@ module epoch_proof
   always_ff @(posedge i_clk) begin
     if (i_rst_n && following_r) begin
       if (age_r == AGE_W'(BMU_LAT)) begin
-        a_bmu_tag : assert (same_table(u_top.bmu_tag, word_r));
+        a_bmu_tag : assert (same_table(u_harness.u_top.bmu_tag, word_r));
       end
       if (age_r == AGE_W'(TRELLIS_OUT)) begin
-        a_forward_tag : assert (same_table(u_top.trellis_tags[0][0], word_r));
-        a_backward_tag : assert (same_table(u_top.trellis_tags[0][1], word_r));
+        a_forward_tag : assert (same_table(u_harness.u_top.trellis_tags[0][0], word_r));
+        a_backward_tag : assert (same_table(u_harness.u_top.trellis_tags[0][1], word_r));
       end
       if (age_r == AGE_W'(MERGE_OUT)) begin
-        a_merge_tag : assert (same_table(u_top.merge_tags[0], word_r));
+        a_merge_tag : assert (same_table(u_harness.u_top.merge_tags[0], word_r));
       end
       if (age_r == AGE_W'(RELEASE_TO_OUT)) begin
         a_output_epoch : assert (dec_valid && dec_epoch == word_r.epoch);
         a_output_mode :
-        assert (u_top.tap.valid && u_top.tap.tag.mode == word_r.mode && u_top.tap.tag.l == word_r.l);
+        assert (u_harness.u_top.tap.valid && u_harness.u_top.tap.tag.mode == word_r.mode
+            && u_harness.u_top.tap.tag.l == word_r.l);
         a_output_profile :
         assert (same_table(
-            u_top.tap.tag, word_r
+            u_harness.u_top.tap.tag, word_r
         ) && dec_burst == word_r.flagged && (dec_squelch || !word_r.squelch.profile));
         a_output_burst :
         assert (!word_r.burst_mode || dec_squelch
@@ -375,12 +346,20 @@ module epoch_proof
   // register file takes no other pair into L_NEXT.
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
-      h_allowed_next : assert (word_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
-      h_allowed_target : assert (word_allowed(u_top.u_reconf.mode_target, u_top.u_reconf.l_target));
+      h_allowed_next :
+      assert (word_allowed(u_harness.u_top.cfg.next_mode, u_harness.u_top.cfg.next_l));
+      h_allowed_target :
+      assert (word_allowed(
+          u_harness.u_top.u_reconf.mode_target, u_harness.u_top.u_reconf.l_target
+      ));
       h_allowed_active :
-      assert (word_allowed(u_top.table_info.active_mode, u_top.table_info.active_l));
+      assert (word_allowed(
+          u_harness.u_top.table_info.active_mode, u_harness.u_top.table_info.active_l
+      ));
       h_allowed_shadow :
-      assert (word_allowed(u_top.table_info.shadow_mode, u_top.table_info.shadow_l));
+      assert (word_allowed(
+          u_harness.u_top.table_info.shadow_mode, u_harness.u_top.table_info.shadow_l
+      ));
       if (following_r) h_allowed_word : assert (word_allowed(word_r.mode, word_r.l));
     end
   end
@@ -389,7 +368,9 @@ module epoch_proof
     always_ff @(posedge i_clk) begin
       if (i_rst_n && !first_r) begin
         h_allowed_bank :
-        assert (word_allowed(u_top.u_bmu.u_table.mode_r[bank], u_top.u_bmu.u_table.l_r[bank]));
+        assert (word_allowed(
+            u_harness.u_top.u_bmu.u_table.mode_r[bank], u_harness.u_top.u_bmu.u_table.l_r[bank]
+        ));
       end
     end
   end
@@ -400,26 +381,30 @@ module epoch_proof
       assert (!following_r || (followed_r && age_r != '0 && age_r <= AGE_W'(RELEASE_TO_OUT)));
       if (reading) begin
         h_bank_epoch :
-        assert (u_top.u_bmu.u_table.epoch_r[word.bank] == word.epoch
-            && u_top.u_bmu.u_table.mode_r[word.bank] == word.mode
-            && u_top.u_bmu.u_table.l_r[word.bank] == word.l);
-        if (word.bank != u_top.table_info.bank) begin
+        assert (u_harness.u_top.u_bmu.u_table.epoch_r[word.bank] == word.epoch
+            && u_harness.u_top.u_bmu.u_table.mode_r[word.bank] == word.mode
+            && u_harness.u_top.u_bmu.u_table.l_r[word.bank] == word.l);
+        if (word.bank != u_harness.u_top.table_info.bank) begin
           h_recent_swap :
-          assert (u_top.u_reconf.phase_r == PHASE_DRAIN && u_top.u_reconf.count_r != '0
-              && 32'(u_top.u_reconf.count_r) <= 32'(age) + 1);
+          assert (u_harness.u_top.u_reconf.phase_r == PHASE_DRAIN
+              && u_harness.u_top.u_reconf.count_r != '0
+              && 32'(u_harness.u_top.u_reconf.count_r) <= 32'(age) + 1);
         end
       end
       if (following_r && age_r <= AGE_W'(LAST_READ)) begin
         h_bank_delay :
-        assert (u_top.u_bmu.valid_delay[age_r] && u_top.u_bmu.bank_delay[age_r] == word_r.bank
-            && u_top.u_bmu.mode_delay[age_r] == word_r.mode
-            && u_top.u_bmu.l_delay[age_r] == word_r.l);
+        assert (u_harness.u_top.u_bmu.valid_delay[age_r]
+            && u_harness.u_top.u_bmu.bank_delay[age_r] == word_r.bank
+            && u_harness.u_top.u_bmu.mode_delay[age_r] == word_r.mode
+            && u_harness.u_top.u_bmu.l_delay[age_r] == word_r.l);
       end
       if (following_r && age_r == AGE_W'(BMU_LAT + TRELLIS_LAT + MERGE_LAT + 1)) begin
         h_egress_word :
-        assert (u_top.u_egress.word_valid_r && same_table(u_top.u_egress.word_tag_r, word_r));
+        assert (u_harness.u_top.u_egress.word_valid_r && same_table(
+            u_harness.u_top.u_egress.word_tag_r, word_r
+        ));
       end
-      h_burst_held : assert (u_top.u_window.burst_profile_r == held_burst_r);
+      h_burst_held : assert (u_harness.u_top.u_window.burst_profile_r == held_burst_r);
       if (following_r) begin
         h_word_burst :
         assert (word_r.squelch.profile == (word_r.burst_mode
@@ -432,10 +417,12 @@ module epoch_proof
     always_ff @(posedge i_clk) begin
       if (i_rst_n && !first_r && following_r) begin
         if (age_r == AGE_W'(2 * step + 1)) begin
-          h_metric_tag : assert (same_step(u_top.u_bmu.g_step[step].u_step.metric_tag_r, word_r));
+          h_metric_tag :
+          assert (same_step(u_harness.u_top.u_bmu.g_step[step].u_step.metric_tag_r, word_r));
         end
         if (age_r == AGE_W'(2 * step + 2)) begin
-          h_pair_tag : assert (same_step(u_top.u_bmu.g_step[step].u_step.pair_tag_r, word_r));
+          h_pair_tag :
+          assert (same_step(u_harness.u_top.u_bmu.g_step[step].u_step.pair_tag_r, word_r));
         end
       end
     end
@@ -444,7 +431,7 @@ module epoch_proof
   for (genvar stage = 0; stage < BMU_LAT; stage++) begin : g_bmu_helper
     always_ff @(posedge i_clk) begin
       if (i_rst_n && !first_r && following_r && age_r == AGE_W'(stage + 1)) begin
-        h_bmu_tag : assert (same_table(u_top.u_bmu.word_tag_r[stage], word_r));
+        h_bmu_tag : assert (same_table(u_harness.u_top.u_bmu.word_tag_r[stage], word_r));
       end
     end
   end
@@ -453,9 +440,13 @@ module epoch_proof
     always_ff @(posedge i_clk) begin
       if (i_rst_n && !first_r && following_r && age_r == AGE_W'(BMU_LAT + stage + 1)) begin
         h_forward_tag :
-        assert (same_table(u_top.g_block[0].g_direction[0].u_trellis.tag_r[stage], word_r));
+        assert (same_table(
+            u_harness.u_top.g_block[0].g_direction[0].u_trellis.tag_r[stage], word_r
+        ));
         h_backward_tag :
-        assert (same_table(u_top.g_block[0].g_direction[1].u_trellis.tag_r[stage], word_r));
+        assert (same_table(
+            u_harness.u_top.g_block[0].g_direction[1].u_trellis.tag_r[stage], word_r
+        ));
       end
     end
   end
@@ -463,7 +454,7 @@ module epoch_proof
   for (genvar stage = 0; stage < MERGE_LAT; stage++) begin : g_merge_helper
     always_ff @(posedge i_clk) begin
       if (i_rst_n && !first_r && following_r && age_r == AGE_W'(TRELLIS_OUT + stage + 1)) begin
-        h_merge_tag : assert (same_table(u_top.g_block[0].u_merge.tag_r[stage], word_r));
+        h_merge_tag : assert (same_table(u_harness.u_top.g_block[0].u_merge.tag_r[stage], word_r));
       end
     end
   end
@@ -487,12 +478,13 @@ module epoch_proof
       successor_seen_r  <= 1'b0;
       successor_other_r <= 1'b0;
     end else begin
-      if (reading && u_top.table_ctrl.swap) swapped_r <= 1'b1;
-      if (reading && u_top.table_ctrl.swap && u_top.table_ctrl.mode != u_top.table_info.active_mode)
+      if (reading && u_harness.u_top.table_ctrl.swap) swapped_r <= 1'b1;
+      if (reading && u_harness.u_top.table_ctrl.swap
+          && u_harness.u_top.table_ctrl.mode != u_harness.u_top.table_info.active_mode)
         mode_swapped_r <= 1'b1;
-      if (following_r && u_top.window_tag.valid && !successor_seen_r) begin
+      if (following_r && u_harness.u_top.window_tag.valid && !successor_seen_r) begin
         successor_seen_r  <= 1'b1;
-        successor_other_r <= u_top.window_tag.mode != word_r.mode;
+        successor_other_r <= u_harness.u_top.window_tag.mode != word_r.mode;
       end
     end
   end
@@ -507,7 +499,7 @@ module epoch_proof
   logic               switch_word_r;
   logic               shadow_bank;
 
-  assign shadow_bank = u_top.u_bmu.u_table.shadow;
+  assign shadow_bank = u_harness.u_top.u_bmu.u_table.shadow;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -515,17 +507,21 @@ module epoch_proof
       released_any_r  <= 1'b0;
       last_profile_r  <= '0;
     end else begin
-      if (u_top.table_ctrl.swap) bank_switched_r[shadow_bank] <= u_top.table_ctrl.prefetch;
-      else if (u_top.table_ctrl.copy) bank_switched_r[shadow_bank] <= 1'b0;
-      if (u_top.window_tag.valid) begin
+      if (u_harness.u_top.table_ctrl.swap)
+        bank_switched_r[shadow_bank] <= u_harness.u_top.table_ctrl.prefetch;
+      else if (u_harness.u_top.table_ctrl.copy) bank_switched_r[shadow_bank] <= 1'b0;
+      if (u_harness.u_top.window_tag.valid) begin
         released_any_r <= 1'b1;
-        last_profile_r <= u_top.window_tag.profile;
+        last_profile_r <= u_harness.u_top.window_tag.profile;
       end
     end
     if (start) begin
-      switch_word_r <= released_any_r && u_top.window_tag.flagged && u_top.window_tag.burst_mode
-          && bank_switched_r[u_top.window_tag.bank] && u_top.window_tag.profile.valid
-          && u_top.window_tag.profile != last_profile_r && !u_top.window_tag.squelch.profile;
+      switch_word_r <= released_any_r && u_harness.u_top.window_tag.flagged
+          && u_harness.u_top.window_tag.burst_mode
+          && bank_switched_r[u_harness.u_top.window_tag.bank]
+          && u_harness.u_top.window_tag.profile.valid
+          && u_harness.u_top.window_tag.profile != last_profile_r
+          && !u_harness.u_top.window_tag.squelch.profile;
     end
   end
 

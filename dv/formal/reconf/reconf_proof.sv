@@ -4,20 +4,11 @@
 
 module reconf_proof
   import eru_pkg::*;
+  import top_harness_pkg::*;
 (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic                        i_test_en,
-    input logic                        i_adc_valid,
-    input logic                        i_adc_los,
-    input logic [SAMPLES*SAMPLE_W-1:0] i_adc_data,
-    input logic                        i_psel,
-    input logic                        i_penable,
-    input logic                        i_pwrite,
-    input logic [      APB_ADDR_W-1:0] i_paddr,
-    input logic [      APB_DATA_W-1:0] i_pwdata,
-    input logic [    APB_DATA_W/8-1:0] i_pstrb,
-    input logic [                 2:0] i_pprot
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input top_inputs_t i_top
 );
 
   // ===========================================================================
@@ -52,42 +43,12 @@ module reconf_proof
   // Design under proof
   // ===========================================================================
 
-  logic                    dec_valid;
-  logic                    dec_squelch;
-  logic                    dec_burst;
-  epoch_t                  dec_epoch;
-  logic   [   SYMBOLS-1:0] dec_data;
-  logic                    pready;
-  logic   [APB_DATA_W-1:0] prdata;
-  logic                    pslverr;
-  logic                    irq;
-
-  eru_top u_top (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_test_en           (i_test_en),
-      .i_adc_valid         (i_adc_valid),
-      .i_adc_los           (i_adc_los),
-      .i_adc_burst         (1'b0),
-      .i_adc_data          (i_adc_data),
-      .i_burst_next_valid  (1'b0),
-      .i_burst_next_profile('0),
-      .o_dec_valid         (dec_valid),
-      .o_dec_squelch       (dec_squelch),
-      .o_dec_burst         (dec_burst),
-      .o_dec_epoch         (dec_epoch),
-      .o_dec_data          (dec_data),
-      .i_psel              (i_psel),
-      .i_penable           (i_penable),
-      .i_pwrite            (i_pwrite),
-      .i_paddr             (i_paddr),
-      .i_pwdata            (i_pwdata),
-      .i_pstrb             (i_pstrb),
-      .i_pprot             (i_pprot),
-      .o_pready            (pready),
-      .o_prdata            (prdata),
-      .o_pslverr           (pslverr),
-      .o_irq               (irq)
+  top_harness #(
+      .BURST_PORTS(1'b0)
+  ) u_harness (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_top  (i_top)
   );
 
   // Nets of the top read by the properties
@@ -104,18 +65,18 @@ module reconf_proof
   train_status_t  train_status;
   logic           track_request;
 
-  assign host_req      = u_top.host_req;
-  assign host_write    = u_top.host_write;
-  assign table_write   = u_top.table_write;
-  assign table_ctrl    = u_top.table_ctrl;
-  assign status        = u_top.reconf_status;
-  assign serve         = u_top.serve;
-  assign events        = u_top.events;
-  assign load_request  = u_top.load_request;
-  assign load_grant    = u_top.load_grant;
-  assign train_write   = u_top.train_write;
-  assign train_status  = u_top.train_status;
-  assign track_request = u_top.track_request;
+  assign host_req      = u_harness.u_top.host_req;
+  assign host_write    = u_harness.u_top.host_write;
+  assign table_write   = u_harness.u_top.table_write;
+  assign table_ctrl    = u_harness.u_top.table_ctrl;
+  assign status        = u_harness.u_top.reconf_status;
+  assign serve         = u_harness.u_top.serve;
+  assign events        = u_harness.u_top.events;
+  assign load_request  = u_harness.u_top.load_request;
+  assign load_grant    = u_harness.u_top.load_grant;
+  assign train_write   = u_harness.u_top.train_write;
+  assign train_status  = u_harness.u_top.train_status;
+  assign track_request = u_harness.u_top.track_request;
 
   // ===========================================================================
   // Environment
@@ -130,9 +91,9 @@ module reconf_proof
   // own source. Burst mode and host profile operations stay off.
   always_comb begin
     if (first_r) assume (!i_rst_n);
-    assume (l_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
+    assume (l_allowed(u_harness.u_top.cfg.next_mode, u_harness.u_top.cfg.next_l));
     assume (host_write.src == SRC_HOST);
-    assume (!u_top.cfg.burst_enable && !u_top.word_flag);
+    assume (!u_harness.u_top.cfg.burst_enable && !u_harness.u_top.word_flag);
     assume (host_req.profile_op == PROFILE_NONE);
   end
 
@@ -144,10 +105,10 @@ module reconf_proof
   logic [1:0] serve_kind;
 
   assign served = {
-    u_top.u_reconf.serve_track,
-    u_top.u_reconf.serve_load,
-    u_top.u_reconf.serve_commit,
-    u_top.u_reconf.serve_l_change
+    u_harness.u_top.u_reconf.serve_track,
+    u_harness.u_top.u_reconf.serve_load,
+    u_harness.u_top.u_reconf.serve_commit,
+    u_harness.u_top.u_reconf.serve_l_change
   };
   logic             operating_r;
   logic [      1:0] kind_r;
@@ -158,9 +119,9 @@ module reconf_proof
 
   always_comb begin
     serve_kind = KIND_COMMIT;
-    if (u_top.u_reconf.serve_l_change) serve_kind = KIND_L_CHANGE;
-    if (u_top.u_reconf.serve_load) serve_kind = KIND_LOAD;
-    if (u_top.u_reconf.serve_track) serve_kind = KIND_TRACK;
+    if (u_harness.u_top.u_reconf.serve_l_change) serve_kind = KIND_L_CHANGE;
+    if (u_harness.u_top.u_reconf.serve_load) serve_kind = KIND_LOAD;
+    if (u_harness.u_top.u_reconf.serve_track) serve_kind = KIND_TRACK;
   end
 
   always_comb begin
@@ -294,9 +255,9 @@ module reconf_proof
     end else if (serve) begin
       commit_cut_r <= status.pend_commit || host_req.commit;
       mode_change_r <= serve_kind == KIND_L_CHANGE
-          && u_top.cfg.next_mode != u_top.table_info.active_mode;
-      mode_target_r <= u_top.cfg.next_mode;
-      l_target_r <= u_top.cfg.next_l;
+          && u_harness.u_top.cfg.next_mode != u_harness.u_top.table_info.active_mode;
+      mode_target_r <= u_harness.u_top.cfg.next_mode;
+      l_target_r <= u_harness.u_top.cfg.next_l;
     end
   end
 
@@ -305,15 +266,18 @@ module reconf_proof
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
-      a_mode_restart : assert (u_top.mode_restart == restart_due);
+      a_mode_restart : assert (u_harness.u_top.mode_restart == restart_due);
       if (operating_r && kind_r == KIND_L_CHANGE && age_r == swap_age) begin
         a_l_change_target : assert (table_ctrl.mode == mode_target_r && table_ctrl.l == l_target_r);
       end
-      if (!status.busy) a_target_idle : assert (u_top.target_mode == u_top.table_info.active_mode);
+      if (!status.busy)
+        a_target_idle :
+        assert (u_harness.u_top.target_mode == u_harness.u_top.table_info.active_mode);
       if (mode_operation) begin
         if (age_r == AGE_W'(1))
           a_mode_commit_cancelled : assert (!status.pend_commit || host_req.commit);
-        if (age_r <= swap_age) a_mode_target : assert (u_top.target_mode == mode_target_r);
+        if (age_r <= swap_age)
+          a_mode_target : assert (u_harness.u_top.target_mode == mode_target_r);
         if (age_r == swap_age)
           a_mode_swap : assert (table_ctrl.swap && table_ctrl.mode == mode_target_r);
         if (age_r > swap_age) a_mode_unacquired : assert (!status.acquired);
@@ -444,47 +408,55 @@ module reconf_proof
     if (i_rst_n && !first_r) begin
       // burst mode stays off
       h_burst_off :
-      assert (!u_top.u_reconf.switch_pend_r && !u_top.u_reconf.switched_r
-          && !u_top.u_reconf.level_wait_r && !u_top.u_reconf.fit_pend_r
-          && !u_top.u_reconf.profile_pend_r && u_top.u_reconf.phase_r < 3'd4);
+      assert (!u_harness.u_top.u_reconf.switch_pend_r && !u_harness.u_top.u_reconf.switched_r
+          && !u_harness.u_top.u_reconf.level_wait_r && !u_harness.u_top.u_reconf.fit_pend_r
+          && !u_harness.u_top.u_reconf.profile_pend_r && u_harness.u_top.u_reconf.phase_r < 3'd4);
       h_age : assert (!operating_r || (age_r != '0 && age_r <= bound));
       if (in_operation) begin
-        h_kind : assert (u_top.u_reconf.kind_r == kind_r);
+        h_kind : assert (u_harness.u_top.u_reconf.kind_r == kind_r);
         if (kind_r == KIND_L_CHANGE && before_swap) begin
           h_write_phase :
-          assert (u_top.u_reconf.phase_r == PHASE_WRITE && u_top.u_reconf.count_r == age_r);
+          assert (u_harness.u_top.u_reconf.phase_r == PHASE_WRITE
+              && u_harness.u_top.u_reconf.count_r == age_r);
         end else if (kind_r == KIND_LOAD && before_swap) begin
           h_load_phase :
-          assert (u_top.u_reconf.phase_r == PHASE_LOAD && u_top.u_reconf.count_r == age_r);
+          assert (u_harness.u_top.u_reconf.phase_r == PHASE_LOAD
+              && u_harness.u_top.u_reconf.count_r == age_r);
         end else begin
           h_drain_phase :
-          assert (u_top.u_reconf.phase_r == PHASE_DRAIN && u_top.u_reconf.count_r == age_r - swap_age);
+          assert (u_harness.u_top.u_reconf.phase_r == PHASE_DRAIN
+              && u_harness.u_top.u_reconf.count_r == age_r - swap_age);
         end
         if (kind_r == KIND_L_CHANGE) begin
           h_mode_change :
-          assert (u_top.u_reconf.u_transform.mode_change_r == mode_change_r
-              && u_top.u_reconf.u_transform.mode_target_r == mode_target_r
-              && u_top.u_reconf.u_transform.l_target_r == l_target_r);
+          assert (u_harness.u_top.u_reconf.u_transform.mode_change_r == mode_change_r
+              && u_harness.u_top.u_reconf.u_transform.mode_target_r == mode_target_r
+              && u_harness.u_top.u_reconf.u_transform.l_target_r == l_target_r);
         end
         h_sequencer_write :
-        assert (u_top.u_reconf.u_transform.seq_valid_r == (kind_r == KIND_L_CHANGE && age_r <= AGE_W'(PATTERNS)));
+        assert (u_harness.u_top.u_reconf.u_transform.seq_valid_r
+            == (kind_r == KIND_L_CHANGE && age_r <= AGE_W'(PATTERNS)));
       end else begin
         h_idle_phase :
-        assert (u_top.u_reconf.phase_r == PHASE_IDLE && u_top.u_reconf.count_r == '0 && !u_top.u_reconf.u_transform.seq_valid_r);
+        assert (u_harness.u_top.u_reconf.phase_r == PHASE_IDLE
+            && u_harness.u_top.u_reconf.count_r == '0
+            && !u_harness.u_top.u_reconf.u_transform.seq_valid_r);
       end
 
       if (in_load) begin
         h_train_served :
-        assert (u_top.u_train.served_r && u_top.u_train.retrain_pending_r == retrain_seen_r);
-        h_train_loading : assert (u_top.u_train.loading_r == (age_r < AGE_W'(SWAP_LOAD)));
+        assert (u_harness.u_top.u_train.served_r
+            && u_harness.u_top.u_train.retrain_pending_r == retrain_seen_r);
+        h_train_loading : assert (u_harness.u_top.u_train.loading_r == (age_r < AGE_W'(SWAP_LOAD)));
         if (age_r < AGE_W'(SWAP_LOAD)) begin
           h_train_slot :
-          assert (u_top.u_train.position_r < LOAD_WRITE_GAP
-                                 && AGE_W'(u_top.u_train.slot_r) * AGE_W'(LOAD_WRITE_GAP)
-                                 + AGE_W'(u_top.u_train.position_r) == age_r);
-          if (u_top.u_train.slot_r != '0)
+          assert (u_harness.u_top.u_train.position_r < LOAD_WRITE_GAP
+                                 && AGE_W'(u_harness.u_top.u_train.slot_r) * AGE_W'(LOAD_WRITE_GAP)
+                                 + AGE_W'(u_harness.u_top.u_train.position_r) == age_r);
+          if (u_harness.u_top.u_train.slot_r != '0)
             h_train_divide :
-            assert (AGE_W'(u_top.u_train.divide_pattern_r) == AGE_W'(u_top.u_train.slot_r) - 1'b1);
+            assert (AGE_W'(u_harness.u_top.u_train.divide_pattern_r)
+                == AGE_W'(u_harness.u_top.u_train.slot_r) - 1'b1);
         end
         h_train_write : assert (train_write.valid == write_age);
         if (write_age)
@@ -492,8 +464,8 @@ module reconf_proof
           assert (train_write.pattern == pattern_t'(load_offset / AGE_W'(LOAD_WRITE_GAP)));
       end else begin
         h_train_rest :
-        assert (!u_top.u_train.served_r && !u_top.u_train.loading_r
-                               && !u_top.u_train.retrain_pending_r && !train_write.valid);
+        assert (!u_harness.u_top.u_train.served_r && !u_harness.u_top.u_train.loading_r
+                               && !u_harness.u_top.u_train.retrain_pending_r && !train_write.valid);
       end
     end
   end

@@ -4,24 +4,12 @@
 
 module shadow_proof
   import eru_pkg::*;
+  import top_harness_pkg::*;
   import shadow_reset_pkg::*;
 (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input logic                            i_test_en,
-    input logic                            i_adc_valid,
-    input logic                            i_adc_los,
-    input logic                            i_adc_burst,
-    input logic     [SAMPLES*SAMPLE_W-1:0] i_adc_data,
-    input logic                            i_burst_next_valid,
-    input profile_t                        i_burst_next_profile,
-    input logic                            i_psel,
-    input logic                            i_penable,
-    input logic                            i_pwrite,
-    input logic     [      APB_ADDR_W-1:0] i_paddr,
-    input logic     [      APB_DATA_W-1:0] i_pwdata,
-    input logic     [    APB_DATA_W/8-1:0] i_pstrb,
-    input logic     [                 2:0] i_pprot
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input top_inputs_t i_top
 );
 
 `ifdef ERU_REDUCED
@@ -36,42 +24,15 @@ module shadow_proof
   // Design under proof
   // ===========================================================================
 
-  logic                    dec_valid;
-  logic                    dec_squelch;
-  logic                    dec_burst;
-  epoch_t                  dec_epoch;
-  logic   [   SYMBOLS-1:0] dec_data;
-  logic                    pready;
-  logic   [APB_DATA_W-1:0] prdata;
-  logic                    pslverr;
-  logic                    irq;
+  logic pready;
+  logic pslverr;
 
-  eru_top u_top (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_test_en           (i_test_en),
-      .i_adc_valid         (i_adc_valid),
-      .i_adc_los           (i_adc_los),
-      .i_adc_burst         (i_adc_burst),
-      .i_adc_data          (i_adc_data),
-      .i_burst_next_valid  (i_burst_next_valid),
-      .i_burst_next_profile(i_burst_next_profile),
-      .o_dec_valid         (dec_valid),
-      .o_dec_squelch       (dec_squelch),
-      .o_dec_burst         (dec_burst),
-      .o_dec_epoch         (dec_epoch),
-      .o_dec_data          (dec_data),
-      .i_psel              (i_psel),
-      .i_penable           (i_penable),
-      .i_pwrite            (i_pwrite),
-      .i_paddr             (i_paddr),
-      .i_pwdata            (i_pwdata),
-      .i_pstrb             (i_pstrb),
-      .i_pprot             (i_pprot),
-      .o_pready            (pready),
-      .o_prdata            (prdata),
-      .o_pslverr           (pslverr),
-      .o_irq               (irq)
+  top_harness u_harness (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_top    (i_top),
+      .o_pready (pready),
+      .o_pslverr(pslverr)
   );
 
   // Nets of the top read by the properties
@@ -85,15 +46,15 @@ module shadow_proof
   table_write_t   track_write;
   logic           track_applied;
 
-  assign host_write    = u_top.host_write;
-  assign table_write   = u_top.table_write;
-  assign table_ctrl    = u_top.table_ctrl;
-  assign status        = u_top.reconf_status;
-  assign serve         = u_top.serve;
-  assign load_grant    = u_top.load_grant;
-  assign train_write   = u_top.train_write;
-  assign track_write   = u_top.track_write;
-  assign track_applied = u_top.track_applied;
+  assign host_write    = u_harness.u_top.host_write;
+  assign table_write   = u_harness.u_top.table_write;
+  assign table_ctrl    = u_harness.u_top.table_ctrl;
+  assign status        = u_harness.u_top.reconf_status;
+  assign serve         = u_harness.u_top.serve;
+  assign load_grant    = u_harness.u_top.load_grant;
+  assign train_write   = u_harness.u_top.train_write;
+  assign track_write   = u_harness.u_top.track_write;
+  assign track_applied = u_harness.u_top.track_applied;
 
   // ===========================================================================
   // Environment
@@ -109,12 +70,12 @@ module shadow_proof
 
   always_ff @(posedge i_clk) begin
     first_r        <= 1'b0;
-    held_r         <= i_psel && i_penable && !pready;
-    held_addr_r    <= i_paddr;
-    held_data_r    <= i_pwdata;
-    held_strobes_r <= i_pstrb;
-    held_write_r   <= i_pwrite;
-    setup_r        <= i_psel && !(i_penable && !pready);
+    held_r         <= i_top.psel && i_top.penable && !pready;
+    held_addr_r    <= i_top.paddr;
+    held_data_r    <= i_top.pwdata;
+    held_strobes_r <= i_top.pstrb;
+    held_write_r   <= i_top.pwrite;
+    setup_r        <= i_top.psel && !(i_top.penable && !pready);
   end
 
   // The cover task of the release 1.1 operations holds burst mode off
@@ -127,21 +88,22 @@ module shadow_proof
   // are the announcements at the port.
   always_comb begin
     if (first_r) assume (!i_rst_n);
-    if (i_penable) assume (i_psel);
-    if (i_psel && i_penable && !held_r) assume (setup_r && !first_r);
-    if (i_psel && i_penable) begin
-      assume (i_paddr == held_addr_r && i_pwdata == held_data_r && i_pstrb == held_strobes_r
-              && i_pwrite == held_write_r);
+    if (i_top.penable) assume (i_top.psel);
+    if (i_top.psel && i_top.penable && !held_r) assume (setup_r && !first_r);
+    if (i_top.psel && i_top.penable) begin
+      assume (i_top.paddr == held_addr_r && i_top.pwdata == held_data_r
+              && i_top.pstrb == held_strobes_r && i_top.pwrite == held_write_r);
     end
     if (held_r) begin
-      assume (i_psel && i_penable && i_paddr == held_addr_r && i_pwdata == held_data_r
-              && i_pstrb == held_strobes_r && i_pwrite == held_write_r);
+      assume (i_top.psel && i_top.penable && i_top.paddr == held_addr_r
+              && i_top.pwdata == held_data_r && i_top.pstrb == held_strobes_r
+              && i_top.pwrite == held_write_r);
     end
     assume (train_write.src == SRC_TRAIN);
     assume (track_write.src == SRC_TRACK);
 `ifdef SHADOW_BURST_OFF
-    assume (!u_top.cfg.burst_enable && !u_top.word_flag);
-    assume (u_top.host_req.profile_op == PROFILE_NONE);
+    assume (!u_harness.u_top.cfg.burst_enable && !u_harness.u_top.word_flag);
+    assume (u_harness.u_top.host_req.profile_op == PROFILE_NONE);
 `endif
   end
 
@@ -157,16 +119,16 @@ module shadow_proof
   logic track_writes;
   logic [2:0] writers;
 
-  assign access = i_psel && i_penable && u_top.u_regs.live_r;
-  assign shadow_write = access && i_pwrite && i_paddr[1:0] == 2'b00 && &i_pstrb
-      && i_paddr >= SHADOW_BASE && i_paddr < SHADOW_BASE + APB_ADDR_W'(4 * PATTERNS);
+  assign access = i_top.psel && i_top.penable && u_harness.u_top.u_regs.live_r;
+  assign shadow_write = access && i_top.pwrite && i_top.paddr[1:0] == 2'b00 && &i_top.pstrb
+      && i_top.paddr >= SHADOW_BASE && i_top.paddr < SHADOW_BASE + APB_ADDR_W'(4 * PATTERNS);
 
   // The sequencer writes through the L change transform, the level fit and
   // the host profile LOAD.
-  assign sequencer_writes = u_top.u_reconf.u_transform.seq_valid_r
-      || (u_top.u_reconf.u_level_fit.o_write.valid && u_top.u_reconf.fitting)
-      || (u_top.profile_write.valid && u_top.u_reconf.profiling);
-  assign train_writes = train_write.valid && u_top.u_reconf.loading;
+  assign sequencer_writes = u_harness.u_top.u_reconf.u_transform.seq_valid_r
+      || (u_harness.u_top.u_reconf.u_level_fit.o_write.valid && u_harness.u_top.u_reconf.fitting)
+      || (u_harness.u_top.profile_write.valid && u_harness.u_top.u_reconf.profiling);
+  assign train_writes = train_write.valid && u_harness.u_top.u_reconf.loading;
   assign host_writes = host_write.valid && pready;
   assign track_writes = track_applied;
   assign writers = 3'(sequencer_writes) + 3'(train_writes) + 3'(host_writes) + 3'(track_writes);
@@ -229,18 +191,18 @@ module shadow_proof
   pattern_t                  mode_pattern;
   entry_t                    mode_entry;
 
-  assign mode_serve = u_top.u_reconf.serve_l_change
-      && u_top.cfg.next_mode != u_top.table_info.active_mode;
+  assign mode_serve = u_harness.u_top.u_reconf.serve_l_change
+      && u_harness.u_top.cfg.next_mode != u_harness.u_top.table_info.active_mode;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || u_top.u_reconf.serve_switch) begin
+    if (!i_rst_n || u_harness.u_top.u_reconf.serve_switch) begin
       mode_age_r    <= '0;
       mode_target_r <= MODE_NRZ;
       l_target_r    <= '0;
     end else if (mode_serve) begin
       mode_age_r    <= MODE_AGE_W'(1);
-      mode_target_r <= u_top.cfg.next_mode;
-      l_target_r    <= u_top.cfg.next_l;
+      mode_target_r <= u_harness.u_top.cfg.next_mode;
+      l_target_r    <= u_harness.u_top.cfg.next_l;
     end else if (mode_age_r != '0 && mode_age_r < MODE_AGE_W'(PATTERNS)) begin
       mode_age_r <= mode_age_r + 1'b1;
     end else begin
@@ -257,7 +219,7 @@ module shadow_proof
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r && mode_age_r != '0 && !u_top.u_reconf.serve_switch) begin
+    if (i_rst_n && !first_r && mode_age_r != '0 && !u_harness.u_top.u_reconf.serve_switch) begin
       a_mode_write :
       assert (sequencer_writes && table_write.valid && table_write.src == SRC_SEQUENCER
           && table_write.pattern == mode_pattern && table_write.entry == mode_entry);
@@ -278,26 +240,27 @@ module shadow_proof
   logic staged_loss_r;
   logic serve_switch;
 
-  assign serve_switch = u_top.u_reconf.serve_switch;
+  assign serve_switch = u_harness.u_top.u_reconf.serve_switch;
   assign served = {
-    u_top.u_reconf.serve_profile,
-    u_top.u_reconf.serve_fit,
+    u_harness.u_top.u_reconf.serve_profile,
+    u_harness.u_top.u_reconf.serve_fit,
     serve_switch,
-    u_top.u_reconf.serve_track,
-    u_top.u_reconf.serve_load,
-    u_top.u_reconf.serve_commit,
-    u_top.u_reconf.serve_l_change
+    u_harness.u_top.u_reconf.serve_track,
+    u_harness.u_top.u_reconf.serve_load,
+    u_harness.u_top.u_reconf.serve_commit,
+    u_harness.u_top.u_reconf.serve_l_change
   };
 
   always_ff @(posedge i_clk) begin
     locked_r <= i_rst_n && status.busy;
     serve_r <= i_rst_n && serve;
     copy_r <= i_rst_n && table_ctrl.copy;
-    profile_done_r <= i_rst_n && u_top.events[IRQ_PROFILE_DONE];
+    profile_done_r <= i_rst_n && u_harness.u_top.events[IRQ_PROFILE_DONE];
     host_writes_r <= i_rst_n && host_writes;
     switch_r <= i_rst_n && serve_switch;
-    staged_loss_r <= i_rst_n && status.staging && (u_top.u_reconf.serve_l_change
-        || u_top.u_reconf.serve_load || serve_switch || u_top.u_reconf.serve_fit);
+    staged_loss_r <= i_rst_n && status.staging && (u_harness.u_top.u_reconf.serve_l_change
+        || u_harness.u_top.u_reconf.serve_load || serve_switch
+        || u_harness.u_top.u_reconf.serve_fit);
   end
 
   always_ff @(posedge i_clk) begin
@@ -307,7 +270,7 @@ module shadow_proof
       // shadow write in its access phase
       a_serve_unlocked : assert (!(serve && !serve_switch && status.busy));
       a_serve_no_host_write : assert (!(serve && !serve_switch && host_write.valid));
-      a_grant_is_serve : assert (load_grant == u_top.u_reconf.serve_load);
+      a_grant_is_serve : assert (load_grant == u_harness.u_top.u_reconf.serve_load);
       // BUSY rises only after a serve and falls only after a copy or the last
       // busy cycle of a host profile operation
       if (status.busy && !locked_r) a_lock_by_serve : assert (serve_r);
@@ -317,14 +280,14 @@ module shadow_proof
       // host staging: no tracker commit while it lasts, and an L change, a
       // load, a burst switch or a level fit served during it discards it
       if (status.staging)
-        a_staging_no_track : assert (!status.pend_track && !u_top.u_reconf.serve_track);
+        a_staging_no_track : assert (!status.pend_track && !u_harness.u_top.u_reconf.serve_track);
       if (host_writes_r && !switch_r) begin
         a_host_write_stages : assert (status.staging && !status.pend_track);
       end
       if (staged_loss_r) begin
         a_staging_lost :
         assert (status.staging_lost && !status.staging
-            && (!status.pend_commit || u_top.host_req.commit));
+            && (!status.pend_commit || u_harness.u_top.host_req.commit));
       end
     end
   end
@@ -356,67 +319,81 @@ module shadow_proof
   always_ff @(posedge i_clk) elapsed_r <= elapsed;
 
   always_comb begin
-    elapsed = WAIT_W'(u_top.u_reconf.count_r);
-    if (u_top.u_reconf.phase_r == PHASE_DRAIN) begin
-      case (u_top.u_reconf.kind_r)
-        KIND_L_CHANGE: elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(PATTERNS);
-        KIND_LOAD:     elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
-        KIND_SWITCH:   elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
-        KIND_FIT:      elapsed = WAIT_W'(u_top.u_reconf.count_r) + WAIT_W'(FIT_SWAP);
-        default:       elapsed = WAIT_W'(u_top.u_reconf.count_r);
+    elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r);
+    if (u_harness.u_top.u_reconf.phase_r == PHASE_DRAIN) begin
+      case (u_harness.u_top.u_reconf.kind_r)
+        KIND_L_CHANGE: elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r) + WAIT_W'(PATTERNS);
+        KIND_LOAD:     elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
+        KIND_SWITCH:   elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
+        KIND_FIT:      elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r) + WAIT_W'(FIT_SWAP);
+        default:       elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r);
       endcase
     end
-    if (u_top.u_reconf.cutting) elapsed = WAIT_W'(FIT_SWAP + 1);
+    if (u_harness.u_top.u_reconf.cutting) elapsed = WAIT_W'(FIT_SWAP + 1);
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
-      case (u_top.u_reconf.phase_r)
-        PHASE_IDLE: h_idle : assert (u_top.u_reconf.count_r == '0);
+      case (u_harness.u_top.u_reconf.phase_r)
+        PHASE_IDLE: h_idle : assert (u_harness.u_top.u_reconf.count_r == '0);
         PHASE_WRITE:
         h_write :
-        assert (u_top.u_reconf.kind_r == KIND_L_CHANGE
-            && u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= PATTERNS);
+        assert (u_harness.u_top.u_reconf.kind_r == KIND_L_CHANGE
+            && u_harness.u_top.u_reconf.count_r != '0
+            && u_harness.u_top.u_reconf.count_r <= PATTERNS);
         PHASE_LOAD:
         h_load :
-        assert (u_top.u_reconf.kind_r == KIND_LOAD
-            && u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= LOAD_SWAP);
+        assert (u_harness.u_top.u_reconf.kind_r == KIND_LOAD
+            && u_harness.u_top.u_reconf.count_r != '0
+            && u_harness.u_top.u_reconf.count_r <= LOAD_SWAP);
         PHASE_FIT:
         h_fit :
-        assert (u_top.u_reconf.kind_r == KIND_FIT
-            && u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= FIT_SWAP);
+        assert (u_harness.u_top.u_reconf.kind_r == KIND_FIT
+            && u_harness.u_top.u_reconf.count_r != '0
+            && u_harness.u_top.u_reconf.count_r <= FIT_SWAP);
         PHASE_PROFILE:
         h_profile :
-        assert (u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r < PROFILE_LOAD_BOUND);
+        assert (u_harness.u_top.u_reconf.count_r != '0
+            && u_harness.u_top.u_reconf.count_r < PROFILE_LOAD_BOUND);
         PHASE_DRAIN:
-        h_drain : assert (u_top.u_reconf.count_r != '0 && u_top.u_reconf.count_r <= DRAIN_LAST);
-        default: h_cut : assert (u_top.u_reconf.cutting && u_top.u_reconf.count_r == '0);
+        h_drain :
+        assert (u_harness.u_top.u_reconf.count_r != '0
+            && u_harness.u_top.u_reconf.count_r <= DRAIN_LAST);
+        default:
+        h_cut : assert (u_harness.u_top.u_reconf.cutting && u_harness.u_top.u_reconf.count_r == '0);
       endcase
       h_sequencer_write :
-      assert (u_top.u_reconf.u_transform.seq_valid_r == (u_top.u_reconf.phase_r == PHASE_WRITE));
+      assert (u_harness.u_top.u_reconf.u_transform.seq_valid_r
+          == (u_harness.u_top.u_reconf.phase_r == PHASE_WRITE));
       h_profile_count :
-      assert (u_top.u_profile.host_busy_r == (u_top.u_reconf.phase_r == PHASE_PROFILE)
-          && (!u_top.u_profile.host_busy_r
-          || (32'(u_top.u_profile.host_count_r) == 32'(u_top.u_reconf.count_r)
-          && u_top.u_profile.host_count_r <= u_top.u_profile.host_bound
-          && u_top.u_profile.host_op_r != PROFILE_NONE)));
+      assert (u_harness.u_top.u_profile.host_busy_r
+          == (u_harness.u_top.u_reconf.phase_r == PHASE_PROFILE)
+          && (!u_harness.u_top.u_profile.host_busy_r
+          || (32'(u_harness.u_top.u_profile.host_count_r) == 32'(u_harness.u_top.u_reconf.count_r)
+          && u_harness.u_top.u_profile.host_count_r <= u_harness.u_top.u_profile.host_bound
+          && u_harness.u_top.u_profile.host_op_r != PROFILE_NONE)));
       h_fit_count :
-      assert (u_top.u_reconf.u_level_fit.busy_r == (u_top.u_reconf.phase_r == PHASE_FIT)
-          && (!u_top.u_reconf.u_level_fit.busy_r
-          || 32'(u_top.u_reconf.u_level_fit.count_r) == 32'(u_top.u_reconf.count_r)));
+      assert (u_harness.u_top.u_reconf.u_level_fit.busy_r
+          == (u_harness.u_top.u_reconf.phase_r == PHASE_FIT)
+          && (!u_harness.u_top.u_reconf.u_level_fit.busy_r
+          || 32'(u_harness.u_top.u_reconf.u_level_fit.count_r)
+          == 32'(u_harness.u_top.u_reconf.count_r)));
       h_wait : assert (wait_r <= (locked_r ? elapsed_r : '0));
       // the register file takes only an allowed pair into L_NEXT
-      h_allowed_next : assert (pair_allowed(u_top.cfg.next_mode, u_top.cfg.next_l));
+      h_allowed_next :
+      assert (pair_allowed(u_harness.u_top.cfg.next_mode, u_harness.u_top.cfg.next_l));
       h_allowed_target :
       assert (pair_allowed(
-          u_top.u_reconf.u_transform.mode_target_r, u_top.u_reconf.u_transform.l_target_r
+          u_harness.u_top.u_reconf.u_transform.mode_target_r,
+          u_harness.u_top.u_reconf.u_transform.l_target_r
       ));
       if (mode_age_r != '0) begin
         h_mode_write :
-        assert (u_top.u_reconf.phase_r == PHASE_WRITE
-            && 32'(u_top.u_reconf.count_r) == 32'(mode_age_r) && u_top.u_reconf.u_transform.mode_change_r
-            && u_top.u_reconf.u_transform.mode_target_r == mode_target_r
-            && u_top.u_reconf.u_transform.l_target_r == l_target_r);
+        assert (u_harness.u_top.u_reconf.phase_r == PHASE_WRITE
+            && 32'(u_harness.u_top.u_reconf.count_r) == 32'(mode_age_r)
+            && u_harness.u_top.u_reconf.u_transform.mode_change_r
+            && u_harness.u_top.u_reconf.u_transform.mode_target_r == mode_target_r
+            && u_harness.u_top.u_reconf.u_transform.l_target_r == l_target_r);
       end
     end
   end
@@ -439,7 +416,7 @@ module shadow_proof
       c_mode_write_pam4 : cover (mode_age_r == MODE_AGE_W'(PATTERNS) && mode_target_r == MODE_PAM4);
       c_mode_write_nrz : cover (mode_age_r == MODE_AGE_W'(PATTERNS) && mode_target_r == MODE_NRZ);
       c_switch_host_write : cover (serve_switch && host_writes);
-      c_profile_writes : cover (sequencer_writes && u_top.u_reconf.profiling);
+      c_profile_writes : cover (sequencer_writes && u_harness.u_top.u_reconf.profiling);
     end
   end
 
