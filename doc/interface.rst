@@ -1606,9 +1606,11 @@ cycle w + 1, the latest announcement, the queue, the prefetch (running or
 complete) and a pending switch. A switch served before then completes with
 its save, and the banks are left as they are. Announcements are not taken
 while ENABLE is 0, and an announcement that arrives while ENABLE is 0 is
-ignored. The flag of a word accepted in burst mode acts even when
-it arrives after the clearing write. Its burst then has no profile, so it
-gets no switch, raises BURST_LATE and is squelched. Setting ENABLE again
+ignored. A flag that arrives in cycle w + 1 still finds the announcement,
+and its switch is served in that cycle when it is ready then, and dropped
+otherwise. The flag of a word accepted in burst mode acts even when it
+arrives in cycle w + 2 or later. Its burst then has no profile, so it gets
+no switch, raises BURST_LATE and is squelched. Setting ENABLE again
 starts with no announcement.
 
 Reset returns every profile to its reset state, clears the prefetch bank's
@@ -1724,7 +1726,10 @@ The burst registers are given in Section 11. BURST_STATUS shows the active
 bank's profile tag, the prefetch target and whether it is complete, whether
 an announcement is queued, and the profile of the latest announcement, which
 is the profile of the next flag. NEXT keeps the latest announcement's
-profile after a flag has taken it, and reads 0 after reset. BURST_STATUS.REFINED shows whether a
+profile after a flag has taken it, and reads 0 after reset. ANNOUNCED and NEXT change at the end of the
+cycle of the arrival or the flag that changes them, so a read in a flag's
+arrival cycle still shows the announcement that the flag takes.
+BURST_STATUS.REFINED shows whether a
 switch would save the active bank, and LEVEL_FAIL whether the latest burst's
 measurement was ended by a word of its window. BURST_FIT shows the gain and
 mean of the last level fit. PROFILE_INFO shows the valid bit, mode, L and references of
