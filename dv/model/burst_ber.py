@@ -812,8 +812,9 @@ def chain_task(task):
     for number in sorted({1, min(10, count), min(100, count), count}):
         entries, mean, dev = own[number - 1].base
         _, back = fit(entries, (mean, dev), setup.reference)
-        drift_rows.append((number, int(np.abs(back - setup.stored).max()),
-                           float(np.abs(back - setup.stored).mean())))
+        moved = back - setup.stored
+        drift_rows.append((number, int(np.abs(moved).max()), float(np.abs(moved).mean()),
+                           float(moved.mean())))
     fresh = sum(burst.base is not None and np.array_equal(burst.base[0], setup.stored)
                 and burst.base[1:] == tuple(setup.reference) for burst in own)
     summary = dict(length_km=setup.length_km, tracking=tracking, alone=alone, fresh=fresh,
@@ -960,12 +961,12 @@ def main(argv=None):
     for rows, summary in chains:
         state = ("alone, " if summary["alone"] else "") \
             + ("tracking on" if summary["tracking"] else "tracking off")
-        moved = ", ".join(f"burst {number}: {largest} max, {mean:.2f} mean"
-                          for number, largest, mean in summary["drift"])
+        moved = ", ".join(f"burst {number}: {largest} max, {mean:.2f} mean, {signed:+.2f} offset"
+                          for number, largest, mean, signed in summary["drift"])
         print(f"{summary['length_km']:g} km {state}: {summary['saves']} saves, "
               f"{summary['commits']} tracker commits, {summary['late']} late switches, "
               f"{summary['unfitted']} bursts without a fit; table fitted from against the "
-              f"nominal one at the nominal references: {moved}")
+              f"stored one, both at the stored references, in table units: {moved}")
         if not summary["tracking"] and not summary["alone"]:
             print(f"{summary['fresh']} of {summary['count']} bursts fitted from the stored table "
                   f"and its references")
