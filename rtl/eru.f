@@ -22,5 +22,6 @@ rtl/eru_ram.sv
 rtl/eru_reconf_transform.sv
 rtl/eru_profile.sv
 rtl/eru_level_fit.sv
+rtl/eru_reconf_burst.sv
 rtl/eru_reconf.sv
 rtl/eru_top.sv

@@ -559,6 +559,23 @@ package eru_pkg;
     logic late;   // the burst is late or has no profile
   } burst_events_t;
 
+  // Burst mode requests, as the sequencer's service order takes them
+  typedef struct packed {
+    logic         switch_ready;    // a switch is pending and its prefetch is complete
+    logic         switch_pending;  // STATUS.PEND_SWITCH
+    profile_tag_t switch_profile;  // profile that the switch swaps in
+    logic         fit;             // a level fit wants service
+    logic         profile;         // a host profile operation wants service
+    logic         profile_load;    // the host profile operation last requested is a LOAD
+  } burst_request_t;
+
+  // Burst mode operations that the sequencer serves in this cycle
+  typedef struct packed {
+    logic burst_switch;
+    logic fit;
+    logic profile;
+  } burst_serve_t;
+
   // ===========================================================================
   // Trainer and monitor status
   // ===========================================================================

@@ -100,22 +100,9 @@ module eru_reconf
   logic                       acquired_r;
   logic                       acquired_nxt;
 
-  logic                       switch_pend_r;
-  logic                       switch_pend_nxt;
-  profile_tag_t               switch_profile_r;
-  profile_tag_t               switch_profile_nxt;
-  logic                       switched_r;
-  logic                       switched_nxt;
-  logic                       level_wait_r;
-  logic                       level_wait_nxt;
-  logic                       fit_pend_r;
-  logic                       fit_pend_nxt;
   level_t                     fit_level_r;
   gain_t                      fit_gain_r;
   rep_t                       fit_mean_r;
-  logic                       profile_pend_r;
-  logic                       profile_pend_nxt;
-  profile_cmd_t               profile_req_r;
 
   // L change transform
   table_t                     active_bank;
@@ -143,37 +130,26 @@ module eru_reconf
   assign cutting   = phase_r == PHASE_CUT;
 
   // ===========================================================================
-  // Burst switch request
+  // Burst requests
   // ===========================================================================
 
-  // The flag and its burst's profile come from registers of the ingress and
-  // the profile store, so the switch decision stays shallow.
-  logic         flag;
-  logic         flag_profile;
-  logic         same_profile;
-  logic         want_switch;
-  profile_tag_t switch_target;
-  logic         prefetch_ready;
-  logic         switch_ready;
-  logic         serve_switch;
-  logic         fit_end;
-  logic         save_due;
+  burst_request_t burst_request;
+  logic           flag;
+  logic           switch_ready;
+  logic           serve_switch;
+  logic           fit_end;
+  logic           want_fit;
+  logic           fit_at_switch;
+  logic           want_profile;
 
   assign flag = i_flag;
-  assign flag_profile = flag && i_burst_profile.valid;
-  assign same_profile = flag_profile && i_burst_profile == i_table_info.active_profile;
-  assign want_switch = (flag_profile && !same_profile) || (switch_pend_r && !flag);
-  assign switch_target = flag ? i_burst_profile : switch_profile_r;
-  assign prefetch_ready = i_profile_status.prefetch.complete
-      && i_profile_status.prefetch.target == switch_target;
-  assign switch_ready = want_switch && prefetch_ready;
-  assign serve_switch = switch_ready && !draining && !profiling;
   assign fit_end = fitting && flag;
+  assign switch_ready = burst_request.switch_ready;
+  assign want_fit = burst_request.fit;
+  assign want_profile = burst_request.profile;
 
-  // A swapping switch saves the outgoing bank only when something other
-  // than a level fit has changed it since its own switch.
-  assign save_due = i_cfg.burst_save && i_table_info.active_profile.valid
-      && i_table_info.active_refined;
+  // a ready switch waits only for a drain or a host profile operation
+  assign serve_switch = switch_ready && !draining && !profiling;
 
   // ===========================================================================
   // Other requests and service order
@@ -184,12 +160,6 @@ module eru_reconf
   logic want_l_change;
   logic want_load;
   logic want_track;
-  logic fit_arrival;
-  logic level_now;
-  logic fit_at_switch;
-  logic want_fit;
-  logic profile_arrival;
-  logic want_profile;
   logic profile_free;
   logic may_serve;
   logic above_fit;
@@ -215,12 +185,6 @@ module eru_reconf
   assign want_commit = pend_commit_r || i_host_req.commit;
   assign want_l_change = pend_l_change_r || i_host_req.l_change;
   assign want_track = pend_track_r || request_track;
-  assign level_now = i_level.valid && i_cfg.burst_level;
-  assign fit_arrival = level_now && switched_r && !flag;
-  assign fit_at_switch = serve_switch && !flag && (level_wait_r || level_now);
-  assign want_fit = (fit_pend_r || fit_arrival) && !flag;
-  assign profile_arrival = i_host_req.profile_op != PROFILE_NONE;
-  assign want_profile = profile_pend_r || profile_arrival;
   assign profile_free = !i_profile_status.ram_busy;
 
   // The trainer holds its request to the serve cycle and drops it on a
@@ -247,7 +211,7 @@ module eru_reconf
   assign host_write_done = i_host_write.valid && !locked;
   assign lose_staging = staging_r && (serve_l_change || serve_load || serve_switch || serve_fit);
   assign serve_mode_change = serve_l_change && mode_change_now;
-  assign profile_load_done = profiling && i_profile_done && profile_req_r.op == PROFILE_LOAD;
+  assign profile_load_done = profiling && i_profile_done && burst_request.profile_load;
 
   // pending bits, a request in its kind's serve cycle kept for another
   always_comb begin
@@ -259,24 +223,34 @@ module eru_reconf
 
     pend_track_nxt = serve_track ? pend_track_r && request_track : want_track;
     if (staging_nxt) pend_track_nxt = 1'b0;
-
-    profile_pend_nxt = want_profile && !serve_profile;
   end
 
-  // burst switch, level fit
-  always_comb begin
-    switch_pend_nxt    = want_switch && !serve_switch && i_cfg.burst_enable;
-    switch_profile_nxt = switch_target;
+  // ===========================================================================
+  // Burst switch, level fit and host profile requests
+  // ===========================================================================
 
-    switched_nxt       = switched_r || serve_switch;
-    if (flag) switched_nxt = same_profile || serve_switch;
+  burst_serve_t burst_serve;
 
-    level_wait_nxt = level_wait_r || (i_level.valid && i_cfg.burst_level && want_switch);
-    if (flag || serve_switch) level_wait_nxt = 1'b0;
+  assign burst_serve = '{burst_switch: serve_switch, fit: serve_fit, profile: serve_profile};
 
-    fit_pend_nxt = (want_fit && !serve_fit) || fit_at_switch;
-    if (flag) fit_pend_nxt = 1'b0;
-  end
+  eru_reconf_burst u_burst (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_host_req      (i_host_req),
+      .i_table_info    (i_table_info),
+      .i_profile_status(i_profile_status),
+      .i_level_valid   (i_level.valid),
+      .i_flag          (i_flag),
+      .i_burst_profile (i_burst_profile),
+      .i_serve         (burst_serve),
+      .o_request       (burst_request),
+      .o_fit_at_switch (fit_at_switch),
+      .o_switch        (o_switch),
+      .o_save          (o_save),
+      .o_profile_cmd   (o_profile_cmd),
+      .o_burst_events  (o_burst_events)
+  );
 
   // ===========================================================================
   // Staging and acquisition
@@ -416,39 +390,27 @@ module eru_reconf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r          <= PHASE_IDLE;
-      kind_r           <= KIND_COMMIT;
-      count_r          <= '0;
-      mode_restart_r   <= 1'b0;
-      pend_commit_r    <= 1'b0;
-      pend_l_change_r  <= 1'b0;
-      pend_track_r     <= 1'b0;
-      staging_r        <= 1'b0;
-      staging_lost_r   <= 1'b0;
-      acquired_r       <= 1'b0;
-      switch_pend_r    <= 1'b0;
-      switch_profile_r <= '0;
-      switched_r       <= 1'b0;
-      level_wait_r     <= 1'b0;
-      fit_pend_r       <= 1'b0;
-      profile_pend_r   <= 1'b0;
+      phase_r         <= PHASE_IDLE;
+      kind_r          <= KIND_COMMIT;
+      count_r         <= '0;
+      mode_restart_r  <= 1'b0;
+      pend_commit_r   <= 1'b0;
+      pend_l_change_r <= 1'b0;
+      pend_track_r    <= 1'b0;
+      staging_r       <= 1'b0;
+      staging_lost_r  <= 1'b0;
+      acquired_r      <= 1'b0;
     end else begin
-      phase_r          <= phase_nxt;
-      kind_r           <= kind_nxt;
-      count_r          <= count_nxt;
-      mode_restart_r   <= serve_mode_change;
-      pend_commit_r    <= pend_commit_nxt;
-      pend_l_change_r  <= pend_l_change_nxt;
-      pend_track_r     <= pend_track_nxt;
-      staging_r        <= staging_nxt;
-      staging_lost_r   <= staging_lost_nxt;
-      acquired_r       <= acquired_nxt;
-      switch_pend_r    <= switch_pend_nxt;
-      switch_profile_r <= switch_profile_nxt;
-      switched_r       <= switched_nxt;
-      level_wait_r     <= level_wait_nxt;
-      fit_pend_r       <= fit_pend_nxt;
-      profile_pend_r   <= profile_pend_nxt;
+      phase_r         <= phase_nxt;
+      kind_r          <= kind_nxt;
+      count_r         <= count_nxt;
+      mode_restart_r  <= serve_mode_change;
+      pend_commit_r   <= pend_commit_nxt;
+      pend_l_change_r <= pend_l_change_nxt;
+      pend_track_r    <= pend_track_nxt;
+      staging_r       <= staging_nxt;
+      staging_lost_r  <= staging_lost_nxt;
+      acquired_r      <= acquired_nxt;
     end
   end
 
@@ -469,18 +431,6 @@ module eru_reconf
     end else if (first_fit_write) begin
       fit_gain_r <= fit_gain;
       fit_mean_r <= fit_level_r.mean;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      profile_req_r <= '0;
-    end else if (profile_arrival && !profile_pend_r) begin
-      profile_req_r.op    <= i_host_req.profile_op;
-      profile_req_r.index <= i_host_req.profile_index;
-      profile_req_r.mode  <= i_host_req.profile_mode;
-      profile_req_r.l     <= i_host_req.profile_l;
-      profile_req_r.level <= '0;
     end
   end
 
@@ -537,7 +487,7 @@ module eru_reconf
     if (serve_switch) begin
       o_table_ctrl.mode    = i_profile_status.prefetch.meta.mode;
       o_table_ctrl.l       = i_profile_status.prefetch.meta.l;
-      o_table_ctrl.profile = switch_target;
+      o_table_ctrl.profile = burst_request.switch_profile;
       o_table_ctrl.level   = i_profile_status.prefetch.meta.level;
       o_table_ctrl.refined = 1'b0;
     end else if (writing) begin
@@ -564,29 +514,12 @@ module eru_reconf
   // ===========================================================================
 
   // target mode ahead of the active mode until the swap
-  assign o_target_mode  = writing ? mode_target : i_table_info.active_mode;
-  assign o_mode_restart = mode_restart_r;
+  assign o_target_mode          = writing ? mode_target : i_table_info.active_mode;
+  assign o_mode_restart         = mode_restart_r;
 
-  assign o_switch       = serve_switch || same_profile;
-  assign o_save         = serve_switch && save_due;
-  assign o_save_valid   = acquired_r;
-  assign o_load_abandon = serve_switch && loading;
-  assign o_track_reload = copy && ((draining && kind_r == KIND_SWITCH) || cutting);
-
-  always_comb begin
-    o_profile_cmd    = '0;
-    o_profile_cmd.op = PROFILE_NONE;
-    if (serve_profile) begin
-      o_profile_cmd = profile_req_r;
-      if (!profile_pend_r) begin
-        o_profile_cmd.op    = i_host_req.profile_op;
-        o_profile_cmd.index = i_host_req.profile_index;
-        o_profile_cmd.mode  = i_host_req.profile_mode;
-        o_profile_cmd.l     = i_host_req.profile_l;
-      end
-      o_profile_cmd.level = i_cfg.profile_level;
-    end
-  end
+  assign o_save_valid           = acquired_r;
+  assign o_load_abandon         = serve_switch && loading;
+  assign o_track_reload         = copy && ((draining && kind_r == KIND_SWITCH) || cutting);
 
   // pending from arrival to serve
   assign o_status.busy          = locked;
@@ -598,14 +531,11 @@ module eru_reconf
   assign o_status.staging       = staging_r;
   assign o_status.staging_lost  = staging_lost_r;
   assign o_status.acquired      = acquired_r;
-  assign o_status.pend_switch   = flag_profile || (switch_pend_r && !flag);
+  assign o_status.pend_switch   = burst_request.switch_pending;
   assign o_status.pend_fit      = want_fit || fit_at_switch;
   assign o_status.pend_profile  = want_profile || profiling;
   assign o_status.fit_gain      = fit_gain_r;
   assign o_status.fit_mean      = fit_mean_r;
-
-  assign o_burst_events.burst   = flag;
-  assign o_burst_events.late    = flag && !same_profile && !serve_switch;
 
   always_comb begin
     o_events                    = '0;
@@ -749,8 +679,7 @@ module eru_reconf
   // burst switch
   a_switch_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flag_profile && !same_profile && prefetch_ready && !draining && !profiling
-      |-> serve_switch);
+      switch_ready && !draining && !profiling |-> serve_switch);
 
   a_switch_not_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -760,10 +689,6 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       serve_switch |-> swap && o_table_ctrl.prefetch && o_switch
       ##(D_DRAIN + 1) copy && o_track_reload ##1 !locked);
-
-  a_same_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      same_profile |-> o_switch && !serve_switch && !o_table_ctrl.prefetch);
 
   a_switch_wait_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_wait_r < $bits(
@@ -777,12 +702,6 @@ module eru_reconf
 
   a_save_with_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save |-> serve_switch && swap);
-
-  // save only of a refined bank that holds a profile, with SAVE set
-  a_save_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_save == (serve_switch && i_cfg.burst_save && i_table_info.active_profile.valid
-      && i_table_info.active_refined));
 
   // refined bit of the new active bank: set by a commit, an L or mode
   // change and a training load, cleared by a switch, kept by a fit
@@ -805,10 +724,7 @@ module eru_reconf
 
   a_switch_cancels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_switch |=> !pend_commit_r && !pend_l_change_r && !staging_r
-      && fit_pend_r == $past(
-      fit_at_switch
-  ));
+      serve_switch |=> !pend_commit_r && !pend_l_change_r && !staging_r);
 
   // shadow port: one writer a cycle, carried whole
   a_one_writer :

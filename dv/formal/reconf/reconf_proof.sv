@@ -408,9 +408,12 @@ module reconf_proof
     if (i_rst_n && !first_r) begin
       // burst mode stays off
       h_burst_off :
-      assert (!u_harness.u_top.u_reconf.switch_pend_r && !u_harness.u_top.u_reconf.switched_r
-          && !u_harness.u_top.u_reconf.level_wait_r && !u_harness.u_top.u_reconf.fit_pend_r
-          && !u_harness.u_top.u_reconf.profile_pend_r && u_harness.u_top.u_reconf.phase_r < 3'd4);
+      assert (!u_harness.u_top.u_reconf.u_burst.switch_pend_r
+          && !u_harness.u_top.u_reconf.u_burst.switched_r
+          && !u_harness.u_top.u_reconf.u_burst.level_wait_r
+          && !u_harness.u_top.u_reconf.u_burst.fit_pend_r
+          && !u_harness.u_top.u_reconf.u_burst.profile_pend_r
+          && u_harness.u_top.u_reconf.phase_r < 3'd4);
       h_age : assert (!operating_r || (age_r != '0 && age_r <= bound));
       if (in_operation) begin
         h_kind : assert (u_harness.u_top.u_reconf.kind_r == kind_r);

@@ -4,6 +4,7 @@ rtl/eru_table.sv
 rtl/eru_regs.sv
 rtl/eru_reconf_transform.sv
 rtl/eru_level_fit.sv
+rtl/eru_reconf_burst.sv
 rtl/eru_reconf.sv
 dv/unit/reconf/tb_reconf.sv
 dv/formal/reconf/reconf_target_check.sv
