@@ -215,14 +215,14 @@ module tb_cover
   // ===========================================================================
 
   c_train_lock :
-  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.lock && !restart);
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.check.lock && !restart);
   c_train_timeout :
-  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.timeout && !restart);
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.check.timeout && !restart);
   c_train_unusable_word :
   cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.drop
       && !tb_top.u_dut.u_train.word_usable_r && !restart);
   c_train_failed_group :
-  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.group_failed && !restart);
+  cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.check.group_failed && !restart);
   c_train_count_full :
   cover property (@(posedge i_clk) live && tb_top.u_dut.u_train.count_full && !restart);
   c_train_load_done :
