@@ -1144,17 +1144,21 @@ def track_saved_case(folder):
 def enable_clear_at_flag_case(folder):
     """ENABLE cleared by writes whose access cycle is one before, the same
     as, one after and two after a flagged word's accept cycle. The flag
-    acts in the last three, and only the last, which arrives in the
-    clearing write's cycle, keeps its announcement and is switched."""
+    acts in all but the first. It arrives two cycles after the write in the
+    second and has no profile, one cycle after it in the third and fourth,
+    where it still finds its announcement and is switched only when the
+    switch is ready, and in the write's cycle in the last."""
     case = BurstCase("burst_enable_clear_at_flag")
     two_profiles(case, ctrl=burst_ctrl(level=True, words=4), seed=25)
     ctrl = burst_ctrl(level=True, words=4)
     flags = []
-    for offset, profile in ((-1, A), (0, B), (1, B), (2, B)):
+    for offset, profile, lead in ((-1, A, m.COMMIT_BOUND), (0, B, m.COMMIT_BOUND), (1, B, 4),
+                                  (1, B, m.COMMIT_BOUND), (2, A, m.COMMIT_BOUND)):
         case.announce(profile)
-        case.steps(m.COMMIT_BOUND)
+        case.steps(lead)
         case.settle()
-        case.note(f"ENABLE cleared {offset:+d} cycles from the flagged word's accept cycle")
+        case.note(f"ENABLE cleared {offset:+d} cycles from the flagged word's accept cycle, "
+                  f"announced {lead} cycles before")
         accept = case.now + 2
         case.write_in(accept + offset, m.ADDR_BURST_CTRL, ctrl & ~BURST_ON)
         case.steps(2)
@@ -1165,11 +1169,13 @@ def enable_clear_at_flag_case(folder):
         case.settle()
     case.steps(m.COMMIT_BOUND)
     words = {word.accept_cycle: word for word in case.model.words}
-    case.check([words[flag].flagged for flag in flags] == [False, True, True, True],
+    case.check([words[flag].flagged for flag in flags] == [False, True, True, True, True],
                "a flag acted with ENABLE clear at its acceptance, or did not act with it set")
-    case.check(all(words[flag].burst.profile is None for flag in flags[1:3]),
-               "a flag arriving after the clearing write has a profile")
-    case.expect_switch(flags[3], flags[3] + m.FLAG_ARRIVAL, "flag arriving in the write's cycle")
+    case.check([words[flag].burst.profile for flag in flags[1:]] == [None, B, B, A],
+               "a flag two cycles after the clearing write has a profile, or one before it none")
+    case.expect_switch(flags[2], None, "flag in w + 1 whose prefetch is not complete")
+    case.expect_switch(flags[3], flags[3] + m.FLAG_ARRIVAL, "flag in w + 1")
+    case.expect_switch(flags[4], flags[4] + m.FLAG_ARRIVAL, "flag in w")
     return close_case(case, folder)
 
 

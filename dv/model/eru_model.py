@@ -1230,6 +1230,7 @@ class BurstMode:
         self.announce_due = {}
         self.next_profile = None
         self.next_value = 0
+        self.next_shown = (False, 0)
         self.queue = None
         self.replay = None
         self.prefetch = None
@@ -1255,9 +1256,10 @@ class BurstMode:
         if prefetch is not None:
             value |= prefetch.profile << BURST_STATUS_PREFETCH | 1 << BURST_STATUS_PREFETCH_HELD
             value |= int(prefetch.complete(self.cycle)) << BURST_STATUS_PREFETCH_DONE
+        announced, profile = self.next_shown
         value |= int(self.queue is not None) << BURST_STATUS_QUEUED
-        value |= int(self.next_profile is not None) << BURST_STATUS_ANNOUNCED
-        value |= self.next_value << BURST_STATUS_NEXT
+        value |= int(announced) << BURST_STATUS_ANNOUNCED
+        value |= profile << BURST_STATUS_NEXT
         return value
 
     def _profile_info(self):
@@ -1327,10 +1329,11 @@ class BurstMode:
         self.pending["load"] = self.load_wanted and not self._load_gated()
 
     def _flag_arrival(self, burst):
-        """A flag of a word accepted in burst mode. One that arrives after a
-        clearing write of ENABLE acts too, but its burst has no profile."""
+        """A flag of a word accepted in burst mode. One that arrives in the
+        cycle after a clearing write of ENABLE still finds the announcement,
+        and one that arrives later acts without a profile."""
         cycle = self.cycle
-        enabled = bool(self.burst_enable)
+        enabled = bool(self.burst_enable) or self.burst_drop_due == cycle
         self.arrived_burst = burst
         self.flag_arrived = burst
         burst.profile = self.next_profile if enabled else None
@@ -1517,6 +1520,9 @@ class BurstMode:
             self.replay = None
             self.prefetch = None
             self.switch_pending = None
+
+        # ANNOUNCED and NEXT show an arrival or a flag from the next cycle
+        self.next_shown = (self.next_profile is not None, self.next_value)
         return events
 
     # -------------------------------------------------------------------------

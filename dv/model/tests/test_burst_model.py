@@ -363,6 +363,23 @@ def test_flag_without_announcement_is_squelched_whole():
     assert (bursts.read_data, late.read_data) == (1, 1)
 
 
+def test_announced_and_next_change_at_the_end_of_the_arrival_cycle():
+    d = started()
+    taken = d.announce(5)
+    d.idle(m.BURST_LEAD)
+    flag = d.stream(4, flat(20), flags=(0,))
+    d.idle(20)
+    arrival = taken + m.ANNOUNCE_DELAY
+    announced = 1 << m.BURST_STATUS_ANNOUNCED
+    assert d.burst_status(arrival) & (announced | 0x3F << m.BURST_STATUS_NEXT) == 0
+    assert d.burst_status(arrival) >> m.BURST_STATUS_PREFETCH & 0x3F == 5
+    assert d.burst_status(arrival + 1) & announced
+    assert d.burst_status(arrival + 1) >> m.BURST_STATUS_NEXT & 0x3F == 5
+    taken_by = flag + m.FLAG_ARRIVAL
+    assert d.burst_status(taken_by) & announced and not d.burst_status(taken_by + 1) & announced
+    assert d.burst_status(taken_by + 1) >> m.BURST_STATUS_NEXT & 0x3F == 5
+
+
 def test_announcement_in_the_flag_cycle_is_for_the_next_burst():
     d = started()
     d.announce(1)
@@ -376,8 +393,11 @@ def test_announcement_in_the_flag_cycle_is_for_the_next_burst():
     announced = 1 << m.BURST_STATUS_ANNOUNCED
     assert d.burst_status(arrival + 1) & 0x3F == 1
     assert d.burst_status(arrival) & queued and not d.burst_status(arrival + 1) & queued
-    assert d.burst_status(arrival) & announced
-    assert d.burst_status(arrival) >> m.BURST_STATUS_NEXT & 0x3F == 2
+    # ANNOUNCED and NEXT change at the end of the arrival cycle, so a read in
+    # it still shows the announcement that the flag takes
+    assert d.burst_status(arrival) & announced and d.burst_status(arrival + 1) & announced
+    assert d.burst_status(arrival) >> m.BURST_STATUS_NEXT & 0x3F == 1
+    assert d.burst_status(arrival + 1) >> m.BURST_STATUS_NEXT & 0x3F == 2
     # the queue is handled in s + 1, and no save holds the port
     assert d.burst_status(arrival) >> m.BURST_STATUS_PREFETCH & 0x3F == 1
     assert d.burst_status(arrival + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 2
@@ -840,13 +860,16 @@ def test_enable_cleared_with_a_switch_pending():
     assert "profile" not in words[w + 1].causes and not words[w + 1].burst
 
 
-@pytest.mark.parametrize("offset", [0, 1, 2])
-def test_flag_arriving_after_enable_is_cleared(offset):
+@pytest.mark.parametrize("offset, lead", [(0, m.BURST_LEAD), (1, m.BURST_LEAD), (2, m.BURST_LEAD),
+                                          (1, 4)])
+def test_flag_arriving_after_enable_is_cleared(offset, lead):
     # the flagged word is accepted in cycle w - 2 + offset, so its flag
-    # arrives in w + offset; from w + 1 its burst has no profile
+    # arrives in w + offset. In w + 1 it still finds the announcement and is
+    # switched when the switch is ready then, and from w + 2 its burst has no
+    # profile.
     d = started()
     d.announce(1)
-    d.idle(m.BURST_LEAD)
+    d.idle(lead)
     w = d.now + 6
     clear = d.write(w, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
     first = d.stream(12, flat(20), flags=(w - 2 + offset - d.now,))
@@ -859,16 +882,20 @@ def test_flag_arriving_after_enable_is_cleared(offset):
     assert clear.complete_cycle == w and not snapshot.error
     flag = w - 2 + offset
     arrival = flag + m.FLAG_ARRIVAL
+    switched = offset < 2 and lead == m.BURST_LEAD
     assert first < flag and words[flag].burst
-    assert (bursts.read_data, late.read_data) == ((1, 0) if offset == 0 else (1, 1))
-    if offset == 0:
+    assert (bursts.read_data, late.read_data) == ((1, 0) if switched else (1, 1))
+    if switched:
         assert d.epoch(arrival + 1) == 1 and not d.irq(arrival + 1) & LATE
         assert "profile" not in words[flag].causes
     else:
         assert d.irq(arrival + 1) & LATE and not d.irq(arrival) & LATE
-        assert not any(d.status(c) & PEND_SWITCH for c in range(arrival, arrival + 20))
         assert all(d.epoch(c) == 0 for c in range(flag, d.now))
         assert "profile" in words[flag].causes
+    if offset == 2:
+        assert not any(d.status(c) & PEND_SWITCH for c in range(arrival, arrival + 20))
+    if offset == 1 and not switched:
+        assert d.status(arrival) & PEND_SWITCH and not d.status(arrival + 1) & PEND_SWITCH
 
 
 def test_burst_flag_output_with_burst_mode_off():
