@@ -58,6 +58,7 @@ class tb_ops extends tb_regs;
     active_model = next_active;
     active_l_model = next_l;
     active_epoch_model = (active_epoch_model + 1) % 16;
+    burst_status_model[BURST_STATUS_REFINED] = 1'b1;
     bank_model = !bank_model;
     shadow_model = active_model;
     shadow_l_model = l_t'(active_l_model);
