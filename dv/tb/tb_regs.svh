@@ -591,6 +591,7 @@ class tb_regs extends tb_base;
 
     host_commit("COMMIT after LOAD A");
     burst_status_model = data_t'(profile_a) | 32'h0000_0040;
+    burst_status_model[BURST_STATUS_REFINED] = 1'b1;
     check_all("COMMIT after LOAD A");
 
     // SAVE while STAGING_LOST
@@ -612,6 +613,7 @@ class tb_regs extends tb_base;
     check_all("LOAD B");
     host_commit("COMMIT after LOAD B");
     burst_status_model = data_t'(profile_b) | 32'h0000_0040;
+    burst_status_model[BURST_STATUS_REFINED] = 1'b1;
     check_all("COMMIT after LOAD B");
     write_model(ADDR_IRQ_STATUS, IRQ_MASK, 4'b1111, "W1C profile events");
   endtask
