@@ -526,6 +526,28 @@ package eru_pkg;
     profile_meta_t  op_meta;         // its metadata, the reset table's if invalid
   } profile_status_t;
 
+  // Sequencer phase of the operation in progress
+  typedef enum logic [2:0] {
+    PHASE_IDLE    = 3'd0,
+    PHASE_WRITE   = 3'd1,  // L or mode change writes
+    PHASE_DRAIN   = 3'd2,
+    PHASE_LOAD    = 3'd3,
+    PHASE_FIT     = 3'd4,
+    PHASE_PROFILE = 3'd5,
+    PHASE_CUT     = 3'd6   // copy after a fit ended by a flag
+  } reconf_phase_t;
+
+  // Sequencer operation, kept from its serve to its unlock
+  typedef enum logic [2:0] {
+    KIND_COMMIT   = 3'd0,
+    KIND_L_CHANGE = 3'd1,
+    KIND_LOAD     = 3'd2,
+    KIND_TRACK    = 3'd3,
+    KIND_SWITCH   = 3'd4,
+    KIND_FIT      = 3'd5,
+    KIND_PROFILE  = 3'd6
+  } reconf_kind_t;
+
   typedef struct packed {
     logic busy;
     logic locked;

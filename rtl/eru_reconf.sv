@@ -59,67 +59,51 @@ module eru_reconf
   localparam int COUNT_W = $clog2(COUNT_MAX + 1);
   localparam int BOUND_MAX = LOAD_BOUND;
 
-  localparam logic [2:0] PHASE_IDLE = 3'd0;
-  localparam logic [2:0] PHASE_WRITE = 3'd1;
-  localparam logic [2:0] PHASE_DRAIN = 3'd2;
-  localparam logic [2:0] PHASE_LOAD = 3'd3;
-  localparam logic [2:0] PHASE_FIT = 3'd4;
-  localparam logic [2:0] PHASE_PROFILE = 3'd5;
-  localparam logic [2:0] PHASE_CUT = 3'd6;  // copy after a fit ended by a flag
-
-  localparam logic [2:0] KIND_COMMIT = 3'd0;
-  localparam logic [2:0] KIND_L_CHANGE = 3'd1;
-  localparam logic [2:0] KIND_LOAD = 3'd2;
-  localparam logic [2:0] KIND_TRACK = 3'd3;
-  localparam logic [2:0] KIND_SWITCH = 3'd4;
-  localparam logic [2:0] KIND_FIT = 3'd5;
-  localparam logic [2:0] KIND_PROFILE = 3'd6;
-
   // ===========================================================================
   // State
   // ===========================================================================
 
-  logic         [        2:0] phase_r;
-  logic         [        2:0] phase_nxt;
-  logic         [        2:0] kind_r;
-  logic         [        2:0] kind_nxt;
-  logic         [COUNT_W-1:0] count_r;
-  logic         [COUNT_W-1:0] count_nxt;
-  logic                       mode_restart_r;
+  reconf_phase_t               phase_r;
+  reconf_phase_t               phase_nxt;
+  reconf_kind_t                kind_r;
+  reconf_kind_t                kind_nxt;
+  logic          [COUNT_W-1:0] count_r;
+  logic          [COUNT_W-1:0] count_nxt;
+  logic                        mode_restart_r;
 
-  logic                       pend_commit_r;
-  logic                       pend_commit_nxt;
-  logic                       pend_l_change_r;
-  logic                       pend_l_change_nxt;
-  logic                       pend_track_r;
-  logic                       pend_track_nxt;
-  logic                       staging_r;
-  logic                       staging_nxt;
-  logic                       staging_lost_r;
-  logic                       staging_lost_nxt;
-  logic                       acquired_r;
-  logic                       acquired_nxt;
+  logic                        pend_commit_r;
+  logic                        pend_commit_nxt;
+  logic                        pend_l_change_r;
+  logic                        pend_l_change_nxt;
+  logic                        pend_track_r;
+  logic                        pend_track_nxt;
+  logic                        staging_r;
+  logic                        staging_nxt;
+  logic                        staging_lost_r;
+  logic                        staging_lost_nxt;
+  logic                        acquired_r;
+  logic                        acquired_nxt;
 
-  level_t                     fit_level_r;
-  gain_t                      fit_gain_r;
-  rep_t                       fit_mean_r;
+  level_t                      fit_level_r;
+  gain_t                       fit_gain_r;
+  rep_t                        fit_mean_r;
 
   // L change transform
-  table_t                     active_bank;
-  logic                       l_change_due;
-  logic                       mode_change_now;
-  logic                       mode_change;
-  mode_t                      mode_target;
-  l_t                         l_target;
-  table_write_t               transform_write;
+  table_t                      active_bank;
+  logic                        l_change_due;
+  logic                        mode_change_now;
+  logic                        mode_change;
+  mode_t                       mode_target;
+  l_t                          l_target;
+  table_write_t                transform_write;
 
-  logic                       locked;
-  logic                       writing;
-  logic                       loading;
-  logic                       fitting;
-  logic                       profiling;
-  logic                       draining;
-  logic                       cutting;
+  logic                        locked;
+  logic                        writing;
+  logic                        loading;
+  logic                        fitting;
+  logic                        profiling;
+  logic                        draining;
+  logic                        cutting;
 
   assign locked    = phase_r != PHASE_IDLE;
   assign writing   = phase_r == PHASE_WRITE;

@@ -57,26 +57,26 @@ module tb_cover
   // Design signals
   // ===========================================================================
 
-  logic               tap_valid;
-  squelch_t           squelch;
-  l_t                 tap_l;
-  logic         [1:0] phase;
-  logic               serve_commit;
-  logic               serve_l_change;
-  logic               serve_load;
-  logic               serve_track;
-  l_t                 l_old;
-  l_t                 l_next;
-  train_state_t       train_state;
-  logic               retrain;
-  logic               restart;
-  logic               retrain_kept;
-  mode_t              tap_mode;
-  logic               tap_near_start;
-  mode_t              mode_old;
-  mode_t              mode_next;
-  logic               mode_change;
-  logic               mode_restart;
+  logic          tap_valid;
+  squelch_t      squelch;
+  l_t            tap_l;
+  reconf_phase_t phase;
+  logic          serve_commit;
+  logic          serve_l_change;
+  logic          serve_load;
+  logic          serve_track;
+  l_t            l_old;
+  l_t            l_next;
+  train_state_t  train_state;
+  logic          retrain;
+  logic          restart;
+  logic          retrain_kept;
+  mode_t         tap_mode;
+  logic          tap_near_start;
+  mode_t         mode_old;
+  mode_t         mode_next;
+  logic          mode_change;
+  logic          mode_restart;
 
   assign tap_valid      = tb_top.u_dut.u_egress.o_tap.valid;
   assign squelch        = tb_top.u_dut.u_egress.o_tap.tag.squelch;

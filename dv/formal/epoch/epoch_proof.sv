@@ -335,8 +335,6 @@ module epoch_proof
   // These place the followed word in every tag register it passes and tie a
   // recent swap to the sequencer's drain count, so that induction closes in
   // a few steps. They are proved with the rest and assumed by nothing.
-  localparam logic [1:0] PHASE_DRAIN = 2'd2;
-
   function automatic logic same_step(step_tag_t tag, word_tag_t word);
     return tag.valid && tag.bank == word.bank && tag.epoch == word.epoch && tag.mode == word.mode
         && tag.l == word.l;

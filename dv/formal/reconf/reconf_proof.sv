@@ -34,11 +34,6 @@ module reconf_proof
   localparam int SWAP_LOAD = FIRST_LOAD_WRITE + LOAD_WRITE_GAP * (PATTERNS - 1);
   localparam int AGE_W = $clog2(SPEC_LOAD + 2);
 
-  localparam logic [1:0] KIND_COMMIT = 2'd0;
-  localparam logic [1:0] KIND_L_CHANGE = 2'd1;
-  localparam logic [1:0] KIND_LOAD = 2'd2;
-  localparam logic [1:0] KIND_TRACK = 2'd3;
-
   // ===========================================================================
   // Design under proof
   // ===========================================================================
@@ -102,7 +97,7 @@ module reconf_proof
   // ===========================================================================
 
   logic [3:0] served;
-  logic [1:0] serve_kind;
+  reconf_kind_t serve_kind;
 
   assign served = {
     u_harness.u_top.u_reconf.serve_track,
@@ -110,12 +105,12 @@ module reconf_proof
     u_harness.u_top.u_reconf.serve_commit,
     u_harness.u_top.u_reconf.serve_l_change
   };
-  logic             operating_r;
-  logic [      1:0] kind_r;
-  logic [AGE_W-1:0] age_r;
-  logic             retrain_seen_r;
-  logic [AGE_W-1:0] bound;
-  logic [AGE_W-1:0] swap_age;
+  logic                     operating_r;
+  reconf_kind_t             kind_r;
+  logic         [AGE_W-1:0] age_r;
+  logic                     retrain_seen_r;
+  logic         [AGE_W-1:0] bound;
+  logic         [AGE_W-1:0] swap_age;
 
   always_comb begin
     serve_kind = KIND_COMMIT;
@@ -391,11 +386,6 @@ module reconf_proof
   // These tie the sequencer's and the trainer's counters to the harness's
   // age, so that induction closes in a few steps. They are proved with the
   // rest and assumed by nothing.
-  localparam logic [1:0] PHASE_IDLE = 2'd0;
-  localparam logic [1:0] PHASE_WRITE = 2'd1;
-  localparam logic [1:0] PHASE_DRAIN = 2'd2;
-  localparam logic [1:0] PHASE_LOAD = 2'd3;
-
   logic in_operation;
   logic in_load;
   logic before_swap;

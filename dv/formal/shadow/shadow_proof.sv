@@ -301,16 +301,6 @@ module shadow_proof
   // A burst switch may abandon an operation before its swap, so a host
   // write that waits through the switch's drain may have waited for up to a
   // training load's swap before it.
-  localparam logic [2:0] PHASE_IDLE = 3'd0;
-  localparam logic [2:0] PHASE_WRITE = 3'd1;
-  localparam logic [2:0] PHASE_DRAIN = 3'd2;
-  localparam logic [2:0] PHASE_LOAD = 3'd3;
-  localparam logic [2:0] PHASE_FIT = 3'd4;
-  localparam logic [2:0] PHASE_PROFILE = 3'd5;
-  localparam logic [2:0] KIND_L_CHANGE = 3'd1;
-  localparam logic [2:0] KIND_LOAD = 3'd2;
-  localparam logic [2:0] KIND_SWITCH = 3'd4;
-  localparam logic [2:0] KIND_FIT = 3'd5;
   localparam int DRAIN_LAST = D_DRAIN + 1;
 
   logic [WAIT_W-1:0] elapsed;
