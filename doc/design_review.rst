@@ -19,7 +19,12 @@ and the released interface specification, and gave P1 to P6. The PAM4
 channel model's check of the reset key added P7. Burst mode was reviewed in the
 same way against the requirements, the plan and the interface specification
 of release 1.1 and gave B1 to B8. Its first plan prefetched the next profile
-into the shadow bank and held it armed until the burst flag. The following
+into the shadow bank and held it armed until the burst flag. The first build
+of burst mode missed the level fit's BER figure and the new transmitter's
+acquisition bound, so the plan was changed to fit on the burst's preamble, to
+set the level range against a nominal level, to train only from fitted
+words and to take the acting flag from a register. That change was reviewed
+in the same way and gave B9 to B14. The following
 table gives each finding with its severity, its fix and the test or run that
 covers it. Section numbers in the table are those of the Erubescite-MLSE
 Interface Specification. A figure in a failing case was worked out on the
@@ -418,3 +423,38 @@ the target that measured it.
        drain or a host profile operation (Section 15.11).
      - top-level case ``burst_least_spacing``, bursts at the least spacing
        with announcements at the least lead (``make test``)
+   * - B9
+     - A burst 3 dB above the nominal level at +8 codes is fitted, tracked
+       and saved, and the next burst of that transmitter comes 3 dB below it
+       at -8 codes, a step of 6 dB and 16 codes from the stored level, while
+       the plan stated a range around the stored level only.
+     - high
+     - The range is set against a nominal level, 3 dB below the continuous
+       mode's loading, for each burst alone, so two bursts may differ by
+       6 dB and 16 codes, which the gain range of 0.5 to 2 covers
+       (Section 15.6).
+     - ``make burst-ber``, which fits a profile stored after tracking at one
+       edge of the range to a burst at the opposite edge, both ways, in both
+       modes
+   * - B12
+     - The gain is truncated, so each fit scales the table about 0.2 % below
+       what its new references claim. With every burst fitted and saved and
+       no tracker to pull the entries back, the scale is 0.905 after 50
+       bursts.
+     - medium
+     - The gain and every fitted entry are rounded to nearest, and a bank
+       that only level fits have changed since its switch is not saved, so
+       each burst is fitted afresh from the same stored entries
+       (Sections 15.5 and 15.6).
+     - the level fit unit test of the rounding, top-level cases
+       ``burst_fit_not_saved`` and ``burst_track_saved`` (``make test``),
+       and the chains of ``make burst-ber``, one transmitter over 1,000
+       consecutive saved bursts with tracking off and on
+   * - B14
+     - ENABLE is cleared by a write in the cycle a flagged word is accepted.
+       The specification samples ENABLE at acceptance, so the flag acts,
+       while the plan sampled it at the window, where it would not.
+     - low
+     - The acting flag is formed in the ingress from ENABLE at acceptance
+       and leaves it from a register (Section 15.4).
+     - top-level case ``burst_enable_clear_at_flag`` (``make test``)
