@@ -1316,7 +1316,10 @@ LOAD in cycles h + 1 to h + 63 and a host SAVE in cycles h + 1 to h + 32. A runn
 announcement that arrives while a switch is pending, including in the arrival
 cycle of the flag that made it pending, waits in a one-entry *queue*, and a
 later one replaces it. When that switch is served in cycle s, the queued
-announcement is handled as if it had arrived in cycle s + 1.
+announcement is handled as if it had arrived in cycle s + 1, ahead of a flag
+arriving in s + 1. That flag takes the announcement as its burst's profile
+(it arrived before the flag), and its switch waits for the prefetch that the
+announcement starts in s + 1.
 
 The RAM port serves one user at a time, and each runs to its end: the save of
 a burst switch, a prefetch, and a host profile operation, in that order of
@@ -1726,9 +1729,11 @@ The burst registers are given in Section 11. BURST_STATUS shows the active
 bank's profile tag, the prefetch target and whether it is complete, whether
 an announcement is queued, and the profile of the latest announcement, which
 is the profile of the next flag. NEXT keeps the latest announcement's
-profile after a flag has taken it, and reads 0 after reset. ANNOUNCED and NEXT change at the end of the
-cycle of the arrival or the flag that changes them, so a read in a flag's
-arrival cycle still shows the announcement that the flag takes.
+profile after a flag has taken it, and reads 0 after reset. ANNOUNCED, NEXT
+and QUEUED change at the end of the cycle of the arrival or the flag that
+changes them, so a read in a flag's arrival cycle still shows the
+announcement that the flag takes. A queued announcement that a switch
+releases in cycle s is handled in s + 1, so QUEUED reads 1 up to s + 1.
 BURST_STATUS.REFINED shows whether a
 switch would save the active bank, and LEVEL_FAIL whether the latest burst's
 measurement was ended by a word of its window. BURST_FIT shows the gain and
