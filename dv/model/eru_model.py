@@ -1231,6 +1231,7 @@ class BurstMode:
         self.next_profile = None
         self.next_value = 0
         self.next_shown = (False, 0)
+        self.queued_shown = False
         self.queue = None
         self.replay = None
         self.prefetch = None
@@ -1257,7 +1258,7 @@ class BurstMode:
             value |= prefetch.profile << BURST_STATUS_PREFETCH | 1 << BURST_STATUS_PREFETCH_HELD
             value |= int(prefetch.complete(self.cycle)) << BURST_STATUS_PREFETCH_DONE
         announced, profile = self.next_shown
-        value |= int(self.queue is not None) << BURST_STATUS_QUEUED
+        value |= int(self.queued_shown) << BURST_STATUS_QUEUED
         value |= int(announced) << BURST_STATUS_ANNOUNCED
         value |= profile << BURST_STATUS_NEXT
         return value
@@ -1295,13 +1296,14 @@ class BurstMode:
         self.profile_info_latch = self._profile_info()
         self.flag_arrived = None
 
-        # flag first, then the announcement of the same cycle
-        burst = self.flag_due.pop(cycle, None)
-        if burst is not None:
-            self._flag_arrival(burst)
+        # A queued announcement replayed in this cycle arrived before a flag
+        # of this cycle, so it goes first. A new announcement follows the flag.
         if self.replay is not None and self.replay[0] == cycle:
             self._announce(self.replay[1], replay=True)
             self.replay = None
+        burst = self.flag_due.pop(cycle, None)
+        if burst is not None:
+            self._flag_arrival(burst)
         profile = self.announce_due.pop(cycle, None)
         if profile is not None and self.burst_enable:
             self._announce(profile)
@@ -1521,8 +1523,11 @@ class BurstMode:
             self.prefetch = None
             self.switch_pending = None
 
-        # ANNOUNCED and NEXT show an arrival or a flag from the next cycle
+        # ANNOUNCED, NEXT and QUEUED show an arrival, a flag or a release
+        # from the next cycle. A released announcement is still queued until
+        # it is handled in the cycle after the switch.
         self.next_shown = (self.next_profile is not None, self.next_value)
+        self.queued_shown = self.queue is not None or self.replay is not None
         return events
 
     # -------------------------------------------------------------------------

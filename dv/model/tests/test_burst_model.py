@@ -392,7 +392,10 @@ def test_announcement_in_the_flag_cycle_is_for_the_next_burst():
     queued = 1 << m.BURST_STATUS_QUEUED
     announced = 1 << m.BURST_STATUS_ANNOUNCED
     assert d.burst_status(arrival + 1) & 0x3F == 1
-    assert d.burst_status(arrival) & queued and not d.burst_status(arrival + 1) & queued
+    # QUEUED changes at the end of the cycle, and the switch served in the
+    # arrival cycle releases the queue, which is handled in the cycle after
+    assert not d.burst_status(arrival) & queued and d.burst_status(arrival + 1) & queued
+    assert not d.burst_status(arrival + 2) & queued
     # ANNOUNCED and NEXT change at the end of the arrival cycle, so a read in
     # it still shows the announcement that the flag takes
     assert d.burst_status(arrival) & announced and d.burst_status(arrival + 1) & announced
@@ -1577,8 +1580,10 @@ def test_announcement_while_a_switch_is_pending_is_queued():
     served = announce + m.ANNOUNCE_DELAY + m.PREFETCH_LAT
     queued = 1 << m.BURST_STATUS_QUEUED
     assert arrival < second + m.ANNOUNCE_DELAY < served
-    assert not d.burst_status(second + 1) & queued and d.burst_status(second + 2) & queued
-    assert d.burst_status(served) & queued and not d.burst_status(served + 1) & queued
+    # QUEUED shows an arrival and a release from the next cycle
+    taken = second + m.ANNOUNCE_DELAY
+    assert not d.burst_status(taken) & queued and d.burst_status(taken + 1) & queued
+    assert d.burst_status(served + 1) & queued and not d.burst_status(served + 2) & queued
     assert d.burst_status(served) >> m.BURST_STATUS_PREFETCH & 0x3F == 1
     assert d.burst_status(served + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 3
     assert d.burst_status(served + 1) & 0x3F == 1
