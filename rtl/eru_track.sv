@@ -175,8 +175,11 @@ module eru_track
   logic           [PHASES-1:0][ERROR_W-1:0] step;
   entry_t                                   entry;
 
-  assign tracking = candidate_r && epoch_r == i_table_info.active_epoch && !i_train_hold
-      && !i_reload;
+  // A word of the reload cycle is still offered. The reload comes with the
+  // copy, which the shadow is locked for, so the sequencer discards the
+  // offer, and the offer does not wait for the burst switch that decides the
+  // reload.
+  assign tracking = candidate_r && epoch_r == i_table_info.active_epoch && !i_train_hold;
 
   // A port write in the word's read cycle is taken here from the pending
   // register rather than forwarded into the stage register, because the

@@ -315,10 +315,10 @@ module tb_track;
     int     updated        [PHASES];
     entry_t expect_entry;
 
-    // Candidate update of the word output one cycle ago
+    // Candidate update of the word output one cycle ago, offered in a reload
+    // cycle too, where the lock discards it
     tracking_word = word_valid && word_enable && !word_squelched && !word_unused;
-    expect_valid = tracking_word && word_epoch == table_info.active_epoch && trainer_idle
-        && !reload;
+    expect_valid = tracking_word && word_epoch == table_info.active_epoch && trainer_idle;
     pattern = word_pattern >> (L_MAX + 1 - width_of(word_mode, word_l));
     shift = int'(cfg.track_shift);
     for (int phase = 0; phase < PHASES; phase++) begin
