@@ -431,7 +431,9 @@ module eru_reconf
   assign track_free         = i_track_write.valid && !locked && !staging_r && !wanted;
   assign o_track_applied    = track_free && !i_host_write.valid;
 
-  // sequencer first, then trainer, host and tracker
+  // Sequencer first, then trainer, host and tracker. The tracker's offer is
+  // carried whether or not it is applied, so that the flag reaches the table
+  // through the valid bit alone.
   always_comb begin
     o_table_write = '0;
     if (transform_write.valid) begin
@@ -444,8 +446,9 @@ module eru_reconf
       o_table_write = i_train_write;
     end else if (host_write_done) begin
       o_table_write = i_host_write;
-    end else if (o_track_applied) begin
-      o_table_write = i_track_write;
+    end else begin
+      o_table_write       = i_track_write;
+      o_table_write.valid = o_track_applied;
     end
   end
 
