@@ -563,7 +563,8 @@ suspended while the state is not idle.
 The tracker keeps a copy e of every shadow entry with 8 more fractional bits,
 a 17-bit signed value. At reset, and whenever the shadow port writes a pattern
 from any source other than the tracker (a host write, an L change, a training
-load), e of both phases of that pattern is set to the written entry times 256.
+load), e of both phases of that pattern is set to the written entry times 256
+(in burst mode, Section 15.8 adds 128).
 The copy after a drain is not a port write. It makes the shadow equal to the
 new active bank, which holds the values that e already follows, so it leaves
 e unchanged.
@@ -1542,9 +1543,16 @@ levels, and the level fit of later bursts corrects the result.
 The tracker runs within a burst on unsquelched words as in Section 8.4. While
 BURST_CTRL.ENABLE is 1, a running trainer suspends the tracker only in cycles
 in which the active bank's profile tag equals the run profile. In the copy
-cycle of a swapping switch, every copy e of the tracker is set to the new
-active bank's entry times 256, so its fractions are cleared, and the update
-of a word in that cycle is discarded.
+cycle of a swapping switch, every copy e of the tracker is set from the new
+active bank's entry, and the update of a word in that cycle is discarded.
+
+While BURST_CTRL.ENABLE is 1, a copy set from an entry v, by that reload, by
+the reload after an ended fit (Section 15.6) or by a port write of Section
+8.4, is set to 256 v + 128, the middle of the entry's step, in place of
+256 v. The tracker still offers floor(e' / 256). Every switch and fit sets
+the copies again from the entries, so with a fraction of zero each saved
+burst would lower the entries that updates have moved by half a step on
+average.
 
 The monitor unseeds its checker at every flagged word, before the word is
 used, so the flagged word may be a seed word, and the unseeding counts no
