@@ -7,8 +7,8 @@ module eru_track
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    // Only the tracker fields of the configuration, the tap samples, pattern
-    // and tag, and the active epoch are used here.
+    // Only the tracker fields and burst enable of the configuration, the tap
+    // samples, pattern and tag, and the active epoch are used here.
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_t               i_cfg,
     input  tap_t               i_tap,
@@ -57,6 +57,7 @@ module eru_track
 
   estimate_pair_t [PATTERNS-1:0] estimate_r;
 
+  logic [TRACK_FRACTION_W-1:0]   fraction;
   logic                          apply;
   logic                          other_write;
   logic                          write_valid;
@@ -66,12 +67,16 @@ module eru_track
   estimate_pair_t                written;
   pattern_t                      pattern_r;
 
+  // In burst mode an estimate set from an entry starts at the middle of the
+  // entry's step, because every switch and fit sets the estimates again from
+  // the entries, and a fraction of zero would round every saved entry down.
+  assign fraction = {i_cfg.burst_enable, (TRACK_FRACTION_W - 1)'(0)};
   assign apply = o_write.valid && i_applied;
   assign other_write = i_table_write.valid && i_table_write.src != SRC_TRACK;
 
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
-      written[phase] = {i_table_write.entry[phase], TRACK_FRACTION_W'(0)};
+      written[phase] = {i_table_write.entry[phase], fraction};
     end
   end
 
@@ -107,7 +112,7 @@ module eru_track
     end else if (i_reload) begin
       for (int p = 0; p < PATTERNS; p++) begin
         for (int phase = 0; phase < PHASES; phase++) begin
-          estimate_r[p][phase] <= {active_bank[p][phase], TRACK_FRACTION_W'(0)};
+          estimate_r[p][phase] <= {active_bank[p][phase], fraction};
         end
       end
     end else if (pending_r) begin
@@ -139,7 +144,7 @@ module eru_track
   always_comb begin
     if (i_reload) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        estimate_nxt[phase] = {active_bank[pattern][phase], TRACK_FRACTION_W'(0)};
+        estimate_nxt[phase] = {active_bank[pattern][phase], fraction};
       end
     end else if (pending_r && pending_pattern_r == pattern) begin
       estimate_nxt = pending_value_r;
@@ -316,13 +321,16 @@ module eru_track
   ));
 
   // burst switch reload
-  logic reloaded;
+  logic                        reloaded;
+  logic [TRACK_FRACTION_W-1:0] reload_fraction_r;
+
+  always_ff @(posedge i_clk) reload_fraction_r <= fraction;
 
   always_comb begin
     reloaded = 1'b1;
     for (int p = 0; p < PATTERNS; p++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        if (estimate_r[p][phase] != {active_bank[p][phase], TRACK_FRACTION_W'(0)}) reloaded = 1'b0;
+        if (estimate_r[p][phase] != {active_bank[p][phase], reload_fraction_r}) reloaded = 1'b0;
       end
     end
   end
@@ -332,6 +340,10 @@ module eru_track
 
   a_reload_alone :
   assert property (disable iff (!i_rst_n) i_reload |-> !other_write);
+
+  a_written_fraction :
+  assert property (disable iff (!i_rst_n)
+      other_write && !i_reload |=> pending_value_r[0][TRACK_FRACTION_W-1:0] == $past(fraction));
 `endif
 
 endmodule

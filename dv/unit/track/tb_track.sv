@@ -12,6 +12,7 @@ module tb_track;
 
   localparam int CYCLE_LIMIT = 300_000;
   localparam int FRACTION_SCALE = 256;
+  localparam int BURST_FRACTION = FRACTION_SCALE / 2;
   localparam int SAMPLE_SCALE = 1024;
   localparam int SAMPLE_MIN = -64;
   localparam int SAMPLE_MAX = 63;
@@ -96,6 +97,10 @@ module tb_track;
     COV_READ_IN_RELOAD,
     COV_RELOAD_THEN_UPDATE,
     COV_RELOAD_REQUEST_PENDING,
+    COV_RELOAD_BURST,
+    COV_RELOAD_CONTINUOUS,
+    COV_WRITE_BURST,
+    COV_UPDATE_AFTER_BURST_WRITE,
     COV_COUNT
   } cover_t;
 
@@ -240,6 +245,8 @@ module tb_track;
   longint last_serve;
   int     reset_age;
   int     reload_age;
+  int     fraction;
+  bit     burst_written  [PATTERNS];
   longint now;
   bit     reset_seen;
 
@@ -280,6 +287,7 @@ module tb_track;
     reset_age  = 0;
     reload_age = 2;
     write_seen = '{default: 1'b0};
+    burst_written = '{default: 1'b0};
   endtask
 
   task automatic check(input bit condition, input string message);
@@ -428,6 +436,10 @@ module tb_track;
     hit(COV_READ_IN_RELOAD, reload && tap.valid && cfg.track_enable && tap.tag.squelch == '0);
     hit(COV_RELOAD_THEN_UPDATE, apply && reload_age == 1);
     hit(COV_RELOAD_REQUEST_PENDING, reload && (pend_track || last_apply > last_serve));
+    hit(COV_RELOAD_BURST, reload && cfg.burst_enable);
+    hit(COV_RELOAD_CONTINUOUS, reload && !cfg.burst_enable);
+    hit(COV_WRITE_BURST, other_write && !reload && cfg.burst_enable);
+    hit(COV_UPDATE_AFTER_BURST_WRITE, apply && burst_written[pattern]);
     if (apply) updates++;
     if (expect_request) requests++;
 
@@ -445,20 +457,26 @@ module tb_track;
       write_track[0]   = apply;
       write_pam4[0]    = apply && word_mode == MODE_PAM4;
 
+      // In burst mode an estimate set from an entry takes half a step.
+      fraction = cfg.burst_enable ? BURST_FRACTION : 0;
       if (reload) begin
         for (int p = 0; p < PATTERNS; p++) begin
           for (int phase = 0; phase < PHASES; phase++) begin
-            estimate[p][phase] = int'(banks[table_info.bank][p][phase]) * FRACTION_SCALE;
+            estimate[p][phase] = int'(banks[table_info.bank][p][phase]) * FRACTION_SCALE + fraction;
           end
+          burst_written[p] = cfg.burst_enable;
         end
         reload_age = 0;
       end else if (apply) begin
         for (int phase = 0; phase < PHASES; phase++) estimate[pattern][phase] = updated[phase];
+        burst_written[pattern] = 1'b0;
         last_apply = now;
       end else if (other_write) begin
         for (int phase = 0; phase < PHASES; phase++) begin
-          estimate[table_write.pattern][phase] = int'(table_write.entry[phase]) * FRACTION_SCALE;
+          estimate[table_write.pattern][phase] =
+              int'(table_write.entry[phase]) * FRACTION_SCALE + fraction;
         end
+        burst_written[table_write.pattern] = cfg.burst_enable;
       end
       reload_age++;
       if (serve) last_serve = now;
@@ -571,6 +589,7 @@ module tb_track;
     cfg.track_enable   = 1'b1;
     cfg.track_shift    = 4'(phase.shift);
     cfg.track_interval = 16'(pick_interval());
+    cfg.burst_enable   = phase.switch_rate > 0;
   endtask
 
   task automatic drive_word();
@@ -632,6 +651,8 @@ module tb_track;
     if (urandom_chance(phase_now.toggle_rate)) cfg.track_enable = !cfg.track_enable;
     if (urandom_chance(phase_now.shift_rate)) cfg.track_shift = 4'(pick_shift());
     if (urandom_chance(phase_now.interval_rate)) cfg.track_interval = 16'(pick_interval());
+    if (phase_now.switch_rate > 0 && urandom_chance(phase_now.toggle_rate))
+      cfg.burst_enable = !cfg.burst_enable;
 
     // Trainer
     if (busy_left == 0 && urandom_chance(phase_now.busy_rate))
