@@ -356,7 +356,7 @@ class Sequencer:
             burst.stored = (entries.copy(), mean, dev)
             self._swap(entries.copy(), mean, dev, burst.profile, False)
             self.acquired = valid
-            self.tracker = m.Tracker(self.active.entries)
+            self.tracker = m.Tracker(self.active.entries, m.TRACK_HALF)
             self.busy_until = cycle + SWITCH_BUSY
             burst.served = cycle
         elif operation == "fit":
@@ -366,7 +366,7 @@ class Sequencer:
             burst.gain, burst.fitted = fit(bank.entries, (bank.mean, bank.dev), burst.level)
             burst.fit_serve = cycle
             self.fit_swap = (cycle + m.FIT_SWAP, burst)
-            self.tracker = m.Tracker(burst.fitted)
+            self.tracker = m.Tracker(burst.fitted, m.TRACK_HALF)
             self.busy_until = cycle + m.FIT_BOUND
         elif operation == "track":
             self.track_pending = False

@@ -40,6 +40,7 @@ REP_BASE       = -192
 REP_STEP       = 128
 DEFAULT_KEY_LSB = L_MAX - 3
 TRACK_FRACTION = 8
+TRACK_HALF     = 1 << (TRACK_FRACTION - 1)
 TRACK_SCALE    = 1024   # Q1.6 sample to the tracker's Q1.16
 
 # =============================================================================
@@ -909,13 +910,16 @@ class Tracker:
     """Shadow copy with TRACK_FRACTION more fractional bits, word count and
     the cycle of the last applied update."""
 
-    def __init__(self, table):
-        self.copy = np.asarray(table, dtype=np.int64) << TRACK_FRACTION
+    def __init__(self, table, fraction=0):
+        self.copy = (np.asarray(table, dtype=np.int64) << TRACK_FRACTION) + fraction
         self.count = 0
         self.last_applied = None
 
-    def set_entry(self, pattern, entry):
-        self.copy[pattern] = np.asarray(entry, dtype=np.int64) << TRACK_FRACTION
+    def set_entry(self, pattern, entry, fraction=0):
+        self.copy[pattern] = (np.asarray(entry, dtype=np.int64) << TRACK_FRACTION) + fraction
+
+    def reload(self, table, fraction=0):
+        self.copy = (np.asarray(table, dtype=np.int64) << TRACK_FRACTION) + fraction
 
     def offer(self, pattern, samples, shift):
         """e' of both phases of one pattern."""
@@ -1790,7 +1794,7 @@ class Model(BurstMode):
             pattern = (address - ADDR_SHADOW_TABLE) >> 2
             shadow = self.banks[1 - self.active]
             shadow.entries[pattern] = (signed(data, REP_W), signed(data >> 16, REP_W))
-            self.tracker.set_entry(pattern, shadow.entries[pattern])
+            self.tracker.set_entry(pattern, shadow.entries[pattern], self._track_fraction())
             self.staging = True
             self.pending["track"] = False
         elif address == ADDR_CTRL:
@@ -2008,7 +2012,13 @@ class Model(BurstMode):
 
     def _shadow_write(self, pattern, entry):
         self.banks[1 - self.active].entries[pattern] = entry
-        self.tracker.set_entry(pattern, entry)
+        self.tracker.set_entry(pattern, entry, self._track_fraction())
+
+    def _track_fraction(self):
+        """Fraction of an estimate set from an entry: one half in burst mode,
+        where the estimates are set again from the entries at every switch
+        and fit."""
+        return TRACK_HALF if self.burst_enable else 0
 
     def _sequencer_end_of_cycle(self):
         operation = self.operation
@@ -2040,7 +2050,7 @@ class Model(BurstMode):
             if 0 <= pattern < PATTERNS:
                 self._shadow_write(pattern, operation.bank.entries[pattern])
         elif kind == "switch" and cycle == operation.serve:
-            self.tracker.copy = operation.new_entries.astype(np.int64) << TRACK_FRACTION
+            self.tracker.reload(operation.new_entries, self._track_fraction())
 
         # swap
         if cycle == operation.swap:
@@ -2081,7 +2091,7 @@ class Model(BurstMode):
             if kind in DONE_EVENT:
                 events |= 1 << DONE_EVENT[kind]
             if kind in ("switch", "abort"):
-                self.tracker.copy = self.banks[self.active].entries.astype(np.int64) << TRACK_FRACTION
+                self.tracker.reload(self.banks[self.active].entries, self._track_fraction())
             if operation.kind == "load":
                 self.trainer.state = TRAIN_IDLE
                 self.trainer.done = True
