@@ -1244,7 +1244,7 @@ def test_ended_fit_writes_in_the_arrival_cycle_and_reloads_the_tracker():
     assert d.status(arrival + 1) & BUSY and not d.status(arrival + 2) & BUSY
     assert first.read_data == table_read((128, 128)) and second.read_data == table_read((64, 64))
     active = d.model.banks[d.model.active].entries
-    assert (copy == active.astype(np.int64) << m.TRACK_FRACTION).all()
+    assert (copy == (active.astype(np.int64) << m.TRACK_FRACTION) + m.TRACK_HALF).all()
     assert active[23].tolist() == [64, 64] and d.epoch(arrival + 4) == 1
 
 
@@ -1487,7 +1487,17 @@ def test_switch_copy_reloads_the_tracker():
     arrival = flag + m.FLAG_ARRIVAL
     d.until(arrival + m.D_DRAIN + 2)
     active = d.model.banks[d.model.active].entries
-    assert (d.model.tracker.copy == active.astype(np.int64) << m.TRACK_FRACTION).all()
+    assert (d.model.tracker.copy == (active.astype(np.int64) << m.TRACK_FRACTION) + m.TRACK_HALF).all()
+
+
+def test_burst_mode_sets_estimates_to_the_middle_of_the_step():
+    # a host shadow write sets its pattern's estimates to 256 v + 128 in
+    # burst mode and to 256 v with burst mode off
+    for ctrl, fraction in ((BURST_ON, m.TRACK_HALF), (0, 0)):
+        d = started(ctrl)
+        d.write(d.now + 2, m.ADDR_SHADOW_TABLE + 4 * 5, m.table_write_data((40, -24)))
+        d.idle(4)
+        assert d.model.tracker.copy[5].tolist() == [40 * 256 + fraction, -24 * 256 + fraction]
 
 
 def test_monitor_reseeds_at_a_flag_without_a_lock_loss():
