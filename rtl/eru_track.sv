@@ -57,7 +57,6 @@ module eru_track
 
   estimate_pair_t [PATTERNS-1:0] estimate_r;
 
-  logic [TRACK_FRACTION_W-1:0]   fraction;
   logic                          apply;
   logic                          other_write;
   logic                          write_valid;
@@ -67,12 +66,15 @@ module eru_track
   estimate_pair_t                written;
   pattern_t                      pattern_r;
 
+  assign apply = o_write.valid && i_applied;
+  assign other_write = i_table_write.valid && i_table_write.src != SRC_TRACK;
+
   // In burst mode an estimate set from an entry starts at the middle of the
   // entry's step, because every switch and fit sets the estimates again from
   // the entries, and a fraction of zero would round every saved entry down.
+  logic [TRACK_FRACTION_W-1:0] fraction;
+
   assign fraction = {i_cfg.burst_enable, (TRACK_FRACTION_W - 1)'(0)};
-  assign apply = o_write.valid && i_applied;
-  assign other_write = i_table_write.valid && i_table_write.src != SRC_TRACK;
 
   always_comb begin
     for (int phase = 0; phase < PHASES; phase++) begin
@@ -322,15 +324,15 @@ module eru_track
 
   // burst switch reload
   logic                        reloaded;
-  logic [TRACK_FRACTION_W-1:0] reload_fraction_r;
+  logic [TRACK_FRACTION_W-1:0] fraction_r;
 
-  always_ff @(posedge i_clk) reload_fraction_r <= fraction;
+  always_ff @(posedge i_clk) fraction_r <= fraction;
 
   always_comb begin
     reloaded = 1'b1;
     for (int p = 0; p < PATTERNS; p++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        if (estimate_r[p][phase] != {active_bank[p][phase], reload_fraction_r}) reloaded = 1'b0;
+        if (estimate_r[p][phase] != {active_bank[p][phase], fraction_r}) reloaded = 1'b0;
       end
     end
   end
@@ -341,9 +343,13 @@ module eru_track
   a_reload_alone :
   assert property (disable iff (!i_rst_n) i_reload |-> !other_write);
 
+  logic [TRACK_FRACTION_W-1:0] pending_fraction;
+
+  assign pending_fraction = pending_value_r[0][TRACK_FRACTION_W-1:0];
+
   a_written_fraction :
   assert property (disable iff (!i_rst_n)
-      other_write && !i_reload |=> pending_value_r[0][TRACK_FRACTION_W-1:0] == $past(fraction));
+      other_write && !i_reload |=> pending_fraction == fraction_r);
 `endif
 
 endmodule

@@ -287,7 +287,7 @@ module tb_track;
     reset_age  = 0;
     reload_age = 2;
     write_seen = '{default: 1'b0};
-    burst_written = '{default: 1'b0};
+    foreach (burst_written[p]) burst_written[p] = 1'b0;
   endtask
 
   task automatic check(input bit condition, input string message);
