@@ -350,20 +350,30 @@ tracker commit    swap in cycle s, drain, copy                 42
 L change          write all 64 shadow patterns from the        106
                   active bank in cycles s+1 .. s+64, swap
                   with the new L in cycle s+64, drain, copy
-training load     merge and divide, pattern q written in       822
-                  cycle s+24+12q, swap in cycle s+780, drain,
-                  copy
+training install  shadow written from the result buffer and    42
+                  swapped in cycle s, drain, copy
 ================  ===========================================  =============
 
 A swap gives the new active bank the epoch of the old active bank plus 1
-(modulo 16). A training load keeps the mode and L. A host commit and a
-tracker commit swap in the shadow bank's mode, L, profile tag and level
-references, which equal the active bank's except after a profile LOAD
-(Section 15.9). An L change takes both fields of L_NEXT as they read in cycle s. A host commit and a training load set
+(modulo 16). A host commit and a tracker commit swap in the shadow bank's
+mode, L, profile tag and level references, which equal the active bank's
+except after a profile LOAD (Section 15.9). An L change takes both fields of
+L_NEXT as they read in cycle s. A host commit and a training install set
 STATUS.ACQUIRED at the end of their swap cycle, so no word decoded with the
 old table leaves unsquelched. Reset clears it, and so does the swap of a
-mode change (Section 14.5). The done event of an operation sets its IRQ_STATUS bit at the
-end of the last cycle in which BUSY reads 1.
+mode change (Section 14.5). The done event of an operation sets its
+IRQ_STATUS bit at the end of the last cycle in which BUSY reads 1.
+
+A *training install* puts the trainer's result buffer (Section 8.3) into
+service. At the end of its serve cycle s, pattern q of the shadow, both
+phases, takes the buffer's entry when the buffer counted pattern q, and the
+active bank's own entry q otherwise, so every pattern from 2^P up keeps the
+active entry. The shadow is swapped in at the end of the same cycle with the
+buffer's mode and L, which equal the active ones, the active bank's profile
+tag and the buffer's level references. The drain and the copy follow as for
+a commit, and the TRAIN_DONE event is raised at the end of cycle s + 41, the
+last busy cycle. Because the whole table is written in the swap cycle, no
+later request can abandon an install once it has been served.
 
 7.3 L change
 ------------
@@ -390,10 +400,12 @@ cycle from the one in which the request reaches the sequencer to the serve
 cycle, both included, so a request served in the cycle it arrives reads 1 in
 that cycle. A request of a kind that is already pending merges with it. A
 request that arrives in the serve cycle of the same kind stays pending for a
-second operation. An idle sequencer serves, in this order, an L change, a
-host commit, a training load and a tracker commit. Burst mode adds the burst
-switch, the level fit and the host profile operation to this order
-(Section 15.11). It serves nothing in a
+second operation. The trainer's install request is a level that the trainer
+presents and withdraws by its own rules (Section 8.3), and PEND_LOAD reads 1
+in exactly the cycles in which it is presented. An idle sequencer serves, in
+this order, an L change, a host commit, a training install and a tracker
+commit. Burst mode adds the burst switch, the level fit and the host profile
+operation to this order (Section 15.11). It serves nothing in a
 cycle in which an accepted host shadow write is in its access phase. A
 refused shadow write completes at once with PSLVERR and does not hold off a
 serve. The L change writes its 64 patterns in ascending order.
@@ -402,22 +414,25 @@ serve. The L change writes its 64 patterns in ascending order.
 ----------------------------------
 
 The shadow has one write port, one pattern (both entries) per cycle. Its
-sources in priority order are the sequencer, the trainer's load, the host and
-the tracker. The sequencer and the trainer write only while the shadow is
-locked.
+sources in priority order are the sequencer, the host and the tracker. The
+sequencer writes only while the shadow is locked. A training install and a
+burst switch do not use the port, because they write the whole shadow in
+their serve cycle.
 
 A host write to the shadow in an access cycle in which the shadow is unlocked
 completes in that cycle and is visible from the next cycle. A host write to a
 locked shadow holds ``o_pready`` low until the first cycle in which the shadow
-is unlocked, and completes then. No write waits more than 822 cycles.
+is unlocked, and completes then. No write waits more than 121 cycles, the
+bound of a level fit, and no more than 106 cycles while burst mode is off.
 
 A host shadow write while staging is off starts *host staging*
 (STATUS.STAGING), also before the first commit after reset. Staging cancels
 a pending tracker commit, suspends the tracker, and lasts until a host
-commit, an L change or a training load is served. A tracker commit request
+commit, an L change or a training install is served. A tracker commit request
 presented in the cycle in which a host shadow write completes is dropped, and
-no tracker commit is served while staging is set. An L change or a training load served while staging is set discards
-the staged entries (it writes every pattern from the active bank), cancels a
+no tracker commit is served while staging is set. An L change or a training
+install served while staging is set discards the staged entries (it writes
+every pattern from the active bank or the result buffer), cancels a
 pending host commit, and sets STATUS.STAGING_LOST and its interrupt at the end
 of the serve cycle. While
 STAGING_LOST is 1, host shadow writes and CTRL writes with COMMIT = 1 are
@@ -562,11 +577,13 @@ suspended while the state is not idle.
 
 The tracker keeps a copy e of every shadow entry with 8 more fractional bits,
 a 17-bit signed value. At reset, and whenever the shadow port writes a pattern
-from any source other than the tracker (a host write, an L change, a training
-load), e of both phases of that pattern is set to the written entry times 256.
-The copy after a drain is not a port write. It makes the shadow equal to the
-new active bank, which holds the values that e already follows, so it leaves
-e unchanged.
+from any source other than the tracker (a host write, an L change), e of both
+phases of that pattern is set to the written entry times 256. The copy after
+a drain is not a port write. It makes the shadow equal to the new active
+bank, which holds the values that e already follows, so it leaves e
+unchanged. A training install writes the shadow without the port, so at its
+copy every copy e is set to the new active bank's entry times 256, as at the
+copy of a swapping switch (Section 15.8).
 
 Word N is a *tracking word* when CTRL.TRACK_ENABLE is 1 in cycle o(N), the
 word is not squelched, its tap is used (Section 8.1), its epoch equals the
@@ -648,15 +665,19 @@ host commit while busy                              pending, served after
                                                     unlock
 commit requested while the same commit is pending   merged, one operation
 L change and host commit pending, idle              L change first
-L change or training load during host staging       staging discarded,
+host commit pending with the install request, idle  commit first, then the
+                                                    install, whose uncounted
+                                                    patterns come from the
+                                                    committed table
+L change or training install during host staging    staging discarded,
                                                     STAGING_LOST set
 host shadow write or COMMIT while STAGING_LOST      PSLVERR, no effect
 commit and RETRAIN in one CTRL write                commit served as usual,
                                                     trainer starts that cycle
 L change during training                            served, the load uses the
                                                     L active at its grant
-L change requested during a training load           pending until the load
-                                                    ends
+L change requested during a training install        pending until the
+                                                    install's unlock
 RETRAIN while the load request waits                request withdrawn, trainer
                                                     restarts
 RETRAIN in the serve cycle of a training load or    load completes, trainer
@@ -674,7 +695,12 @@ host commit and tracker commit request, same        host commit served, tracker
 cycle, idle                                         commit pending until the
                                                     unlock
 tracker commit pending when an L change, mode       stays pending, served after
-change or training load is served                   the unlock
+change or training install is served                the unlock
+CTRL.ENABLE cleared during a divide, with the       no effect on the divide or
+install request waiting or during a training        the install
+install
+reset during a divide or a training install         result buffer dropped, no
+                                                    TRAIN_DONE event
 STAGING_CLEAR and a discard of host staging, same   STAGING_LOST set
 cycle
 CTRL write with COMMIT and other bits while         whole write refused, no
@@ -927,6 +953,8 @@ BURST_STATUS     17       ANNOUNCED       RO      0          the next flag has
 BURST_STATUS     18       LEVEL_FAIL      RO      0          the latest
                                                              measurement
                                                              ended early
+BURST_STATUS     19       FITTED          RO      0          active bank's
+                                                             fitted bit
 BURST_STATUS     29:24    NEXT            RO      0          profile of the
                                                              next flag
 BURST_FIT        9:0      GAIN            RO      256        Q2.8
@@ -967,7 +995,7 @@ Bit  Name              Event
 ===  ================  =====================================================
 0    COMMIT_DONE       a host commit unlocked the shadow
 1    L_CHANGE_DONE     an L change unlocked the shadow
-2    TRAIN_DONE        a training load unlocked the shadow
+2    TRAIN_DONE        a training install unlocked the shadow
 3    TRAIN_FAIL        the trainer reached TRAIN_TIMEOUT without lock
 4    LOS               a LOS-flagged word was accepted after a word that was
                        not, or as the first word after reset
@@ -988,7 +1016,7 @@ The shipped build has the sizes below. The reduced build, selected by the
 define ERU_REDUCED, is used for proofs and layout and changes only the shared
 package. It has one block and L_MAX = 3, so HEAD = 8, 12 steps, 8 states, 16
 patterns, 32 symbols a word, LATENCY = 37, HOLD_MAX = 27, D_DRAIN = 36 and
-bounds of 38 (commit), 54 (L change) and 242 (training load). Reset leaves
+bounds of 38 (commit and training install) and 54 (L change). Reset leaves
 L = 3, the reset table is keyed by pattern bits 2 to 0, and L_NEXT accepts 2
 and 3 in NRZ. ACTIVE_TABLE and SHADOW_TABLE map patterns 0 to 15, and the
 other words of their pages are not in the map. PAM4_L_MAX is 1, so the PAM4
@@ -1020,7 +1048,6 @@ EPOCH_W       4      epoch bits
 LATENCY       41     cycles under continuous input
 HOLD_MAX      23     cycles a word waits for its successor
 D_DRAIN       40     cycles from a swap to the copy
-LOAD_BOUND    822    cycles from a training load's serve to its unlock
 PAM4_L_MAX    2      largest PAM4 memory, in PAM4 symbols
 PROFILES      64     stored profiles of burst mode
 ============  =====  =======================================================
@@ -1169,7 +1196,7 @@ copies of the entries they write. Its steps are:
 
 A mode change clears STATUS.ACQUIRED at the end of its swap cycle. Every
 word decoded in the new mode is therefore squelched by the acquire cause
-until a host commit or a training load served after the mode change sets
+until a host commit or a training install served after the mode change sets
 ACQUIRED again. A host commit that is pending at the end of cycle s,
 including one whose request reaches the sequencer in cycle s, is cancelled,
 and PEND_COMMIT reads 0 from cycle s+1. A COMMIT that reaches the sequencer
@@ -1363,11 +1390,12 @@ takes the shadow:
 
 - an L change or a mode change is cancelled and raises the CANCELLED event
   at the end of cycle s;
-- a training load is withdrawn. The trainer keeps its sums and its load
-  state and presents its request again from cycle s + 1, to be merged and
-  divided anew when it is served. A RETRAIN kept during that load (Section
-  8.3) takes effect in cycle s instead;
 - a level fit is dropped.
+
+A training install writes and swaps in its serve cycle, so it is never
+abandoned. A switch only outranks an install request that waits, and the
+trainer presents that request again whenever its run profile is active
+(Section 15.8), with its result buffer kept.
 
 A swapping switch also cancels a pending host commit and a pending L or mode
 change, whose request may reach the sequencer up to cycle s, and a cancelled
@@ -1375,8 +1403,8 @@ pending L or mode change raises the CANCELLED event as well. The switch
 discards host staging as an L change does: when STATUS.STAGING is 1 in cycle
 s, it sets STAGING_LOST and its event at the end of cycle s. A host shadow
 write that completes in cycle s is overwritten by the switch, starts no
-staging and cancels no tracker commit. A pending tracker commit and a
-pending training load stay pending.
+staging and cancels no tracker commit. A pending tracker commit stays
+pending.
 
 Every flag raises the BURST_LATE event at the end of cycle f when its burst
 has no profile or its switch is not served in cycle f. The monitor counts
@@ -1387,10 +1415,10 @@ both (Section 15.8).
 
 Each table bank carries a *refined* bit, which tells whether the bank's table
 has been changed by anything other than a level fit since its burst switch.
-The swap of a host commit, a tracker commit, a training load and an L or mode
-change sets the new active bank's refined bit. The swap of a swapping switch
-clears it, and the swap of a level fit keeps the value of the bank it fits.
-Reset clears both bits. BURST_STATUS.REFINED shows the active bank's bit.
+The swap of a host commit, a tracker commit, a training install and an L or
+mode change sets the new active bank's refined bit. The swap of a swapping
+switch clears it, and the swap of a level fit keeps the value of the bank it
+fits. Reset clears both bits. BURST_STATUS.REFINED shows the active bank's bit.
 
 When a swapping switch is served in cycle s, BURST_CTRL.SAVE is 1 in cycle s,
 and the outgoing active bank holds a profile and has its refined bit set in
@@ -1399,7 +1427,7 @@ the shadow from cycle s + 1 and unchanged until the copy. Its rows are written
 in cycles s + 1 to s + 32, and at the end of cycle s + 32 the profile's mode,
 L and references become those of the outgoing bank and its valid bit becomes
 STATUS.ACQUIRED as it read in cycle s. The save therefore holds every tracker
-commit, host commit, L change and training load that the burst made active,
+commit, host commit, L change and training install that the burst made active,
 with the level fits made before and between them, and the references of the
 last swap. A bank that only level fits have changed is not saved, so the
 stored table is fitted afresh from the same entries in every burst and the
@@ -1482,6 +1510,22 @@ reloads every copy from the active bank, as at a switch's copy, because the
 fit's writes have set some of them. A fit write presented in the flag's
 arrival cycle still reaches the shadow unless a switch is served there. An
 ended fit raises no FIT_DONE event.
+
+Each table bank carries a *fitted* bit, which tells whether its table has been
+fitted to the level of the burst in progress. The swap of a level fit sets the
+new active bank's bit. A burst switch clears the active bank's bit at the end
+of its serve cycle, whether it swaps or not, and a switch without a swap
+clears the shadow's bit as well. This wins over the swap of any other
+operation served in the same cycle. The swap of a host commit or a tracker
+commit takes the shadow's bit, the swap of an L change or a training install
+keeps the outgoing active bank's bit, and the swap of a mode change clears it.
+The copy takes the active bank's bit into the shadow, a host profile LOAD
+clears the shadow's bit, and reset clears both. A word carries the fitted bit
+of the active bank as it reads in cycle r(N) - 1, as it carries the bank's
+profile tag, so the flagged word of a switch served in its arrival cycle f is
+the first with the bit clear, and the first word released in or after cycle
+t + 81 of the burst's fit is the first with it set. BURST_STATUS.FITTED shows the
+active bank's bit. The trainer's use of the bit is given in Section 15.8.
 
 A known transmitter therefore decodes with its stored table from the flagged
 word on, and with a table fitted to the burst's level from the first word
@@ -1591,8 +1635,9 @@ host commit, and a tracker commit, swap in the shadow bank's mode, L,
 profile tag and references, which equal the active bank's except after a
 LOAD, so a LOAD followed by COMMIT makes the profile active as it is stored,
 and the commit sets ACQUIRED as any host commit does. An L change or a
-training load served after a LOAD discards the staging as in Section 7.5,
-and its swap keeps the active bank's profile tag and references.
+training install served after a LOAD discards the staging as in Section 7.5.
+Its swap keeps the active bank's profile tag, and the references are the
+active bank's after an L change and the result buffer's after an install.
 
 A SAVE or a SET of the profile that is the prefetch target, before the
 switch that takes it, restarts its prefetch in the cycle after the
@@ -1621,8 +1666,8 @@ tags of both banks. A burst in flight is lost like any word in flight.
 -------------------------------------
 
 An idle sequencer serves, in this order: a burst switch, an L or mode change,
-a host commit, a level fit, a training load, a host profile operation and a
-tracker commit. A switch waits at most for a drain (D_DRAIN + 2 cycles) or a
+a host commit, a level fit, a training install, a host profile operation and
+a tracker commit. A switch waits at most for a drain (D_DRAIN + 2 cycles) or a
 host profile operation (66 cycles), never for an operation before its swap.
 A late switch is served at most 138 cycles after its flag's arrival cycle
 (62 in the reduced build), which is two passes over a profile's 32 RAM rows,
@@ -1639,6 +1684,7 @@ PROFILES         64     stored profiles
 PREFETCH_LAT     34     cycles from a prefetch's start to its use
 SAVE_LAT         32     RAM writes of a switch's save
 FIT_BOUND        121    cycles from a level fit's serve to its unlock
+INSTALL_WORDS    164    least burst that installs a complete result buffer
 BURST_LEAD       98     announcement lead that guarantees a prefetch
 BURST_SPACING    67     least flag spacing with queued announcements
 ===============  =====  =================================================
@@ -1655,10 +1701,58 @@ may also be taken any time after the previous flagged word is accepted. It
 then waits in the queue behind the previous switch, its prefetch starts
 after that switch's save, and every switch is in time when consecutive
 flagged words are accepted at least BURST_SPACING cycles apart, no host
-commit, L change, training load or tracker commit is served within 42
+commit, L change, training install or tracker commit is served within 42
 cycles before a flag's arrival, and no level fit drain covers it. A level
 fit served 42 cycles after a switch is unlocked 163 cycles after it, and a
 flag that arrives in its drain is late.
+
+A training install is unlocked 42 cycles after its serve, like a commit, and
+waits only for a running operation and for the requests ranked above it. In
+a burst of the run's profile whose switch is served in its flag's arrival
+cycle f, the sequencer is idle from cycle f + 42. With BURST_CTRL.LEVEL set
+and LEVEL_WORDS at most 32, the burst's level fit is pending by then and
+ranks first, so an install request presented from cycle f + 42 on is served
+in cycle f + 163, when the fit unlocks. With LEVEL clear or at LEVEL_WORDS
+64, the install is served in cycle f + 42, and a fit that becomes pending
+later fits the installed table after the install's unlock. Under continuous
+input the next flag of a burst of n words, counted from its flagged word to
+the next flagged word, arrives in cycle f + n, and the install must be
+served before it. A result buffer that is complete at a burst's switch is
+therefore installed in that burst when the burst lasts at least
+INSTALL_WORDS = 164 words at LEVEL_WORDS up to 32, and 43 words with LEVEL
+clear or at LEVEL_WORDS 64. The install sets ACQUIRED, so the next swapping
+switch, served in time or late, saves the profile valid when SAVE is set.
+A flag that arrives in the install's drain, cycles s + 1 to s + 41, is late.
+In the reduced build the lengths are 108 and 39 words.
+
+The acquisition study trains a new transmitter over interleaved bursts under
+continuous input, with LEVEL and SAVE set, LEVEL_WORDS 16 and every switch
+in time. Its bound on the first valid profile follows from the rules above
+and those of Section 8, with a lock that takes the least words:
+
+1. In each burst of the run's profile, with the flagged word as word 0,
+   words 0 to 120 are decoded before the fit and pause the run, and so does
+   the burst's last word, the one before its LOS-flagged guard (Section
+   15.8).
+2. The checker seeds on word 121 and locks on word 121 + CHECK_WORDS, so a
+   burst of b words up to its guard adds max(0, b - 123 - CHECK_WORDS) to
+   COUNT, from word 122 + CHECK_WORDS to word b - 2.
+3. The word X that brings COUNT to TRAIN_COUNT, accepted in cycle c(X), is
+   output in cycle o(X) = c(X) + 41, and its result buffer is complete 781
+   cycles after the divide's start d (Section 8.3). A divide repeated for a
+   changed mode or L adds its own length.
+4. The install is served in the first cycle from the buffer's completion in
+   which the run's profile is active and the sequencer is idle: within X's
+   burst when the burst's next flag arrives after that cycle, and otherwise
+   in cycle f + 163 of the first later burst of the profile that lasts at
+   least INSTALL_WORDS words.
+5. The profile becomes valid at the end of cycle s' + 32, the last write of
+   the save of the first swapping switch s' after the install.
+
+The bound is the number of cycles from the accept cycle of the first
+flagged word of the run's profile to the last write of that save, both
+included. A failed check group clears the sums
+(Section 8.3) and is not covered by the bound.
 
 15.12 Where burst requests meet
 -------------------------------
@@ -1687,14 +1781,43 @@ flag during a drain                                 late, served after the
                                                     copy
 flag during an L or mode change before its swap     change cancelled,
                                                     CANCELLED event
-flag during a training load before its swap         load withdrawn and
-                                                    requested again, sums
-                                                    kept
+flag while the install request waits                switch first, request
+                                                    presented again while the
+                                                    run profile is active,
+                                                    result buffer kept
+flag arriving in a cycle in which an install        a ready switch is served,
+could be served                                     otherwise the install is
+                                                    served and the switch is
+                                                    late
+switch without a swap and a training install,       both served, fitted bit
+same cycle                                          of the new active bank
+                                                    clear
+switch during a divide                              divide continues
 flag during a level fit before its swap             fit dropped
 flag during a host profile operation                late, served after it
 flag, host commit or L change pending               both cancelled
 flag, host staging set                              STAGING_LOST
-flag, tracker commit or training load pending       stays pending
+flag, tracker commit pending                        stays pending
+level fit pending with the install request, idle    fit first, install after
+                                                    its unlock
+level measurement done during a training install    fit pending, served after
+                                                    the unlock, fits the
+                                                    installed table
+install request and host profile operation, idle    install first
+host profile LOAD, then a training install          staging discarded,
+                                                    STAGING_LOST, active
+                                                    profile tag kept
+BURST_CTRL.ENABLE cleared while the install         request presented, install
+request waits for its run profile                   served into the active
+                                                    bank, its profile tag
+                                                    kept
+BURST_CTRL.ENABLE set while the install request     request presented only
+is presented                                        while the run profile is
+                                                    active
+RETRAIN while the install request waits for its     buffer dropped, the run
+run profile                                         restarts with the active
+                                                    profile tag as its run
+                                                    profile
 host shadow write completing in the switch cycle    overwritten, no staging
 switch and a prefetch                               switch takes the complete
                                                     bank, prefetch of the
@@ -1730,7 +1853,8 @@ profile after a flag has taken it, and reads 0 after reset. ANNOUNCED and NEXT c
 cycle of the arrival or the flag that changes them, so a read in a flag's
 arrival cycle still shows the announcement that the flag takes.
 BURST_STATUS.REFINED shows whether a
-switch would save the active bank, and LEVEL_FAIL whether the latest burst's
+switch would save the active bank, FITTED whether the active bank has been
+fitted to the burst in progress, and LEVEL_FAIL whether the latest burst's
 measurement was ended by a word of its window. BURST_FIT shows the gain and
 mean of the last level fit. PROFILE_INFO shows the valid bit, mode, L and references of
 profile PROFILE_CMD.PROFILE as they were in the previous cycle. A read of
