@@ -13,6 +13,7 @@ module eru_bmu
     input  table_write_t                                                         i_table_write,
     input  table_ctrl_t                                                          i_table_ctrl,
     input  table_t                                                               i_prefetch,
+    input  train_result_t                                                        i_result,
     output table_t          [       1:0]                                         o_banks,
     output table_info_t                                                          o_table_info,
     output bm4_t            [BLOCKS-1:0][DIRECTIONS-1:0][STEPS-1:0][WINDOWS-1:0] o_bm,
@@ -38,6 +39,7 @@ module eru_bmu
       .i_write   (i_table_write),
       .i_ctrl    (i_table_ctrl),
       .i_prefetch(i_prefetch),
+      .i_result  (i_result),
       .o_banks   (o_banks),
       .o_epochs  (bank_epochs),
       .o_info    (o_table_info)

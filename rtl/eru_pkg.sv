@@ -159,6 +159,10 @@ package eru_pkg;
   localparam int FIT_SWAP = FIT_FIRST_WRITE + PATTERNS - 1;
   localparam int FIT_BOUND = FIT_SWAP + D_DRAIN + 2;
 
+  // Training install: the result buffer written and swapped in the serve
+  // cycle, then the drain of a commit.
+  localparam int INSTALL_BOUND = D_DRAIN + 2;
+
   // Cycles from a word's output cycle to the effect of its tap
   localparam int TRAIN_LAT = 2;  // trainer outcome applied
   localparam int TRACK_WRITE_LAT = 1;  // tracker shadow write
@@ -361,6 +365,7 @@ package eru_pkg;
     mode_t               mode;
     l_t                  l;
     profile_tag_t        profile;      // profile tag of the bank
+    logic                fitted;       // fitted bit of the bank
     logic                flagged;      // i_adc_burst of the word
     logic                burst_mode;   // BURST_CTRL.ENABLE at acceptance
     squelch_t            squelch;
@@ -481,12 +486,15 @@ package eru_pkg;
   typedef struct packed {
     logic         swap;         // shadow becomes active
     logic         prefetch;     // with swap: the prefetch bank is written first
+    logic         install;      // with swap: the training result is written first
     epoch_t       epoch;        // epoch of the new active bank
     mode_t        mode;         // mode of the new active bank
     l_t           l;            // memory length of the new active bank
     profile_tag_t profile;      // profile tag of the new active bank
     level_t       level;        // level references of the new active bank
     logic         refined;      // refined bit of the new active bank
+    logic         fitted;       // with swap: fitted bit of the new active bank;
+                                // without: 0 clears both banks' bits
     logic         copy;         // active bank copied into the shadow
     logic         shadow_meta;  // without a swap: the shadow takes mode, L, profile, level
   } table_ctrl_t;
@@ -499,12 +507,14 @@ package eru_pkg;
     profile_tag_t active_profile;
     level_t       active_level;
     logic         active_refined;  // changed by more than level fits since its switch
+    logic         active_fitted;   // fitted to the burst in progress
     epoch_t       shadow_epoch;
     mode_t        shadow_mode;
     l_t           shadow_l;
     profile_tag_t shadow_profile;
     level_t       shadow_level;
     logic         shadow_refined;
+    logic         shadow_fitted;
   } table_info_t;
 
   // Prefetch bank as the sequencer sees it
@@ -531,7 +541,6 @@ package eru_pkg;
     PHASE_IDLE    = 3'd0,
     PHASE_WRITE   = 3'd1,  // L or mode change writes
     PHASE_DRAIN   = 3'd2,
-    PHASE_LOAD    = 3'd3,
     PHASE_FIT     = 3'd4,
     PHASE_PROFILE = 3'd5,
     PHASE_CUT     = 3'd6   // copy after a fit ended by a flag
@@ -541,7 +550,7 @@ package eru_pkg;
   typedef enum logic [2:0] {
     KIND_COMMIT   = 3'd0,
     KIND_L_CHANGE = 3'd1,
-    KIND_LOAD     = 3'd2,
+    KIND_INSTALL  = 3'd2,
     KIND_TRACK    = 3'd3,
     KIND_SWITCH   = 3'd4,
     KIND_FIT      = 3'd5,
@@ -616,6 +625,16 @@ package eru_pkg;
     logic [TRAIN_COUNT_W-1:0] count;
     logic                     locked;
   } train_status_t;
+
+  // Result buffer of the trainer's divide, installed by the sequencer
+  typedef struct packed {
+    logic                valid;    // buffer complete
+    mode_t               mode;     // active mode at the divide's start
+    l_t                  l;        // active L at the divide's start
+    logic [PATTERNS-1:0] counted;  // C(q) > 0 and q < 2^P
+    table_t              entries;  // divided entries, 0 where not counted
+    level_t              level;    // tap-weighted means of the references
+  } train_result_t;
 
   // Captured tap word, as the trainer's PRBS31 checker takes it
   typedef struct packed {
@@ -785,6 +804,7 @@ package eru_pkg;
   localparam int BURST_STATUS_QUEUED = 16;
   localparam int BURST_STATUS_ANNOUNCED = 17;
   localparam int BURST_STATUS_LEVEL_FAIL = 18;
+  localparam int BURST_STATUS_FITTED = 19;
   localparam int BURST_STATUS_NEXT_LSB = 24;  // 6 bits
 
   // BURST_FIT fields

@@ -18,7 +18,6 @@ module eru_reconf
     // trainer
     input  logic                  i_load_request,
     output logic                  o_load_grant,
-    input  table_write_t          i_train_write,
     // tracker
     input  logic                  i_track_request,
     input  table_write_t          i_track_write,
@@ -44,7 +43,6 @@ module eru_reconf
     output logic                  o_save,
     output logic                  o_save_valid,
     output profile_cmd_t          o_profile_cmd,
-    output logic                  o_load_abandon,
     output logic                  o_track_reload,
     output burst_events_t         o_burst_events,
     output irq_t                  o_events
@@ -55,9 +53,9 @@ module eru_reconf
   // ===========================================================================
 
   localparam int COPY_COUNT = D_DRAIN + 1;
-  localparam int COUNT_MAX = (LOAD_SWAP > PROFILE_LOAD_BOUND) ? LOAD_SWAP : PROFILE_LOAD_BOUND;
+  localparam int COUNT_MAX = (FIT_SWAP > PROFILE_LOAD_BOUND) ? FIT_SWAP : PROFILE_LOAD_BOUND;
   localparam int COUNT_W = $clog2(COUNT_MAX + 1);
-  localparam int BOUND_MAX = LOAD_BOUND;
+  localparam int BOUND_MAX = FIT_BOUND;
 
   // ===========================================================================
   // State
@@ -99,7 +97,6 @@ module eru_reconf
 
   logic                        locked;
   logic                        writing;
-  logic                        loading;
   logic                        fitting;
   logic                        profiling;
   logic                        draining;
@@ -107,7 +104,6 @@ module eru_reconf
 
   assign locked    = phase_r != PHASE_IDLE;
   assign writing   = phase_r == PHASE_WRITE;
-  assign loading   = phase_r == PHASE_LOAD;
   assign fitting   = phase_r == PHASE_FIT;
   assign profiling = phase_r == PHASE_PROFILE;
   assign draining  = phase_r == PHASE_DRAIN;
@@ -142,18 +138,18 @@ module eru_reconf
   logic request_track;
   logic want_commit;
   logic want_l_change;
-  logic want_load;
+  logic want_install;
   logic want_track;
   logic profile_free;
   logic may_serve;
   logic above_fit;
-  logic above_load;
+  logic above_install;
   logic above_profile;
   logic above_track;
   logic serve_commit;
   logic serve_l_change;
   logic serve_fit;
-  logic serve_load;
+  logic serve_install;
   logic serve_profile;
   logic serve_track;
   logic serve;
@@ -173,27 +169,27 @@ module eru_reconf
 
   // The trainer holds its request to the serve cycle and drops it on a
   // RETRAIN, so the live request is served and no copy of it is kept.
-  assign want_load = i_load_request;
+  assign want_install = i_load_request;
 
   // A ready switch takes precedence, also over a host shadow write.
   assign may_serve = !locked && !i_host_write.valid && !switch_ready;
   assign above_fit = want_l_change || want_commit;
-  assign above_load = above_fit || want_fit;
-  assign above_profile = above_load || want_load;
+  assign above_install = above_fit || want_fit;
+  assign above_profile = above_install || want_install;
   assign above_track = above_profile || (want_profile && profile_free);
   assign serve_l_change = may_serve && want_l_change;
   assign serve_commit = may_serve && !want_l_change && want_commit;
   assign serve_fit = may_serve && !above_fit && want_fit;
-  assign serve_load = may_serve && !above_load && want_load;
+  assign serve_install = may_serve && !above_install && want_install;
   assign serve_profile = may_serve && !above_profile && want_profile && profile_free;
   assign serve_track = may_serve && !above_track && want_track;
 
-  assign serve = serve_switch || serve_l_change || serve_commit || serve_fit || serve_load
+  assign serve = serve_switch || serve_l_change || serve_commit || serve_fit || serve_install
       || serve_profile || serve_track;
   assign wanted = switch_ready || above_track || want_track;
 
   assign host_write_done = i_host_write.valid && !locked;
-  assign lose_staging = staging_r && (serve_l_change || serve_load || serve_switch || serve_fit);
+  assign lose_staging = staging_r && (serve_l_change || serve_install || serve_switch || serve_fit);
   assign serve_mode_change = serve_l_change && mode_change_now;
   assign profile_load_done = profiling && i_profile_done && burst_request.profile_load;
 
@@ -241,20 +237,19 @@ module eru_reconf
   // ===========================================================================
 
   logic l_change_swap;
-  logic load_swap;
   logic fit_swap;
 
   always_comb begin
     staging_nxt = staging_r || host_write_done || profile_load_done;
-    if (serve_commit || serve_l_change || serve_load || serve_switch || serve_fit)
+    if (serve_commit || serve_l_change || serve_install || serve_switch || serve_fit)
       staging_nxt = 1'b0;
 
     staging_lost_nxt = staging_lost_r && !i_host_req.staging_clear;
     if (lose_staging) staging_lost_nxt = 1'b1;
 
-    // A load acquires at its swap and a mode change drops it there, so that
-    // no word decoded with an untrained table leaves unsquelched.
-    acquired_nxt = acquired_r || serve_commit || load_swap;
+    // An install acquires at its swap and a mode change drops it there, so
+    // that no word decoded with an untrained table leaves unsquelched.
+    acquired_nxt = acquired_r || serve_commit || serve_install;
     if (l_change_swap && mode_change) acquired_nxt = 1'b0;
     if (serve_switch) acquired_nxt = i_profile_status.prefetch.meta.valid;
   end
@@ -320,9 +315,8 @@ module eru_reconf
   logic first_fit_write;
 
   assign l_change_swap = writing && count_r == COUNT_W'(PATTERNS) && !serve_switch;
-  assign load_swap = loading && count_r == COUNT_W'(LOAD_SWAP) && !serve_switch;
   assign fit_swap = fitting && count_r == COUNT_W'(FIT_SWAP) && !serve_switch && !fit_end;
-  assign swap            = serve_commit || serve_track || serve_switch || l_change_swap || load_swap
+  assign swap = serve_commit || serve_track || serve_install || serve_switch || l_change_swap
       || fit_swap;
   assign copy = (draining && count_r == COUNT_W'(COPY_COUNT)) || (cutting && !serve_switch);
   assign first_fit_write = fitting && count_r == COUNT_W'(FIT_FIRST_WRITE);
@@ -341,9 +335,6 @@ module eru_reconf
       if (serve_l_change) begin
         phase_nxt = PHASE_WRITE;
         kind_nxt  = KIND_L_CHANGE;
-      end else if (serve_load) begin
-        phase_nxt = PHASE_LOAD;
-        kind_nxt  = KIND_LOAD;
       end else if (serve_fit) begin
         phase_nxt = PHASE_FIT;
         kind_nxt  = KIND_FIT;
@@ -352,7 +343,7 @@ module eru_reconf
         kind_nxt  = KIND_PROFILE;
       end else begin
         phase_nxt = PHASE_DRAIN;
-        kind_nxt  = serve_commit ? KIND_COMMIT : KIND_TRACK;
+        kind_nxt  = serve_commit ? KIND_COMMIT : serve_install ? KIND_INSTALL : KIND_TRACK;
       end
     end else if (fit_end) begin
       phase_nxt = PHASE_CUT;
@@ -423,7 +414,7 @@ module eru_reconf
   // ===========================================================================
 
   assign o_host_write_ready = !locked;
-  assign o_load_grant       = serve_load;
+  assign o_load_grant       = serve_install;
   assign o_serve            = serve;
 
   // The host write valid comes late from the APB decode, so it gates the
@@ -431,7 +422,7 @@ module eru_reconf
   assign track_free         = i_track_write.valid && !locked && !staging_r && !wanted;
   assign o_track_applied    = track_free && !i_host_write.valid;
 
-  // sequencer first, then trainer, host and tracker
+  // sequencer first, then host and tracker
   always_comb begin
     o_table_write = '0;
     if (transform_write.valid) begin
@@ -440,8 +431,6 @@ module eru_reconf
       o_table_write = fit_write;
     end else if (i_profile_write.valid && profiling) begin
       o_table_write = i_profile_write;
-    end else if (i_train_write.valid && loading) begin
-      o_table_write = i_train_write;
     end else if (host_write_done) begin
       o_table_write = i_host_write;
     end else if (o_track_applied) begin
@@ -455,11 +444,13 @@ module eru_reconf
 
   // New active bank fields by operation, and the shadow's after a LOAD. A
   // swap sets the refined bit, except that of a switch, which clears it,
-  // and that of a fit, which keeps the bit of the bank it fits.
+  // and that of a fit, which keeps the bit of the bank it fits. The fitted
+  // bit is 1 without a swap, because a 0 clears both banks' bits.
   always_comb begin
     o_table_ctrl             = '0;
     o_table_ctrl.swap        = swap;
     o_table_ctrl.prefetch    = serve_switch;
+    o_table_ctrl.install     = serve_install;
     o_table_ctrl.epoch       = i_table_info.active_epoch + 1'b1;
     o_table_ctrl.copy        = copy;
     o_table_ctrl.shadow_meta = profile_load_done;
@@ -485,12 +476,19 @@ module eru_reconf
       o_table_ctrl.l       = i_profile_status.op_meta.l;
       o_table_ctrl.profile = i_profile_status.op_profile;
       o_table_ctrl.level   = i_profile_status.op_meta.level;
-    end else if (!loading) begin
+    end else if (!serve_install) begin
       o_table_ctrl.mode    = i_table_info.shadow_mode;
       o_table_ctrl.l       = i_table_info.shadow_l;
       o_table_ctrl.profile = i_table_info.shadow_profile;
       o_table_ctrl.level   = i_table_info.shadow_level;
     end
+
+    o_table_ctrl.fitted = i_table_info.active_fitted;
+    if (serve_commit || serve_track) o_table_ctrl.fitted = i_table_info.shadow_fitted;
+    if (fit_swap) o_table_ctrl.fitted = 1'b1;
+    if (l_change_swap && mode_change) o_table_ctrl.fitted = 1'b0;
+    if (!swap) o_table_ctrl.fitted = 1'b1;
+    if (o_switch) o_table_ctrl.fitted = 1'b0;
   end
 
   // ===========================================================================
@@ -498,19 +496,23 @@ module eru_reconf
   // ===========================================================================
 
   // target mode ahead of the active mode until the swap
-  assign o_target_mode          = writing ? mode_target : i_table_info.active_mode;
-  assign o_mode_restart         = mode_restart_r;
+  assign o_target_mode  = writing ? mode_target : i_table_info.active_mode;
+  assign o_mode_restart = mode_restart_r;
 
-  assign o_save_valid           = acquired_r;
-  assign o_load_abandon         = serve_switch && loading;
-  assign o_track_reload         = copy && ((draining && kind_r == KIND_SWITCH) || cutting);
+  assign o_save_valid   = acquired_r;
+
+  // tracker reloaded at the copy of a switch, an install and an ended fit
+  logic reload_kind;
+
+  assign reload_kind            = kind_r == KIND_SWITCH || kind_r == KIND_INSTALL;
+  assign o_track_reload         = copy && ((draining && reload_kind) || cutting);
 
   // pending from arrival to serve
   assign o_status.busy          = locked;
   assign o_status.locked        = locked;
   assign o_status.pend_commit   = want_commit;
   assign o_status.pend_l_change = want_l_change;
-  assign o_status.pend_load     = want_load;
+  assign o_status.pend_load     = want_install;
   assign o_status.pend_track    = want_track;
   assign o_status.staging       = staging_r;
   assign o_status.staging_lost  = staging_lost_r;
@@ -525,7 +527,7 @@ module eru_reconf
     o_events                    = '0;
     o_events[IRQ_COMMIT_DONE]   = copy && draining && kind_r == KIND_COMMIT;
     o_events[IRQ_L_CHANGE_DONE] = copy && draining && kind_r == KIND_L_CHANGE;
-    o_events[IRQ_TRAIN_DONE]    = copy && draining && kind_r == KIND_LOAD;
+    o_events[IRQ_TRAIN_DONE]    = copy && draining && kind_r == KIND_INSTALL;
     o_events[IRQ_TRACK_COMMIT]  = copy && draining && kind_r == KIND_TRACK;
     o_events[IRQ_STAGING_LOST]  = lose_staging;
     o_events[IRQ_BURST_LATE]    = o_burst_events.late;
@@ -562,7 +564,7 @@ module eru_reconf
         serve_l_change,
         serve_commit,
         serve_fit,
-        serve_load,
+        serve_install,
         serve_profile,
         serve_track
       }
@@ -588,7 +590,7 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_host_write.valid && locked |-> busy_cycles_r < $bits(
       busy_cycles_r
-  )'(LOAD_BOUND - 1));
+  )'(FIT_BOUND - 1));
 
   // served when free and first in order
   a_serve_l_change_free :
@@ -603,13 +605,13 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       may_serve && !want_l_change && !want_commit && want_fit |-> serve_fit);
 
-  a_serve_load_free :
+  a_serve_install_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      may_serve && !want_l_change && !want_commit && !want_fit && want_load |-> serve_load);
+      may_serve && !want_l_change && !want_commit && !want_fit && want_install |-> serve_install);
 
   a_serve_track_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      may_serve && !want_l_change && !want_commit && !want_fit && !want_load
+      may_serve && !want_l_change && !want_commit && !want_fit && !want_install
       && !(want_profile && profile_free) && want_track |-> serve_track);
 
   // operation bounds
@@ -625,10 +627,22 @@ module eru_reconf
       serve_l_change ##1 !serve_switch [* PATTERNS]
       |-> swap ##(D_DRAIN + 1) locked ##1 !locked);
 
-  a_load_unlock :
+  // training install: result written and swapped in the serve cycle, then
+  // the drain of a commit with the tracker reloaded at the copy
+  a_install_unlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_load ##1 !serve_switch [* LOAD_SWAP]
-      |-> swap ##(D_DRAIN + 1) locked ##1 !locked);
+      serve_install |-> swap && o_table_ctrl.install && o_load_grant
+      ##(D_DRAIN + 1) copy && o_events[IRQ_TRAIN_DONE] && o_track_reload
+      ##1 !locked);
+
+  a_install_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      serve_install |-> o_table_ctrl.mode == i_table_info.active_mode
+      && o_table_ctrl.l == i_table_info.active_l
+      && o_table_ctrl.profile == i_table_info.active_profile);
+
+  a_install_acquires :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_install |=> acquired_r);
 
   a_fit_unlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -691,7 +705,8 @@ module eru_reconf
   // change and a training load, cleared by a switch, kept by a fit
   a_refined_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_commit || serve_track || l_change_swap || load_swap |-> swap && o_table_ctrl.refined);
+      serve_commit || serve_track || l_change_swap || serve_install
+      |-> swap && o_table_ctrl.refined);
 
   a_refined_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -701,10 +716,17 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fit_swap |-> swap && o_table_ctrl.refined == i_table_info.active_refined);
 
+  // fitted bit: set by a fit, cleared by every switch and a mode change,
+  // taken from the shadow by a commit and kept by an L change or install
+  a_fitted_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_table_ctrl.fitted == (!o_switch && (!swap || fit_swap
+      || ((serve_commit || serve_track) ? i_table_info.shadow_fitted
+      : i_table_info.active_fitted && !(l_change_swap && mode_change)))));
+
   a_abandon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      serve_switch |-> o_load_abandon == loading && o_events[IRQ_CANCELLED] == (writing
-      || want_l_change));
+      serve_switch |-> !serve_install && o_events[IRQ_CANCELLED] == (writing || want_l_change));
 
   a_switch_cancels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -717,7 +739,6 @@ module eru_reconf
         transform_write.valid,
         fit_write.valid && fitting,
         i_profile_write.valid && profiling,
-        i_train_write.valid && loading,
         host_write_done,
         o_track_applied
       }
@@ -730,9 +751,6 @@ module eru_reconf
   a_host_writes_unlocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_table_write.valid && o_table_write.src == SRC_HOST |-> !locked);
-
-  a_train_writes_in_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_train_write.valid |-> loading);
 
   a_track_applied_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -768,7 +786,7 @@ module eru_reconf
       mode_unacquired_r <= 1'b0;
     end else if (l_change_swap && mode_change) begin
       mode_unacquired_r <= 1'b1;
-    end else if (serve_commit || load_swap || serve_switch) begin
+    end else if (serve_commit || serve_install || serve_switch) begin
       mode_unacquired_r <= 1'b0;
     end
   end

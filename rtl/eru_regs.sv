@@ -252,6 +252,7 @@ module eru_regs
     burst_status_value[BURST_STATUS_QUEUED] = i_profile_status.queued;
     burst_status_value[BURST_STATUS_ANNOUNCED] = i_profile_status.announced.valid;
     burst_status_value[BURST_STATUS_LEVEL_FAIL] = i_ingress_level_fail;
+    burst_status_value[BURST_STATUS_FITTED] = i_table_info.active_fitted;
     burst_status_value[BURST_STATUS_NEXT_LSB+:PROFILE_W] = i_profile_status.announced.index;
   end
 
@@ -549,7 +550,7 @@ module eru_regs
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [$clog2(LOAD_BOUND+2)-1:0] wait_cycles_r;
+  logic [$clog2(FIT_BOUND+2)-1:0] wait_cycles_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -605,7 +606,7 @@ module eru_regs
   a_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_cycles_r <= $bits(
       wait_cycles_r
-  )'(LOAD_BOUND));
+  )'(FIT_BOUND));
 
   a_request_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_host_req |=> !(|o_host_req));
@@ -657,12 +658,13 @@ module eru_regs
       access && i_pwrite && shadow_hit && i_reconf_status.staging_lost
       |-> o_pready && o_pslverr && !o_host_write.valid);
 
-  // BURST_STATUS shows the active bank's refined bit and the ingress's
-  // LEVEL_FAIL of the read's own cycle.
+  // BURST_STATUS shows the active bank's refined and fitted bits and the
+  // ingress's LEVEL_FAIL of the read's own cycle.
   a_burst_status_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       access && !i_pwrite && register_addr == ADDR_BURST_STATUS && aligned
       |-> o_prdata[BURST_STATUS_REFINED] == i_table_info.active_refined
+      && o_prdata[BURST_STATUS_FITTED] == i_table_info.active_fitted
       && o_prdata[BURST_STATUS_LEVEL_FAIL] == i_ingress_level_fail);
 `endif
 

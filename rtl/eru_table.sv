@@ -5,15 +5,18 @@
 module eru_table
   import eru_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_test_en,
-    input  table_write_t       i_write,
-    input  table_ctrl_t        i_ctrl,
-    input  table_t             i_prefetch,
-    output table_t       [1:0] o_banks,
-    output epoch_t       [1:0] o_epochs,
-    output table_info_t        o_info
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_test_en,
+    input  table_write_t        i_write,
+    input  table_ctrl_t         i_ctrl,
+    input  table_t              i_prefetch,
+    // verilator lint_off UNUSEDSIGNAL
+    input  train_result_t       i_result,
+    // verilator lint_on UNUSEDSIGNAL
+    output table_t        [1:0] o_banks,
+    output epoch_t        [1:0] o_epochs,
+    output table_info_t         o_info
 );
 
   // ===========================================================================
@@ -42,6 +45,8 @@ module eru_table
   level_t       [1:0] level_nxt;
   logic         [1:0] refined_r;
   logic         [1:0] refined_nxt;
+  logic         [1:0] fitted_r;
+  logic         [1:0] fitted_nxt;
   table_info_t        info_r;
   table_info_t        info_nxt;
 
@@ -55,14 +60,16 @@ module eru_table
     profile_nxt = profile_r;
     level_nxt   = level_r;
     refined_nxt = refined_r;
+    fitted_nxt  = fitted_r;
     if (i_ctrl.swap) begin
       active_nxt          = shadow;
       epoch_nxt[shadow]   = i_ctrl.epoch;
       mode_nxt[shadow]    = i_ctrl.mode;
       l_nxt[shadow]       = i_ctrl.l;
       profile_nxt[shadow] = i_ctrl.profile;
-      level_nxt[shadow]   = i_ctrl.level;
+      level_nxt[shadow]   = i_ctrl.install ? i_result.level : i_ctrl.level;
       refined_nxt[shadow] = i_ctrl.refined;
+      fitted_nxt[shadow]  = i_ctrl.fitted;
     end else if (i_ctrl.copy) begin
       epoch_nxt[shadow]   = epoch_r[active_r];
       mode_nxt[shadow]    = mode_r[active_r];
@@ -70,11 +77,15 @@ module eru_table
       profile_nxt[shadow] = profile_r[active_r];
       level_nxt[shadow]   = level_r[active_r];
       refined_nxt[shadow] = refined_r[active_r];
+      fitted_nxt[shadow]  = fitted_r[active_r];
     end else if (i_ctrl.shadow_meta) begin
       mode_nxt[shadow]    = i_ctrl.mode;
       l_nxt[shadow]       = i_ctrl.l;
       profile_nxt[shadow] = i_ctrl.profile;
       level_nxt[shadow]   = i_ctrl.level;
+      fitted_nxt[shadow]  = 1'b0;
+    end else if (!i_ctrl.fitted) begin
+      fitted_nxt = '0;
     end
   end
 
@@ -95,6 +106,8 @@ module eru_table
     info_nxt.shadow_profile = profile_nxt[!active_nxt];
     info_nxt.shadow_level   = level_nxt[!active_nxt];
     info_nxt.shadow_refined = refined_nxt[!active_nxt];
+    info_nxt.active_fitted  = fitted_nxt[active_nxt];
+    info_nxt.shadow_fitted  = fitted_nxt[!active_nxt];
   end
 
   always_ff @(posedge i_clk) begin
@@ -106,6 +119,7 @@ module eru_table
       profile_r <= '0;
       level_r <= {2{RESET_LEVEL}};
       refined_r <= '0;
+      fitted_r <= '0;
       info_r <= '{
           bank: 1'b0,
           active_epoch: '0,
@@ -117,9 +131,11 @@ module eru_table
           active_profile: '0,
           active_level: RESET_LEVEL,
           active_refined: 1'b0,
+          active_fitted: 1'b0,
           shadow_profile: '0,
           shadow_level: RESET_LEVEL,
-          shadow_refined: 1'b0
+          shadow_refined: 1'b0,
+          shadow_fitted: 1'b0
       };
     end else begin
       active_r  <= active_nxt;
@@ -129,6 +145,7 @@ module eru_table
       profile_r <= profile_nxt;
       level_r   <= level_nxt;
       refined_r <= refined_nxt;
+      fitted_r  <= fitted_nxt;
       info_r    <= info_nxt;
     end
   end
@@ -139,20 +156,32 @@ module eru_table
 
   // A write in the swap cycle still lands in the bank that was the shadow
   // before the swap, because both use the pointer of the current cycle. A
-  // prefetch load in that cycle replaces the whole bank, port write
-  // included.
+  // prefetch or install load in that cycle replaces the whole bank, port
+  // write included.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     logic   bank_clk;
     logic   bank_enable;
     logic   copy_in;
     logic   prefetch_in;
+    logic   install_in;
     logic   write_in;
+    table_t installed;
     table_t entries_r;
 
     assign copy_in     = i_ctrl.copy && (shadow == 1'(bank));
     assign prefetch_in = i_ctrl.swap && i_ctrl.prefetch && (shadow == 1'(bank));
+    assign install_in  = i_ctrl.swap && i_ctrl.install && (shadow == 1'(bank));
     assign write_in    = i_write.valid && (shadow == 1'(bank));
-    assign bank_enable = !i_rst_n || copy_in || prefetch_in || write_in;
+    assign bank_enable = !i_rst_n || copy_in || prefetch_in || install_in || write_in;
+
+    // training result over the other bank's entries, which are active
+    // whenever this bank takes it
+    always_comb begin
+      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+        installed[pattern] = i_result.counted[pattern] ? i_result.entries[pattern]
+            : o_banks[1-bank][pattern];
+      end
+    end
 
     eru_clock_gate u_gate (
         .i_clk    (i_clk),
@@ -165,6 +194,7 @@ module eru_table
       if (!i_rst_n) entries_r <= RESET_TABLE;
       else if (copy_in) entries_r <= o_banks[1-bank];
       else if (prefetch_in) entries_r <= i_prefetch;
+      else if (install_in) entries_r <= installed;
       else if (write_in) entries_r[i_write.pattern] <= i_write.entry;
     end
 
@@ -200,12 +230,14 @@ module eru_table
         profile_r[active_r],
         level_r[active_r],
         refined_r[active_r],
+        fitted_r[active_r],
         epoch_r[shadow],
         mode_r[shadow],
         l_r[shadow],
         profile_r[shadow],
         level_r[shadow],
-        refined_r[shadow]
+        refined_r[shadow],
+        fitted_r[shadow]
       });
 
   a_swap_copy_exclusive :
@@ -217,7 +249,8 @@ module eru_table
   // verilog_format: off
   a_control_known :
   assert property (disable iff (!i_rst_n)
-      !$isunknown({i_write.valid, i_ctrl.swap, i_ctrl.prefetch, i_ctrl.copy, i_ctrl.shadow_meta}));
+      !$isunknown({i_write.valid, i_ctrl.swap, i_ctrl.prefetch, i_ctrl.install, i_ctrl.copy,
+          i_ctrl.shadow_meta, i_ctrl.fitted}));
 
   a_shadow_meta_alone :
   assert property (disable iff (!i_rst_n) i_ctrl.shadow_meta |-> !i_ctrl.swap && !i_ctrl.copy);
@@ -257,7 +290,7 @@ module eru_table
   a_swap_profile :
   assert property (disable iff (!i_rst_n)
       i_ctrl.swap |=> profile_r[active_r] == $past(i_ctrl.profile) &&
-                      level_r[active_r] == $past(i_ctrl.level));
+                      level_r[active_r] == $past(i_ctrl.install ? i_result.level : i_ctrl.level));
 
   a_prefetch_entries :
   assert property (disable iff (!i_rst_n)
@@ -268,8 +301,10 @@ module eru_table
 
   a_copy_info :
   assert property (disable iff (!i_rst_n)
-      i_ctrl.copy |=> {epoch_r[0], mode_r[0], l_r[0], profile_r[0], level_r[0], refined_r[0]} ==
-                      {epoch_r[1], mode_r[1], l_r[1], profile_r[1], level_r[1], refined_r[1]});
+      i_ctrl.copy |=> {epoch_r[0], mode_r[0], l_r[0], profile_r[0], level_r[0], refined_r[0],
+                       fitted_r[0]} ==
+                      {epoch_r[1], mode_r[1], l_r[1], profile_r[1], level_r[1], refined_r[1],
+                       fitted_r[1]});
 
   // The refined bit of the active bank changes only at a swap, to the
   // sequencer's value, and reset clears both.
@@ -286,6 +321,62 @@ module eru_table
 
   a_reset_refined :
   assert property (!i_rst_n |=> refined_r == '0 && !o_info.active_refined && !o_info.shadow_refined);
+
+  // training install: counted patterns from the result, the others from
+  // the outgoing active bank, every pattern from 2^P up among them
+  table_t install_expected;
+
+  always_comb begin
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      install_expected[pattern] = i_result.counted[pattern] ? i_result.entries[pattern]
+          : o_banks[active_r][pattern];
+    end
+  end
+
+  a_install_alone :
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.install |-> i_ctrl.swap && !i_ctrl.prefetch && i_result.valid);
+
+  a_install_mode :
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.install |-> i_result.mode == mode_r[active_r] && i_result.l == l_r[active_r]
+                         && i_ctrl.mode == mode_r[active_r] && i_ctrl.l == l_r[active_r]);
+
+  a_install_entries :
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.swap && i_ctrl.install |=> o_banks[active_r] == $past(install_expected));
+
+  a_install_counted :
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.install |-> (i_result.counted >> (2 ** int'(pattern_width(i_result.mode, i_result.l))))
+                          == '0);
+
+  a_install_known :
+  assert property (disable iff (!i_rst_n) i_ctrl.install |-> !$isunknown(i_result));
+
+  // fitted bits: set by the swap to the sequencer's value, both cleared by
+  // a zero without a swap, the shadow's cleared by a profile LOAD
+  a_swap_fitted :
+  assert property (disable iff (!i_rst_n)
+      i_ctrl.swap |=> fitted_r[active_r] == $past(i_ctrl.fitted));
+
+  a_fitted_cleared :
+  assert property (disable iff (!i_rst_n)
+      !i_ctrl.swap && !i_ctrl.copy && !i_ctrl.shadow_meta && !i_ctrl.fitted |=> fitted_r == '0);
+
+  a_fitted_held :
+  assert property (disable iff (!i_rst_n)
+      !i_ctrl.swap && !i_ctrl.copy && !i_ctrl.shadow_meta && i_ctrl.fitted |=> $stable(fitted_r));
+
+  a_active_fitted_no_swap :
+  assert property (disable iff (!i_rst_n)
+      !i_ctrl.swap && i_ctrl.fitted |=> o_info.active_fitted == $past(o_info.active_fitted));
+
+  a_shadow_meta_fitted :
+  assert property (disable iff (!i_rst_n) i_ctrl.shadow_meta |=> !fitted_r[!active_r]);
+
+  a_reset_fitted :
+  assert property (!i_rst_n |=> fitted_r == '0 && !o_info.active_fitted && !o_info.shadow_fitted);
   // verilog_format: on
 
 `endif

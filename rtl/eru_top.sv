@@ -92,7 +92,6 @@ module eru_top
   logic                                                                           switch_served;
   logic                                                                           save;
   logic                                                                           save_valid;
-  logic                                                                           load_abandon;
   logic                                                                           track_reload;
   burst_events_t                                                                  burst_events;
 
@@ -105,7 +104,7 @@ module eru_top
 
   logic                                                                           load_request;
   logic                                                                           load_grant;
-  table_write_t                                                                   train_write;
+  train_result_t                                                                  train_result;
   train_status_t                                                                  train_status;
   logic                                                                           train_hold;
 
@@ -229,6 +228,7 @@ module eru_top
       .i_table_write(table_write),
       .i_table_ctrl (table_ctrl),
       .i_prefetch   (prefetch_table),
+      .i_result     (train_result),
       .o_banks      (banks),
       .o_table_info (table_info),
       .o_bm         (branch_metrics),
@@ -300,7 +300,6 @@ module eru_top
       .o_host_write_ready(host_write_ready),
       .i_load_request    (load_request),
       .o_load_grant      (load_grant),
-      .i_train_write     (train_write),
       .i_track_request   (track_request),
       .i_track_write     (track_write),
       .o_track_applied   (track_applied),
@@ -322,7 +321,6 @@ module eru_top
       .o_save            (save),
       .o_save_valid      (save_valid),
       .o_profile_cmd     (profile_cmd),
-      .o_load_abandon    (load_abandon),
       .o_track_reload    (track_reload),
       .o_burst_events    (burst_events),
       .o_events          (reconf_events)
@@ -365,12 +363,10 @@ module eru_top
       .i_mode_restart(mode_restart),
       .i_tap         (tap),
       .i_table_info  (table_info),
-      .i_banks       (banks),
       .o_load_request(load_request),
       .i_load_grant  (load_grant),
       .i_load_done   (reconf_events[IRQ_TRAIN_DONE]),
-      .i_load_abandon(load_abandon),
-      .o_table_write (train_write),
+      .o_result      (train_result),
       .o_status      (train_status),
       .o_track_hold  (train_hold),
       .o_events      (train_events)
@@ -425,25 +421,33 @@ module eru_top
       events == (ingress_events | reconf_events | train_events | mon_events));
 
 `ifndef SYNTHESIS
-  // A word carries the active bank, epoch, mode and L of the cycle before
-  // its release.
+  // A word carries the active bank, epoch, mode, L and fitted bit of the
+  // cycle before its release.
   logic   active_bank_r;
   epoch_t active_epoch_r;
   mode_t  active_mode_r;
   l_t     active_l_r;
+  logic   active_fitted_r;
 
   always_ff @(posedge i_clk) begin
-    active_bank_r  <= table_info.bank;
-    active_epoch_r <= table_info.active_epoch;
-    active_mode_r  <= table_info.active_mode;
-    active_l_r     <= table_info.active_l;
+    active_bank_r   <= table_info.bank;
+    active_epoch_r  <= table_info.active_epoch;
+    active_mode_r   <= table_info.active_mode;
+    active_l_r      <= table_info.active_l;
+    active_fitted_r <= table_info.active_fitted;
   end
 
   a_stamp_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       window_tag.valid |-> window_tag.bank == active_bank_r
       && window_tag.epoch == active_epoch_r && window_tag.mode == active_mode_r
-      && window_tag.l == active_l_r);
+      && window_tag.l == active_l_r && window_tag.fitted == active_fitted_r);
+
+  // An install takes a complete result of the active mode and L.
+  a_install_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_grant |-> train_result.valid && train_result.mode == table_info.active_mode
+      && train_result.l == table_info.active_l);
 
   // One table epoch per word: no bank that a released word still reads
   // takes a write, every step reports the word's bank, epoch and L, and the

@@ -168,6 +168,7 @@ module eru_window
     tag_nxt.mode        = i_table_info.active_mode;
     tag_nxt.l           = i_table_info.active_l;
     tag_nxt.profile     = i_table_info.active_profile;
+    tag_nxt.fitted      = i_table_info.active_fitted;
     tag_nxt.flagged     = word_flags_r.flagged;
     tag_nxt.burst_mode  = word_flags_r.burst_mode;
     tag_nxt.squelch     = squelch;
@@ -292,6 +293,10 @@ module eru_window
       i_table_info.active_epoch
   ) && o_tag.bank == $past(
       i_table_info.bank
+  ) && o_tag.profile == $past(
+      i_table_info.active_profile
+  ) && o_tag.fitted == $past(
+      i_table_info.active_fitted
   ));
 
   a_tap_position :

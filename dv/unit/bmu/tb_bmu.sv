@@ -39,6 +39,7 @@ module tb_bmu;
   table_write_t                                                         table_write;
   table_ctrl_t                                                          table_ctrl;
   table_t                                                               prefetch;
+  train_result_t                                                        result;
   table_t          [       1:0]                                         banks;
   table_info_t                                                          table_info;
   bm4_t            [BLOCKS-1:0][DIRECTIONS-1:0][STEPS-1:0][WINDOWS-1:0] bm;
@@ -54,6 +55,7 @@ module tb_bmu;
       .i_table_write(table_write),
       .i_table_ctrl (table_ctrl),
       .i_prefetch   (prefetch),
+      .i_result     (result),
       .o_banks      (banks),
       .o_table_info (table_info),
       .o_bm         (bm),
@@ -107,6 +109,7 @@ module tb_bmu;
   profile_tag_t model_profile[2];
   int model_mean[2];
   int model_dev[2];
+  bit model_fitted[2];
   int model_active;
   int last_load[2];  // last cycle in which a word in flight loads the bank
 
@@ -125,6 +128,7 @@ module tb_bmu;
     model_mode    = '{MODE_NRZ, MODE_NRZ};
     model_l       = '{L_MAX, L_MAX};
     model_profile = '{'0, '0};
+    model_fitted  = '{0, 0};
     model_active  = 0;
     reset_references();
     last_load = '{-1, -1};
@@ -227,6 +231,10 @@ module tb_bmu;
   longint prefetches;
   longint prefetch_writes;
   longint prefetch_in_flight;
+  longint installs;
+  longint install_in_flight;
+  longint install_kept;
+  longint fitted_clears;
   longint profile_swaps;
   longint metas;
   longint copies;
@@ -288,10 +296,12 @@ module tb_bmu;
         || int'(table_info.active_level.dev) != model_dev[model_active]
         || table_info.shadow_profile != model_profile[1-model_active]
         || int'(table_info.shadow_level.mean) != model_mean[1-model_active]
-        || int'(table_info.shadow_level.dev) != model_dev[1-model_active])
+        || int'(table_info.shadow_level.dev) != model_dev[1-model_active]
+        || table_info.active_fitted != model_fitted[model_active]
+        || table_info.shadow_fitted != model_fitted[1-model_active])
       $fatal(
           1,
-          "cycle %0d: table information %p, expected bank %0d epochs %p modes %p lengths %p profiles %p means %p deviations %p",
+          "cycle %0d: table information %p, expected bank %0d epochs %p modes %p lengths %p profiles %p means %p deviations %p fitted %p",
           cycle,
           table_info,
           model_active,
@@ -300,7 +310,8 @@ module tb_bmu;
           model_l,
           model_profile,
           model_mean,
-          model_dev
+          model_dev,
+          model_fitted
       );
 
     // word tag
@@ -414,9 +425,15 @@ module tb_bmu;
     bit do_write;
     bit do_swap;
     bit do_prefetch;
+    bit do_install;
+    bit do_fitted;
     bit do_meta;
     bit do_copy;
     int prefetch_entry[PATTERNS][PHASES];
+    int result_entry[PATTERNS][PHASES];
+    int result_mean;
+    int result_dev;
+    int counted_limit;
     profile_tag_t swap_profile;
     int swap_mean;
     int swap_dev;
@@ -442,6 +459,7 @@ module tb_bmu;
       end
       table_write = table_write_t'(next_random_wide());
       table_ctrl  = table_ctrl_t'(next_random_wide());
+      result      = train_result_t'(next_random_wide());
       for (int item = 0; item < PATTERNS * PHASES; item++) begin
         prefetch[item/PHASES][item%PHASES] = rep_t'(next_random());
       end
@@ -528,12 +546,19 @@ module tb_bmu;
     do_swap = chance(segment.swap_percent) && cycle >= last_load[shadow];
     do_copy = !do_write && !do_swap && chance(segment.copy_percent) && cycle >= last_load[shadow];
     do_prefetch = do_swap && chance(segment.prefetch_percent);
+    do_install = do_swap && !do_prefetch && chance(segment.prefetch_percent);
+    do_fitted = chance(70);
     do_meta = !do_swap && !do_copy && chance(segment.meta_percent) && cycle >= last_load[shadow];
     write_pattern = pattern_t'(pick(0, PATTERNS - 1));
     for (phase = 0; phase < PHASES; phase++) write_entry[phase] = random_entry();
     swap_epoch = chance(80) ? (model_epoch[model_active] + 1) % EPOCHS : pick(0, EPOCHS - 1);
     swap_mode = chance(50) ? MODE_PAM4 : MODE_NRZ;
     swap_l = random_l(swap_mode);
+    // an install keeps the active mode and L, and its result is of them
+    if (do_install) begin
+      swap_mode = model_mode[model_active];
+      swap_l = model_l[model_active];
+    end
     swap_profile = profile_tag_t'(next_random());
     swap_mean = pick(ENTRY_MIN, ENTRY_MAX);
     swap_dev = chance(10) ? DEV_LIMIT : pick(0, DEV_LIMIT);
@@ -545,6 +570,26 @@ module tb_bmu;
       prefetch[item/PHASES][item%PHASES] = rep_t'(prefetch_entry[item/PHASES][item%PHASES]);
     end
 
+    // training result, random but for the rules of an install
+    result = train_result_t'(next_random_wide());
+    counted_limit = 2 ** int'(pattern_width(swap_mode, l_t'(swap_l)));
+    for (int item = 0; item < PATTERNS * PHASES; item++) begin
+      result_entry[item/PHASES][item%PHASES]   = random_entry();
+      result.entries[item/PHASES][item%PHASES] = rep_t'(result_entry[item/PHASES][item%PHASES]);
+    end
+    result_mean = pick(ENTRY_MIN, ENTRY_MAX);
+    result_dev  = pick(0, DEV_LIMIT);
+    if (do_install) begin
+      result.valid = 1'b1;
+      result.mode = swap_mode;
+      result.l = l_t'(swap_l);
+      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+        result.counted[pattern] = pattern < counted_limit && chance(80);
+      end
+      result.level.mean = rep_t'(result_mean);
+      result.level.dev  = dev_t'(result_dev);
+    end
+
     table_write = table_write_t'(next_random());
     table_write.valid = do_write;
     table_write.src = write_src_t'(pick(0, 3));
@@ -553,6 +598,8 @@ module tb_bmu;
     table_ctrl = table_ctrl_t'(next_random_wide());
     table_ctrl.swap = do_swap;
     table_ctrl.prefetch = do_prefetch;
+    table_ctrl.install = do_install;
+    table_ctrl.fitted = do_fitted;
     table_ctrl.shadow_meta = do_meta;
     table_ctrl.profile = swap_profile;
     table_ctrl.level.mean = rep_t'(swap_mean);
@@ -580,6 +627,23 @@ module tb_bmu;
       end
       prefetches++;
     end
+    if (do_install) begin
+      // counted patterns from the result, the others from the active bank
+      if (cycle < last_load[model_active]) install_in_flight++;
+      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+        if (result.counted[pattern]) begin
+          for (phase = 0; phase < PHASES; phase++) begin
+            model_entry[shadow][pattern][phase] = result_entry[pattern][phase];
+          end
+        end else begin
+          install_kept++;
+          model_entry[shadow][pattern] = model_entry[model_active][pattern];
+        end
+      end
+      swap_mean = result_mean;
+      swap_dev  = result_dev;
+      installs++;
+    end
     if (do_swap) begin
       if (cycle < last_load[model_active]) swaps_in_flight++;
       if (do_write && !do_prefetch) swap_writes++;
@@ -591,6 +655,7 @@ module tb_bmu;
       model_profile[shadow] = swap_profile;
       model_mean[shadow] = swap_mean;
       model_dev[shadow] = swap_dev;
+      model_fitted[shadow] = do_fitted;
       model_active = shadow;
       swaps++;
     end
@@ -602,6 +667,7 @@ module tb_bmu;
       model_profile[shadow] = model_profile[model_active];
       model_mean[shadow] = model_mean[model_active];
       model_dev[shadow] = model_dev[model_active];
+      model_fitted[shadow] = model_fitted[model_active];
       copies++;
     end
     if (do_meta) begin
@@ -610,7 +676,13 @@ module tb_bmu;
       model_profile[shadow] = swap_profile;
       model_mean[shadow] = swap_mean;
       model_dev[shadow] = swap_dev;
+      model_fitted[shadow] = 1'b0;
       metas++;
+    end
+    // without a swap, copy or metadata a clear fitted bit clears both banks
+    if (!do_swap && !do_copy && !do_meta && !do_fitted) begin
+      if (model_fitted[0] || model_fitted[1]) fitted_clears++;
+      model_fitted = '{0, 0};
     end
   endtask
 
@@ -750,6 +822,9 @@ module tb_bmu;
     if (swaps_in_flight == 0) $fatal(1, "no swap with words in flight");
     if (prefetch_in_flight == 0) $fatal(1, "no prefetch load with words in flight");
     if (prefetch_writes == 0) $fatal(1, "no write in the cycle of a prefetch load");
+    if (install_in_flight == 0) $fatal(1, "no install with words in flight");
+    if (install_kept == 0) $fatal(1, "no uncounted pattern kept by an install");
+    if (fitted_clears == 0) $fatal(1, "no fitted bit cleared without a swap");
     if (profile_swaps == 0) $fatal(1, "no swap to another profile tag");
     if (metas == 0) $fatal(1, "no shadow metadata update");
     if (swap_writes == 0) $fatal(1, "no write in a swap cycle");
@@ -760,10 +835,10 @@ module tb_bmu;
     if (last_load_writes == 0) $fatal(1, "no write in the cycle of a last bank load");
 
     $display(
-        "PASS tb_bmu seed=%0d cycles=%0d words=%0d steps=%0d windows=%0d saturated=%0d swaps=%0d in_flight=%0d swap_writes=%0d copies=%0d writes=%0d last_load_writes=%0d resets=%0d pam4_windows=%0d pam4_after_nrz=%0d nrz_after_pam4=%0d mode_swaps=%0d prefetches=%0d prefetch_writes=%0d profile_swaps=%0d metas=%0d",
+        "PASS tb_bmu seed=%0d cycles=%0d words=%0d steps=%0d windows=%0d saturated=%0d swaps=%0d in_flight=%0d swap_writes=%0d copies=%0d writes=%0d last_load_writes=%0d resets=%0d pam4_windows=%0d pam4_after_nrz=%0d nrz_after_pam4=%0d mode_swaps=%0d prefetches=%0d prefetch_writes=%0d installs=%0d profile_swaps=%0d metas=%0d",
         seed, cycle, words, step_checks, window_checks, saturated_checks, swaps, swaps_in_flight,
         swap_writes, copies, writes, last_load_writes, resets, pam4_windows, pam4_after_nrz,
-        nrz_after_pam4, mode_swaps, prefetches, prefetch_writes, profile_swaps, metas);
+        nrz_after_pam4, mode_swaps, prefetches, prefetch_writes, installs, profile_swaps, metas);
     $finish;
   end
 
