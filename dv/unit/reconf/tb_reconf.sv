@@ -18,14 +18,8 @@ module tb_reconf;
   localparam int DRAIN = (SYMBOLS == 128) ? 40 : 36;
   localparam int COMMIT_CYCLES = DRAIN + 2;
   localparam int L_CHANGE_CYCLES = PATTERNS + DRAIN + 2;
-  localparam int HOST_WAIT_MAX = 822;
-
-  // Training load: pattern q is written in cycle s + 24 + 12q and the swap is
-  // in the cycle of the last write.
-  localparam int TRAIN_FIRST_WRITE = 24;
-  localparam int TRAIN_WRITE_SLOT = 12;
-  localparam int LOAD_SWAP_AT = TRAIN_FIRST_WRITE + TRAIN_WRITE_SLOT * (PATTERNS - 1);
-  localparam int LOAD_CYCLES = (SYMBOLS == 128) ? 822 : 242;
+  localparam int FIT_CYCLES = (SYMBOLS == 128) ? 121 : 69;
+  localparam int HOST_WAIT_MAX = FIT_CYCLES;
 
   localparam logic [31:0] BIT_COMMIT = 32'h0000_0100;
   localparam logic [31:0] BIT_L_CHANGE = 32'h0000_0200;
@@ -42,7 +36,7 @@ module tb_reconf;
 
   localparam int KIND_COMMIT = 0;
   localparam int KIND_L_CHANGE = 1;
-  localparam int KIND_LOAD = 2;
+  localparam int KIND_INSTALL = 2;
   localparam int KIND_TRACK = 3;
 
   // ===========================================================================
@@ -99,7 +93,7 @@ module tb_reconf;
 
   logic                  load_request;
   logic                  load_grant;
-  table_write_t          train_write;
+  train_result_t         train_result;
   logic                  track_request;
   table_write_t          track_write;
   logic                  track_applied;
@@ -159,7 +153,6 @@ module tb_reconf;
   logic            save;
   logic            save_valid;
   profile_cmd_t    profile_cmd;
-  logic            load_abandon;
   logic            track_reload;
   burst_events_t   burst_events;
 
@@ -185,7 +178,6 @@ module tb_reconf;
       .o_host_write_ready(host_write_ready),
       .i_load_request    (load_request),
       .o_load_grant      (load_grant),
-      .i_train_write     (train_write),
       .i_track_request   (track_request),
       .i_track_write     (track_write),
       .o_track_applied   (track_applied),
@@ -207,7 +199,6 @@ module tb_reconf;
       .o_save            (save),
       .o_save_valid      (save_valid),
       .o_profile_cmd     (profile_cmd),
-      .o_load_abandon    (load_abandon),
       .o_track_reload    (track_reload),
       .o_burst_events    (burst_events),
       .o_events          (reconf_events)
@@ -220,6 +211,7 @@ module tb_reconf;
       .i_write   (table_write),
       .i_ctrl    (table_ctrl),
       .i_prefetch(prefetch_table),
+      .i_result  (train_result),
       .o_banks   (banks),
       .o_epochs  (bank_epochs),
       .o_info    (table_info)
@@ -260,9 +252,7 @@ module tb_reconf;
   int unsigned host_cycles   [            $];
   int unsigned serve_cycles  [            $];
   int unsigned grant_cycles  [            $];
-  int unsigned train_cycles  [            $];
-  int          train_patterns[            $];
-  entry_t      train_logged  [            $];
+  int unsigned install_cycles[            $];
   int unsigned applied_cycles[            $];
   int unsigned track_cycles  [            $];
   logic        busy_prev;
@@ -305,11 +295,11 @@ module tb_reconf;
         check(load_request, "load granted with no request");
         grant_cycles.push_back(cycle);
       end
-      if (table_write.valid && table_write.src == SRC_TRAIN) begin
-        train_cycles.push_back(cycle);
-        train_patterns.push_back(int'(table_write.pattern));
-        train_logged.push_back(table_write.entry);
+      if (table_ctrl.install) begin
+        install_cycles.push_back(cycle);
+        check(table_ctrl.swap && load_grant, "install without its swap or grant");
       end
+      check(!(table_write.valid && table_write.src == SRC_TRAIN), "trainer write on the port");
       if (track_applied) begin
         applied_cycles.push_back(cycle);
         check(track_write.valid && table_write == track_write,
@@ -342,9 +332,7 @@ module tb_reconf;
     host_cycles.delete();
     serve_cycles.delete();
     grant_cycles.delete();
-    train_cycles.delete();
-    train_patterns.delete();
-    train_logged.delete();
+    install_cycles.delete();
     applied_cycles.delete();
     track_cycles.delete();
   endtask
@@ -354,59 +342,47 @@ module tb_reconf;
   // ===========================================================================
 
   // Tests schedule this traffic by cycle. The trainer holds its request up
-  // to the serve cycle, then writes pattern q in cycle s + 24 + 12q.
-  bit           load_raise      [int unsigned];
-  bit           load_drop       [int unsigned];
-  bit           track_pulse     [int unsigned];
-  table_write_t track_offer     [int unsigned];
-  entry_t       train_entries   [PATTERNS];
+  // to the serve cycle and presents its result buffer at the active mode and
+  // L, as its second divide after an L change would leave it.
+  bit           load_raise    [int unsigned];
+  bit           load_drop     [int unsigned];
+  bit           track_pulse   [int unsigned];
+  table_write_t track_offer   [int unsigned];
+  entry_t       train_entries [PATTERNS];
+  bit           train_counted [PATTERNS];
+  level_t       train_level;
   bit           train_granted;
-  bit           train_running;
-  bit           train_abandoned;
-  int unsigned  train_grant;
-  int           train_next;
+
+  always_comb begin
+    train_result       = '0;
+    train_result.valid = 1'b1;
+    train_result.mode  = table_info.active_mode;
+    train_result.l     = table_info.active_l;
+    train_result.level = train_level;
+    for (int q = 0; q < PATTERNS; q++) begin
+      train_result.entries[q] = train_entries[q];
+      train_result.counted[q] = train_counted[q] &&
+          q < 2 ** int'(pattern_width(table_info.active_mode, table_info.active_l));
+    end
+  end
 
   initial begin : port_agent
     forever begin
       @(posedge clk);
-      if (rst_n && load_grant) begin
-        train_grant   = cycle;
-        train_granted = 1'b1;
-      end
-      if (rst_n && load_abandon) train_abandoned = 1'b1;
+      if (rst_n && load_grant) train_granted = 1'b1;
 
       @(negedge clk);
-      train_write   = '0;
       track_request = track_pulse.exists(cycle);
       track_write   = track_offer.exists(cycle) ? track_offer[cycle] : '0;
       if (!rst_n) begin
-        load_request    = 1'b0;
-        train_granted   = 1'b0;
-        train_running   = 1'b0;
-        train_abandoned = 1'b0;
+        load_request  = 1'b0;
+        train_granted = 1'b0;
       end else begin
         if (load_raise.exists(cycle)) load_request = 1'b1;
         if (load_drop.exists(cycle)) load_request = 1'b0;
-        // an abandoned load is requested again from the next cycle
-        if (train_abandoned) begin
-          train_abandoned = 1'b0;
-          train_running   = 1'b0;
-          load_request    = 1'b1;
-        end
         if (train_granted) begin
           load_request  = 1'b0;
           train_granted = 1'b0;
-          train_running = 1'b1;
-          train_next    = 0;
-        end
-        if (train_running && cycle == train_grant + TRAIN_FIRST_WRITE + TRAIN_WRITE_SLOT * train_next)
-        begin
-          train_write.valid   = 1'b1;
-          train_write.src     = SRC_TRAIN;
-          train_write.pattern = pattern_t'(train_next);
-          train_write.entry   = train_entries[train_next];
-          train_next++;
-          if (train_next == PATTERNS) train_running = 1'b0;
         end
       end
     end
@@ -566,7 +542,7 @@ module tb_reconf;
     count = 0;
     repeat (2) @(negedge clk);
     while (status.busy || status.pend_commit || status.pend_l_change || status.pend_load
-           || status.pend_track || load_request || train_running || status.pend_switch
+           || status.pend_track || load_request || status.pend_switch
            || status.pend_fit || status.pend_profile || op_running != PROFILE_NONE) begin
       @(negedge clk);
       count++;
@@ -579,8 +555,8 @@ module tb_reconf;
   // Expected tables
   // ===========================================================================
 
-  entry_t       exp_active       [PATTERNS];
-  entry_t       exp_shadow       [PATTERNS];
+  entry_t       exp_active        [PATTERNS];
+  entry_t       exp_shadow        [PATTERNS];
   int           exp_bank;
   int           exp_epoch;
   int           exp_l;
@@ -591,6 +567,8 @@ module tb_reconf;
   profile_tag_t exp_profile;
   level_t       exp_level;
   bit           exp_refined;
+  bit           exp_fitted;
+  bit           exp_shadow_fitted;
 
   function automatic int width_of(input int mode, input int l);
     return (mode == PAM4) ? 2 * l + 2 : l + 1;
@@ -710,16 +688,18 @@ module tb_reconf;
       exp_active[p] = reset_pair(NRZ, L_MAX, p);
       exp_shadow[p] = reset_pair(NRZ, L_MAX, p);
     end
-    exp_bank         = 0;
-    exp_epoch        = 0;
-    exp_l            = L_MAX;
-    exp_mode         = NRZ;
-    exp_acquired     = 1'b0;
-    exp_staging      = 1'b0;
-    exp_staging_lost = 1'b0;
-    exp_profile      = '0;
-    exp_level        = '{mean: rep_t'(0), dev: dev_t'(96)};
-    exp_refined      = 1'b0;
+    exp_bank          = 0;
+    exp_epoch         = 0;
+    exp_l             = L_MAX;
+    exp_mode          = NRZ;
+    exp_acquired      = 1'b0;
+    exp_staging       = 1'b0;
+    exp_staging_lost  = 1'b0;
+    exp_profile       = '0;
+    exp_level         = '{mean: rep_t'(0), dev: dev_t'(96)};
+    exp_refined       = 1'b0;
+    exp_fitted        = 1'b0;
+    exp_shadow_fitted = 1'b0;
   endtask
 
   function automatic logic [31:0] word_of(input entry_t entry);
@@ -772,13 +752,15 @@ module tb_reconf;
       exp_active[p] = next[p];
       exp_shadow[p] = next[p];
     end
-    exp_bank    = 1 - exp_bank;
-    exp_epoch   = (exp_epoch + 1) % 16;
-    exp_l       = l_next;
-    exp_refined = 1'b1;
+    exp_bank          = 1 - exp_bank;
+    exp_epoch         = (exp_epoch + 1) % 16;
+    exp_l             = l_next;
+    exp_refined       = 1'b1;
+    exp_shadow_fitted = exp_fitted;
   endtask
 
   task automatic model_commit();
+    exp_fitted = exp_shadow_fitted;
     model_swap(exp_shadow, exp_l);
     exp_acquired = 1'b1;
     exp_staging  = 1'b0;
@@ -817,6 +799,7 @@ module tb_reconf;
     expected[16]    = profile_status.queued;
     expected[17]    = profile_status.announced.valid;
     expected[18]    = ingress_level_fail;
+    expected[19]    = exp_fitted;
     expected[29:24] = profile_status.announced.index;
     return expected;
   endfunction
@@ -824,6 +807,14 @@ module tb_reconf;
   task automatic check_tables();
     check(bank_epochs[exp_bank] == 4'(exp_epoch) && bank_epochs[1-exp_bank] == 4'(exp_epoch),
           "bank epochs differ from the model");
+    check(table_info.active_fitted == exp_fitted && table_info.shadow_fitted == exp_shadow_fitted,
+          $sformatf(
+          "fitted bits %0d and %0d, expected %0d and %0d",
+          table_info.active_fitted,
+          table_info.shadow_fitted,
+          exp_fitted,
+          exp_shadow_fitted
+          ));
     expect_status();
     expect_reg(ADDR_BURST_STATUS, burst_status_word());
     expect_reg(ADDR_ACTIVE_INFO, 32'(exp_bank << 8 | exp_mode << 7 | exp_l << 4 | exp_epoch));
@@ -862,9 +853,9 @@ module tb_reconf;
         bound   = L_CHANGE_CYCLES;
         done    = irq_t'(1 << IRQ_L_CHANGE_DONE);
       end
-      KIND_LOAD: begin
-        swap_at = serve + LOAD_SWAP_AT;
-        bound   = LOAD_CYCLES;
+      KIND_INSTALL: begin
+        swap_at = serve;
+        bound   = COMMIT_CYCLES;
         done    = irq_t'(1 << IRQ_TRAIN_DONE);
       end
       KIND_TRACK: begin
@@ -888,7 +879,7 @@ module tb_reconf;
           "serve output in %0d, expected %0d", serve_cycles[index], serve));
     granted = 1'b0;
     foreach (grant_cycles[i]) if (grant_cycles[i] == serve) granted = 1'b1;
-    check((kind == KIND_LOAD) == granted, $sformatf(
+    check((kind == KIND_INSTALL) == granted, $sformatf(
           "load grant %s in the serve cycle %0d", granted ? "raised" : "missing", serve));
     check(swap_cycles[index] == swap_at, $sformatf(
           "swap in %0d, expected %0d", swap_cycles[index], swap_at));
@@ -993,18 +984,34 @@ module tb_reconf;
   endtask
 
   // ===========================================================================
-  // Training loads and tracker commits
+  // Training installs and tracker commits
   // ===========================================================================
 
+  // A result buffer with about one pattern in five not counted
   task automatic prepare_load();
     /*verilator unroll_disable*/
     for (int q = 0; q < PATTERNS; q++) begin
       train_entries[q] = random_entry();
+      train_counted[q] = $urandom_range(4) != 0;
     end
+    train_counted[0] = 1'b0;
+    train_counted[1] = 1'b1;
+    train_level.mean = rep_t'(int'($urandom_range(100)) - 50);
+    train_level.dev  = dev_t'($urandom_range(200, 20));
   endtask
 
+  // The shadow after an install at the active mode and L: counted patterns
+  // below 2^P from the buffer, every other from the active bank
   task automatic model_load();
-    model_swap(train_entries, exp_l);
+    entry_t next  [PATTERNS];
+    int     width;
+    width = width_of(exp_mode, exp_l);
+    /*verilator unroll_disable*/
+    for (int q = 0; q < PATTERNS; q++) begin
+      next[q] = (train_counted[q] && q < 2 ** width) ? train_entries[q] : exp_active[q];
+    end
+    model_swap(next, exp_l);
+    exp_level    = train_level;
     exp_acquired = 1'b1;
     if (exp_staging) begin
       exp_staging      = 1'b0;
@@ -1013,25 +1020,15 @@ module tb_reconf;
   endtask
 
   task automatic model_track_commit();
+    exp_fitted = exp_shadow_fitted;
     model_swap(exp_shadow, exp_l);
   endtask
 
-  // Checks the trainer writes of a load served in cycle serve.
-  task automatic check_load_writes(input int first, input int unsigned serve);
-    int unsigned at;
-    if (train_cycles.size() < first + PATTERNS) begin
-      check(1'b0, $sformatf(
-            "%0d trainer writes, expected %0d", train_cycles.size(), first + PATTERNS));
-      return;
-    end
-    /*verilator unroll_disable*/
-    for (int q = 0; q < PATTERNS; q++) begin
-      at = serve + TRAIN_FIRST_WRITE + TRAIN_WRITE_SLOT * q;
-      check(train_cycles[first+q] == at, $sformatf(
-            "trainer write %0d in %0d, expected %0d", q, train_cycles[first+q], at));
-      check(train_patterns[first+q] == q && train_logged[first+q] == train_entries[q], $sformatf(
-            "trainer write %0d reached the shadow changed", q));
-    end
+  // The install of a request served in cycle serve took no port write.
+  task automatic check_install(input int unsigned serve);
+    int unsigned expected[$];
+    expected = '{serve};
+    expect_cycles("install", install_cycles, expected);
   endtask
 
   function automatic table_write_t random_offer();
@@ -1065,8 +1062,8 @@ module tb_reconf;
     end
   endtask
 
-  // A load to an idle sequencer, with STATUS read in the cycles before and
-  // after its serve cycle and tracker candidates around it.
+  // An install to an idle sequencer, with STATUS read in the cycles before
+  // and after its serve cycle and tracker candidates around it.
   task automatic load_idle();
     int unsigned request;
     int unsigned offers  [$];
@@ -1074,54 +1071,52 @@ module tb_reconf;
     int          epoch;
     check(!exp_staging, "load_idle needs staging off");
     prepare_load();
-    clear_logs();
+    clear_burst_logs();
     request = cycle + 3;
     load_raise[request] = 1'b1;
     offers = '{
         request - 1,
         request,
         request + 1,
-        request + LOAD_SWAP_AT,
-        request + LOAD_CYCLES - 1,
-        request + LOAD_CYCLES
+        request + COMMIT_CYCLES - 1,
+        request + COMMIT_CYCLES
     };
     foreach (offers[i]) track_offer[offers[i]] = random_offer();
     transfer(1'b0, ADDR_STATUS, '0, 4'h0);
-    check(last_access == request - 2, "STATUS read before the load misplaced");
+    check(last_access == request - 2, "STATUS read before the install misplaced");
     check(last_rdata[15] == exp_acquired && !last_rdata[8] && !last_rdata[11],
-          "ACQUIRED, BUSY or PEND_LOAD wrong before the load");
+          "ACQUIRED, BUSY or PEND_LOAD wrong before the install");
 
-    // served in its arrival cycle, so PEND_LOAD reads 1 there and BUSY 0
+    // served in its arrival cycle, so PEND_LOAD reads 1 there and BUSY 0,
+    // and the swap of that cycle sets ACQUIRED and the epoch after it
     transfer(1'b0, ADDR_STATUS, '0, 4'h0);
-    check(last_access == request, "STATUS read in the load serve cycle misplaced");
-    check(!last_rdata[8] && last_rdata[11], "BUSY or PEND_LOAD wrong in the load serve cycle");
+    check(last_access == request, "STATUS read in the install serve cycle misplaced");
+    check(
+        !last_rdata[8] && last_rdata[11] && last_rdata[15] == exp_acquired
+          && last_rdata[3:0] == 4'(exp_epoch),
+        "STATUS wrong in the install serve cycle");
     transfer(1'b0, ADDR_STATUS, '0, 4'h0);
-    check(last_access == request + 2, "STATUS read after the load serve misplaced");
-    check(last_rdata[8] && last_rdata[15] == exp_acquired && !last_rdata[11],
-          "BUSY, ACQUIRED or PEND_LOAD wrong after the load serve");
-    check(last_rdata[3:0] == 4'(exp_epoch), "epoch changed before the load swap");
-
-    // ACQUIRED rises at the end of the swap cycle, not at the serve
-    wait_until_end_of(request + LOAD_SWAP_AT - 2);
-    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
-    check(last_access == request + LOAD_SWAP_AT, "STATUS read in the swap cycle misplaced");
-    check(last_rdata[15] == exp_acquired && last_rdata[3:0] == 4'(exp_epoch),
-          "ACQUIRED or epoch changed before the end of the load swap");
-    transfer(1'b0, ADDR_STATUS, '0, 4'h0);
-    check(last_rdata[15] && last_rdata[3:0] == 4'((exp_epoch + 1) % 16),
-          "ACQUIRED low or epoch not advanced after the load swap");
+    check(last_access == request + 2, "STATUS read after the install serve misplaced");
+    check(
+        last_rdata[8] && last_rdata[15] && !last_rdata[11]
+          && last_rdata[3:0] == 4'((exp_epoch + 1) % 16),
+        "STATUS wrong after the install serve");
     wait_idle();
     check_counts(1);
-    check(grant_cycles.size() == 1 && grant_cycles[0] == request, "load grant misplaced");
+    check(grant_cycles.size() == 1 && grant_cycles[0] == request, "install grant misplaced");
     epoch = exp_epoch;
-    check_operation(0, KIND_LOAD, request, (epoch + 1) % 16, exp_l);
-    check_load_writes(0, request);
-    expected = '{request - 1, request + LOAD_CYCLES};
+    check_operation(0, KIND_INSTALL, request, (epoch + 1) % 16, exp_l);
+    check_install(request);
+    expected = '{request + DRAIN + 1};
+    expect_cycles("tracker reload at the install's copy", reload_cycles, expected);
+    expected = '{request - 1, request + COMMIT_CYCLES};
     check_applied(expected);
     apply_offer(request - 1);
     model_load();
-    apply_offer(request + LOAD_CYCLES);
+    apply_offer(request + COMMIT_CYCLES);
     check_tables();
+    check_bank_tags();
+    check(table_info.active_refined, "install left the refined bit clear");
   endtask
 
   task automatic track_idle();
@@ -1145,19 +1140,19 @@ module tb_reconf;
   // ===========================================================================
 
 
-  int unsigned switch_cycles  [$];
-  int unsigned prefetch_cycles[$];
-  int unsigned reload_cycles  [$];
-  int unsigned save_cycles    [$];
-  bit          save_valids    [$];
-  level_t      save_levels    [$];
-  int unsigned abandon_cycles [$];
-  int unsigned late_cycles    [$];
-  int unsigned burst_cycles   [$];
-  int unsigned cancel_cycles  [$];
-  int unsigned op_done_cycles [$];
-  int unsigned fit_done_cycles[$];
-  int unsigned pend_fit_cycles[$];
+  int unsigned switch_cycles   [$];
+  int unsigned prefetch_cycles [$];
+  int unsigned reload_cycles   [$];
+  int unsigned save_cycles     [$];
+  bit          save_valids     [$];
+  level_t      save_levels     [$];
+  int unsigned late_cycles     [$];
+  int unsigned burst_cycles    [$];
+  int unsigned cancel_cycles   [$];
+  int unsigned op_done_cycles  [$];
+  int unsigned fit_done_cycles [$];
+  int unsigned pend_fit_cycles [$];
+  int unsigned pend_load_cycles[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1172,7 +1167,6 @@ module tb_reconf;
         save_valids.push_back(save_valid);
         save_levels.push_back(table_info.active_level);
       end
-      if (load_abandon) abandon_cycles.push_back(cycle);
       if (burst_events.late) begin
         late_cycles.push_back(cycle);
         check(reconf_events[IRQ_BURST_LATE], "late burst without its event");
@@ -1182,6 +1176,7 @@ module tb_reconf;
       if (reconf_events[IRQ_PROFILE_DONE]) op_done_cycles.push_back(cycle);
       if (reconf_events[IRQ_FIT_DONE]) fit_done_cycles.push_back(cycle);
       if (status.pend_fit) pend_fit_cycles.push_back(cycle);
+      if (status.pend_load) pend_load_cycles.push_back(cycle);
     end
   end
 
@@ -1193,13 +1188,13 @@ module tb_reconf;
     save_cycles.delete();
     save_valids.delete();
     save_levels.delete();
-    abandon_cycles.delete();
     late_cycles.delete();
     burst_cycles.delete();
     cancel_cycles.delete();
     op_done_cycles.delete();
     fit_done_cycles.delete();
     pend_fit_cycles.delete();
+    pend_load_cycles.delete();
     op_cycles.delete();
     op_cmds.delete();
     done_at.delete();
@@ -1284,11 +1279,13 @@ module tb_reconf;
   task automatic model_switch(input entry_t entries[PATTERNS], input profile_meta_t meta,
                               input int profile);
     model_swap(entries, int'(meta.l));
-    exp_mode     = int'(meta.mode);
-    exp_acquired = meta.valid;
-    exp_profile  = '{valid: 1'b1, index: profile_t'(profile)};
-    exp_level    = meta.level;
-    exp_refined  = 1'b0;
+    exp_mode          = int'(meta.mode);
+    exp_acquired      = meta.valid;
+    exp_profile       = '{valid: 1'b1, index: profile_t'(profile)};
+    exp_level         = meta.level;
+    exp_refined       = 1'b0;
+    exp_fitted        = 1'b0;
+    exp_shadow_fitted = 1'b0;
     if (exp_staging) begin
       exp_staging      = 1'b0;
       exp_staging_lost = 1'b1;
@@ -1513,10 +1510,11 @@ module tb_reconf;
     int unsigned   serve;
     int unsigned   arrival;
     int unsigned   request;
-    int unsigned   expected[$];
+    int unsigned   expected     [$];
     int            l_to;
     int            epoch;
     profile_meta_t meta;
+    profile_meta_t profile_meta;
 
     burst_enable = 1'b1;
 
@@ -1545,7 +1543,47 @@ module tb_reconf;
     check_tables();
     check_bank_tags();
 
-    // a training load before its swap is withdrawn and requested again
+    // a switch outranks an install request of the same cycle, and the
+    // trainer withdraws it while its profile is away and presents it again
+    prepare_load();
+    meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(1, 1'b1, meta, next_entries);
+    clear_burst_logs();
+    arrival = cycle + 1;
+    epoch = (exp_epoch + 1) % 16;
+    load_raise[arrival] = 1'b1;
+    load_drop[arrival+1] = 1'b1;
+    @(negedge clk);
+    raise_flag(1'b1, 1);
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("install request beside the flag", pend_load_cycles, expected);
+    check(grant_cycles.size() == 0 && install_cycles.size() == 0,
+          "install served beside a ready switch");
+    check_switch(arrival, epoch, meta);
+    model_switch(next_entries, meta, 1);
+    profile_meta = random_meta(1'b1);
+    random_table_into(next_entries);
+    set_prefetch(2, 1'b1, profile_meta, next_entries);
+    clear_burst_logs();
+    arrival = cycle;
+    load_raise[arrival+1] = 1'b1;
+    raise_flag(1'b1, 2);
+    wait_idle();
+    expected = '{arrival + COMMIT_CYCLES};
+    expect_cycles("install grant after the switch back", grant_cycles, expected);
+    expect_cycles("install", install_cycles, expected);
+    expected = '{arrival, arrival + COMMIT_CYCLES};
+    expect_cycles("switch and install swaps", swap_cycles, expected);
+    model_switch(next_entries, profile_meta, 2);
+    model_load();
+    check_tables();
+    check_bank_tags();
+
+    // a flag in the drain of an install is late, and its switch saves the
+    // installed bank valid with the buffer's references
+    burst_save = 1'b1;
     prepare_load();
     meta = random_meta(1'b1);
     random_table_into(next_entries);
@@ -1553,25 +1591,24 @@ module tb_reconf;
     clear_burst_logs();
     request = cycle + 1;
     load_raise[request] = 1'b1;
-    wait_until_end_of(request + 99);
+    wait_until_end_of(request + 9);
     arrival = cycle;
-    epoch   = (exp_epoch + 1) % 16;
     raise_flag(1'b1, 1);
     wait_idle();
+    expected = '{request};
+    expect_cycles("install before the flag", grant_cycles, expected);
     expected = '{arrival};
-    expect_cycles("load abandon", abandon_cycles, expected);
-    expected = '{request, arrival + COMMIT_CYCLES};
-    expect_cycles("load grant", grant_cycles, expected);
-    check(train_cycles.size() >= 7 && train_cycles[6] < arrival,
-          "trainer writes before the switch missing");
-    check(
-        swap_cycles.size() == 2 && swap_cycles[0] == arrival
-          && swap_cycles[1] == arrival + COMMIT_CYCLES + LOAD_SWAP_AT,
-        "switch and repeated load swaps misplaced");
-    model_switch(next_entries, meta, 1);
+    expect_cycles("late burst in the install's drain", late_cycles, expected);
+    expected = '{request + COMMIT_CYCLES};
+    expect_cycles("switch after the install's copy", switch_cycles, expected);
+    expect_cycles("save of the installed bank", save_cycles, expected);
+    check(save_valids.size() == 1 && save_valids[0] && save_levels[0] == train_level,
+          "installed bank not saved valid with the buffer's references");
     model_load();
+    model_switch(next_entries, meta, 1);
     check_tables();
     check_bank_tags();
+    burst_save = 1'b0;
 
     // pending host commit and L change are cancelled, a tracker commit waits
     meta = random_meta(1'b1);
@@ -1663,18 +1700,21 @@ module tb_reconf;
       check(seq_entries[q] == result[q], $sformatf(
             "fit pattern %0d: 0x%05h, expected 0x%05h", q, seq_entries[q], result[q]));
     end
+    // an install may follow the fit
     expected = '{serve + FIT_SWAP};
-    expect_cycles("fit swap", swap_cycles, expected);
+    expect_cycles("fit swap", swap_cycles[0:0], expected);
     expected = '{serve + FIT_SWAP + DRAIN + 1};
     expect_cycles("fit done", fit_done_cycles, expected);
     expected = '{serve + FIT_SWAP + DRAIN + 2};
-    expect_cycles("BUSY fall after a fit", busy_falls, expected);
+    expect_cycles("BUSY fall after a fit", busy_falls[0:0], expected);
     check(status.fit_gain == gain_t'(gain) && status.fit_mean == measured.mean,
           "BURST_FIT gain or mean differs");
     refined_before = exp_refined;
     model_swap(result, exp_l);
-    exp_level   = measured;
+    exp_level = measured;
     exp_refined = refined_before;
+    exp_fitted = 1'b1;
+    exp_shadow_fitted = 1'b1;
   endtask
 
   task automatic test_level_fit();
@@ -1852,7 +1892,9 @@ module tb_reconf;
     for (int p = 0; p < PATTERNS; p++) begin
       exp_shadow[p] = load_entries[p];
     end
-    exp_staging = 1'b1;
+    exp_staging       = 1'b1;
+    exp_shadow_fitted = 1'b0;
+    check(!table_info.shadow_fitted, "LOAD left the shadow's fitted bit set");
     write_reg(ADDR_CTRL, BIT_COMMIT);
     wait_idle();
     model_commit();
@@ -1950,6 +1992,8 @@ module tb_reconf;
     wait_idle();
     check(switch_cycles.size() == 1 && swap_cycles.size() == 0 && save_cycles.size() == 0,
           "same-profile switch swapped or saved");
+    exp_fitted        = 1'b0;
+    exp_shadow_fitted = 1'b0;
     check_tables();
   endtask
 
@@ -2031,6 +2075,96 @@ module tb_reconf;
   // ===========================================================================
   // Tests
   // ===========================================================================
+
+  // ===========================================================================
+  // Training install in burst mode and the fitted bit
+  // ===========================================================================
+
+  task automatic test_install_burst();
+    int unsigned arrival;
+    int unsigned serve;
+    int unsigned expected [$];
+    level_t      measured;
+    int          mode_to;
+
+    burst_enable = 1'b1;
+    burst_level  = 1'b1;
+    switch_in_time(other_profile(), 1'b0);
+    check(!exp_fitted, "model fitted after a switch");
+
+    // a fit sets the bit, an install keeps it and a commit takes the shadow's
+    fit_now();
+    load_idle();
+    commit_idle();
+    check_tables();
+    check(exp_fitted, "model lost the fitted bit at an install or commit");
+
+    // a switch without a swap in the install's serve cycle: both served, and
+    // the installed bank is not fitted
+    prepare_load();
+    clear_burst_logs();
+    arrival = cycle + 1;
+    load_raise[arrival] = 1'b1;
+    @(negedge clk);
+    raise_flag(1'b1, int'(exp_profile.index));
+    wait_idle();
+    expected = '{arrival};
+    expect_cycles("install beside a same-profile flag", install_cycles, expected);
+    expect_cycles("same-profile switch", switch_cycles, expected);
+    expect_cycles("install swap", swap_cycles, expected);
+    check(late_cycles.size() == 0, "same-profile flag beside an install reported late");
+    model_load();
+    exp_fitted        = 1'b0;
+    exp_shadow_fitted = 1'b0;
+    check_tables();
+    check_bank_tags();
+
+    // a fit and an install wanted in one cycle: the fit first, and the
+    // install keeps its bit
+    prepare_load();
+    measured.mean = rep_t'(int'($urandom_range(100)) - 50);
+    measured.dev  = dev_t'($urandom_range(200, 20));
+    clear_burst_logs();
+    serve = cycle + 1;
+    load_raise[serve] = 1'b1;
+    @(negedge clk);
+    raise_level(measured);
+    wait_idle();
+    check_fit(serve, measured);
+    expected = '{serve + FIT_CYCLES};
+    expect_cycles("install after the fit", grant_cycles, expected);
+    expect_cycles("install", install_cycles, expected);
+    model_load();
+    check_tables();
+    check_bank_tags();
+
+    // a mode change clears the bit, an L change keeps it
+    mode_to = (exp_mode == NRZ) ? PAM4 : NRZ;
+    mode_change_idle(mode_to, (mode_to == NRZ) ? L_MAX : PAM4_LONGEST);
+    check(!exp_fitted, "model fitted after a mode change");
+    fit_now();
+    l_change_idle((exp_mode == NRZ) ? L_MIN : PAM4_SHORTEST);
+    check_tables();
+    check(exp_fitted, "model lost the fitted bit at an L change");
+
+    // an install and a host profile operation in one cycle: the install first
+    prepare_load();
+    clear_burst_logs();
+    serve = cycle + 1;
+    load_raise[serve] = 1'b1;
+    @(negedge clk);
+    request_profile(PROFILE_SET, 5, NRZ, L_MAX);
+    wait_idle();
+    expected = '{serve};
+    expect_cycles("install before a profile operation", grant_cycles, expected);
+    expected = '{serve + COMMIT_CYCLES};
+    expect_cycles("profile operation after the install", op_cycles, expected);
+    model_load();
+    check_tables();
+
+    burst_level  = 1'b0;
+    burst_enable = 1'b0;
+  endtask
 
   task automatic apply_reset(input int cycles);
     rst_n = 1'b0;
@@ -2859,9 +2993,9 @@ module tb_reconf;
     wait_idle();
     check_counts(1);
     check(lost_cycles.size() == 1 && lost_cycles[0] == request + 1,
-          "STAGING_LOST event of the load misplaced");
-    check_operation(0, KIND_LOAD, request + 1, (exp_epoch + 1) % 16, exp_l);
-    check_load_writes(0, request + 1);
+          "STAGING_LOST event of the install misplaced");
+    check_operation(0, KIND_INSTALL, request + 1, (exp_epoch + 1) % 16, exp_l);
+    check_install(request + 1);
     model_load();
     check_tables();
     expect_reg(ADDR_IRQ_STATUS, 32'(1 << IRQ_TRAIN_DONE | 1 << IRQ_STAGING_LOST));
@@ -2869,7 +3003,8 @@ module tb_reconf;
     exp_staging_lost = 1'b0;
     expect_status();
 
-    // an L change and a commit requested during a load wait for its unlock
+    // an L change and a commit requested during an install wait for its
+    // unlock, and the L change starts from the installed table
     l_to = (exp_l == L_MAX) ? L_MIN : exp_l + 1;
     write_reg(ADDR_L_NEXT, 32'(l_to));
     prepare_load();
@@ -2878,13 +3013,14 @@ module tb_reconf;
     load_raise[request] = 1'b1;
     wait_until_end_of(request + 9);
     write_reg(ADDR_CTRL, BIT_COMMIT | BIT_L_CHANGE);
-    expect_reg(ADDR_STATUS, 32'(1 << 15 | 1 << 10 | 1 << 9 | 1 << 8 | exp_l << 4 | exp_epoch));
+    expect_reg(ADDR_STATUS,
+               32'(1 << 15 | 1 << 10 | 1 << 9 | 1 << 8 | exp_l << 4 | (exp_epoch + 1) % 16));
     wait_idle();
     check_counts(3);
-    unlock = request + LOAD_CYCLES;
+    unlock = request + COMMIT_CYCLES;
     epoch  = exp_epoch;
-    check_operation(0, KIND_LOAD, request, (epoch + 1) % 16, exp_l);
-    check_load_writes(0, request);
+    check_operation(0, KIND_INSTALL, request, (epoch + 1) % 16, exp_l);
+    check_install(request);
     model_load();
     form_l_change(l_to, expected);
     check_operation(1, KIND_L_CHANGE, unlock, (epoch + 2) % 16, l_to);
@@ -2922,10 +3058,10 @@ module tb_reconf;
     check_operation(2, KIND_COMMIT, unlock, (epoch + 3) % 16, l_to);
     model_commit();
     unlock += COMMIT_CYCLES;
-    check_operation(3, KIND_LOAD, unlock, (epoch + 4) % 16, l_to);
-    check_load_writes(0, unlock);
+    check_operation(3, KIND_INSTALL, unlock, (epoch + 4) % 16, l_to);
+    check_install(unlock);
     model_load();
-    unlock += LOAD_CYCLES;
+    unlock += COMMIT_CYCLES;
     check_operation(4, KIND_TRACK, unlock, (epoch + 5) % 16, l_to);
     model_track_commit();
     check_tables();
@@ -2950,7 +3086,7 @@ module tb_reconf;
     check(grant_cycles.size() == 0, "withdrawn load request granted");
     check_operation(0, KIND_COMMIT, serve, exp_epoch, exp_l);
 
-    // a shadow write waits for the unlock of a load
+    // a shadow write waits for the unlock of an install
     prepare_load();
     clear_logs();
     request = cycle + 1;
@@ -2961,14 +3097,16 @@ module tb_reconf;
     data[8:0]   = entry[0];
     data[24:16] = entry[1];
     write_reg(12'(32'h500 + 4 * 1), data);
-    check(last_access == request + LOAD_CYCLES, $sformatf(
-          "write during a load completed in %0d, expected %0d", last_access, request + LOAD_CYCLES
+    check(last_access == request + COMMIT_CYCLES, $sformatf(
+          "write during an install completed in %0d, expected %0d",
+          last_access,
+          request + COMMIT_CYCLES
           ));
-    check(last_waits == LOAD_CYCLES - 1 && last_waits <= HOST_WAIT_MAX, $sformatf(
-          "write waited %0d cycles for a load", last_waits));
+    check(last_waits == COMMIT_CYCLES - 1 && last_waits <= HOST_WAIT_MAX, $sformatf(
+          "write waited %0d cycles for an install", last_waits));
     check_counts(1);
-    check_operation(0, KIND_LOAD, request, (exp_epoch + 1) % 16, exp_l);
-    check_load_writes(0, request);
+    check_operation(0, KIND_INSTALL, request, (exp_epoch + 1) % 16, exp_l);
+    check_install(request);
     model_load();
     exp_shadow[1] = entry;
     exp_staging   = 1'b1;
@@ -3137,8 +3275,10 @@ module tb_reconf;
   task automatic model_mode_change(input int mode_to, input int l_to,
                                    input entry_t expected[PATTERNS]);
     model_swap(expected, l_to);
-    exp_mode     = mode_to;
-    exp_acquired = 1'b0;
+    exp_mode          = mode_to;
+    exp_acquired      = 1'b0;
+    exp_fitted        = 1'b0;
+    exp_shadow_fitted = 1'b0;
     if (exp_staging) begin
       exp_staging      = 1'b0;
       exp_staging_lost = 1'b1;
@@ -3403,13 +3543,13 @@ module tb_reconf;
     load_idle();
     expect_status();
 
-    // reset in the middle of a load
+    // reset in the drain of an install
     prepare_load();
     clear_logs();
     request = cycle + 1;
     load_raise[request] = 1'b1;
-    wait_until_end_of(request + TRAIN_FIRST_WRITE + TRAIN_WRITE_SLOT * 3);
-    check(status.busy && train_cycles.size() == 4, "no load in progress before reset");
+    wait_until_end_of(request + 20);
+    check(status.busy && install_cycles.size() == 1, "no install in progress before reset");
     rst_n = 1'b0;
     @(negedge clk);
     repeat (3) begin
@@ -3424,8 +3564,8 @@ module tb_reconf;
     @(negedge clk);
     model_reset();
     test_reset_values();
-    check(grant_cycles.size() == 1 && !load_request, "load request survived reset");
-    check(train_cycles.size() == 4, "trainer writes after reset");
+    check(grant_cycles.size() == 1 && !load_request, "install request survived reset");
+    check(copy_cycles.size() == 0 && done_cycles.size() == 0, "install copied or done after reset");
   endtask
 
   // ===========================================================================
@@ -3454,7 +3594,9 @@ module tb_reconf;
     mon_locked         = 1'b0;
     load_request       = 1'b0;
     train_granted      = 1'b0;
-    train_running      = 1'b0;
+    train_entries      = '{default: '0};
+    train_counted      = '{default: 1'b0};
+    train_level        = '0;
     burst_enable       = 1'b0;
     burst_level        = 1'b0;
     burst_save         = 1'b0;
@@ -3470,13 +3612,11 @@ module tb_reconf;
     if (SYMBOLS == 128) begin
       check(
           D_DRAIN == DRAIN && COMMIT_BOUND == 42 && L_CHANGE_BOUND == 106
-            && LOAD_BOUND == HOST_WAIT_MAX,
+            && FIT_BOUND == HOST_WAIT_MAX,
           "package bounds differ from the specification");
     end
-    check(
-        LOAD_BOUND == LOAD_CYCLES && LOAD_SWAP == LOAD_SWAP_AT
-            && LOAD_SWAP_AT + DRAIN + 2 == LOAD_CYCLES,
-        "load timing differs from the specification");
+    check(INSTALL_BOUND == COMMIT_CYCLES && FIT_BOUND == FIT_CYCLES,
+          "install or fit bound differs from the specification");
 
     apply_reset(4);
     $display("tb_reconf: reset values");
@@ -3522,6 +3662,8 @@ module tb_reconf;
     test_profile_ops();
     $display("tb_reconf: save rule and refined bit");
     test_save_rule();
+    $display("tb_reconf: training install in burst mode and fitted bit");
+    test_install_burst();
 
     if (errors != 0) $fatal(1, "tb_reconf: %0d errors", errors);
     $display("PASS tb_reconf (%0d cycles, seed %0d)", cycle, seed);
