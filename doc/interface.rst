@@ -457,7 +457,8 @@ Effect of word N                              Cycle
 ============================================  ===================================
 trainer state, sums, TRAIN_STATUS              applied in o(N) + 2
 STATUS.TRAIN_LOCKED, TRAIN_FAIL event         applied in o(N) + 2
-trainer load request raised                   from cycle o(N) + 3
+trainer divide, for the word that completes    starts in cycle o(N) + 3
+TRAIN_COUNT
 tracker shadow write                          in cycle o(N) + 1
 tracker commit request                        in cycle o(N) + 2
 monitor counters, lock, STATUS.MON_LOCKED     applied in o(N) + 2
@@ -506,16 +507,17 @@ word is one free of the absent, los and stuck causes of Section 6. The other
 causes (holdoff, acquire) do not matter to the trainer.
 
 CTRL.RETRAIN, whose request reaches the trainer in cycle q (the cycle after
-the CTRL write's access cycle), restarts it in every state but load: at the
-end of cycle q the sums, counts and TRAIN_STATUS.COUNT are cleared, FAILED and
-DONE are cleared, the checker is unseeded, the lock-word count is cleared and
-the state becomes lock. Words with o(N) <= q are not used by the restarted
-trainer. A RETRAIN in the load state before the cycle s in which the load is served
-takes effect at once and withdraws the load request. A RETRAIN that reaches
-the trainer in cycle s or later is kept, the load completes, and the RETRAIN
-takes effect in the load's last busy cycle (q is that cycle), where it wins
-over the end of the load: the state becomes lock and DONE stays 0, while the
-TRAIN_DONE event is still raised.
+the CTRL write's access cycle), restarts it: at the end of cycle q the sums,
+level sums, counts and TRAIN_STATUS.COUNT are cleared, FAILED and DONE are
+cleared, the checker is unseeded, the lock-word count is cleared and the
+state becomes lock. Words with o(N) <= q are not used by the restarted
+trainer. In the load state a RETRAIN before the cycle s in which the
+training install is served takes effect at once, so it stops a divide, drops
+the result buffer and withdraws the install request. A RETRAIN that reaches
+the trainer in cycle s or later is kept, the install completes, and the
+RETRAIN takes effect in the install's last busy cycle (q is that cycle),
+where it wins over the end of the install: the state becomes lock and DONE
+stays 0, while the TRAIN_DONE event is still raised.
 
 In the lock state each word, usable or not, adds one to the lock-word count.
 A usable word feeds the checker of Section 8.2. An unusable word makes the
@@ -527,32 +529,60 @@ TRAIN_FAIL event is raised.
 In the accumulate state the checker keeps checking. Every usable word adds its
 tap samples to the sums of its *predicted pattern*, which is its decided
 pattern at L_MAX with the decided bits replaced by the predicted ones, and
-adds one to the count of that pattern and to TRAIN_STATUS.COUNT. An unusable
-word, or a failed group, clears the sums, counts and COUNT, unseeds the
-checker and returns the state to lock. The word that completes a failed group
-is accumulated before the group is judged, so its samples are cleared too.
-When COUNT reaches TRAIN_COUNT on a word that does not complete a failed
-group, the state becomes load, and later words are ignored. The sums are 25-bit signed and the counts 19-bit values, and neither
-can overflow because COUNT is at most 2^18.
+adds one to the count of that pattern and to TRAIN_STATUS.COUNT. It also adds
+the level references m_ref and a_ref of its own bank (Section 15.1) to the
+two *level sums* Sm and Sa. An unusable word, or a failed group, clears the
+sums, level sums, counts and COUNT, unseeds the checker and returns the state
+to lock. The word that completes a failed group is accumulated before the
+group is judged, so its samples are cleared too. When COUNT reaches
+TRAIN_COUNT on a word that does not complete a failed group, the state
+becomes load, and later words are ignored. The sums are 25-bit signed and
+the counts 19-bit values, Sm is 27-bit signed and Sa 27-bit unsigned, and
+none can overflow because COUNT is at most 2^18.
 
-In the load state the trainer raises the load request and holds it until the
-sequencer serves it in cycle s. STATUS.PEND_LOAD reads 1 while the request
-waits. It falls at the end of cycle s and does not arm a second load. The trainer
-then merges and divides at the active mode and L of cycle s, which cannot
-change before the load's own swap. With the pattern width P of that mode and
-L, for pattern q below 2^P, S(q, phase) and C(q) are the sums and counts of
-the 2^(6-P) L_MAX patterns q 2^(6-P) to q 2^(6-P) + 2^(6-P) - 1, and the
-entry is
+The references are read from the word's bank in cycle o(N), as the monitor
+reads its tap entries. The drain of every sequencer operation keeps that bank
+unchanged until then (Section 7.2), so they are the references the word was
+decoded with, although the bank may be rewritten before the word's sums are
+applied. For a word decoded with its burst's fitted table they are the
+burst's measured m and a (Section 15.6).
+
+In the load state the trainer *divides* its sums into a *result buffer*, and
+no sequencer operation takes part. The divide starts in cycle d, the first
+cycle of the load state, which is o(N) + 3 for the word N that completes
+TRAIN_COUNT, and takes the active mode and L of cycle d. With the pattern
+width P of that mode and L, for pattern q below 2^P, S(q, phase) and C(q) are
+the sums and counts of the 2^(6-P) L_MAX patterns q 2^(6-P) to
+q 2^(6-P) + 2^(6-P) - 1, and the entry is
 
     entry = floor((8 S + C) / (2 C)),   saturated to -256..+255
 
-for C > 0. A pattern with C = 0, and every pattern from 2^P up, is written
-with the active bank's own entry. Pattern q is written into the shadow in cycle
-s + 24 + 12 q, all 64 patterns in ascending order, and the swap is in cycle
-s + 780, the cycle of the last write. The load then drains and copies like a
-commit. At the end of its last busy cycle the TRAIN_DONE event is raised, the
-state becomes idle and TRAIN_STATUS.DONE is set. The sums are kept until the
-next RETRAIN.
+for C > 0. Pattern q is *counted* when q < 2^P and C(q) > 0. The entry of
+pattern q is written into the buffer at the end of cycle d + 24 + 12 q, all
+64 patterns in ascending order, and an uncounted pattern holds 0. With
+C = COUNT, the buffer's references are the tap-weighted means of the level
+references, rounded to nearest with halves rounded up,
+
+    m = floor((2 Sm + C) / (2 C)),   a = floor((2 Sa + C) / (2 C))
+
+so m lies in -256..+255 and a in 0..511 and neither is saturated. The buffer
+is *complete* from cycle d + 781 (d + 205 in the reduced build) and holds the
+entries, the counted bits, the mode and L of cycle d and the references m and
+a. A burst switch never stops a divide, and a divide runs beside any
+sequencer operation.
+
+From cycle d + 781 the trainer presents the *install request* in every cycle
+in which the buffer's mode and L equal the active mode and L and the active
+mode is the run's mode (Section 14.6). Burst mode adds a condition
+(Section 15.8). STATUS.PEND_LOAD reads 1 while it is presented. The
+sequencer serves it in cycle s with a *training install* (Section 7.2),
+which installs the buffer. The request falls at the end of cycle s and does
+not arm a second install. In a cycle x from d + 781 on in which the active
+mode is the run's mode and the burst-mode condition holds, but the buffer's
+mode or L differs from the active one, the buffer is dropped and a new divide starts in cycle x (d = x) from the
+kept sums at the active mode and L of cycle x. At the end of the install's
+last busy cycle the TRAIN_DONE event is raised, the state becomes idle and
+TRAIN_STATUS.DONE is set. The sums are kept until the next RETRAIN.
 
 STATUS.TRAIN_LOCKED reads 1 in the accumulate and load states. The tracker is
 suspended while the state is not idle.
@@ -653,14 +683,18 @@ L change or training load during host staging       staging discarded,
 host shadow write or COMMIT while STAGING_LOST      PSLVERR, no effect
 commit and RETRAIN in one CTRL write                commit served as usual,
                                                     trainer starts that cycle
-L change during training                            served, the load uses the
-                                                    L active at its grant
+L change during training                            served, the divide uses
+                                                    the L active in its first
+                                                    cycle
+buffer's mode or L no longer the active one         divided again from the
+                                                    kept sums
 L change requested during a training load           pending until the load
                                                     ends
-RETRAIN while the load request waits                request withdrawn, trainer
+RETRAIN during the divide or while the install     buffer dropped, request
+request waits                                       withdrawn, trainer
                                                     restarts
-RETRAIN in the serve cycle of a training load or    load completes, trainer
-later                                               restarts in its last busy
+RETRAIN in the serve cycle of a training install    install completes, trainer
+or later                                            restarts in its last busy
                                                     cycle
 tracker commit request and a host shadow write,     request dropped
 same cycle
@@ -681,8 +715,8 @@ CTRL write with COMMIT and other bits while         whole write refused, no
 STAGING_LOST                                        field or request taken
 RETRAIN or a mode change's restart in the cycle     trainer restarts, FAILED
 a lock timeout is applied                           stays 0, no TRAIN_FAIL
-RETRAIN in the cycle the word that completes        trainer restarts, no load
-TRAIN_COUNT is applied                              request
+RETRAIN in the cycle the word that completes        trainer restarts, no
+TRAIN_COUNT is applied                              divide
 IRQ_STATUS write-one-to-clear and event, same       bit stays set
 cycle
 SNAPSHOT and counter event, same cycle              event counts in the new
@@ -709,8 +743,8 @@ RETRAIN and a mode change in one CTRL write         trainer starts in the old
 RETRAIN reaching the trainer in s+1 or later        trains in the new mode
 during a mode change
 mode change served, trainer in lock, accumulate     restarted in s+1 in the
-or load with the request waiting                    new mode, request
-                                                    withdrawn
+or load before its install is served                new mode, divide or
+                                                    request dropped
 mode change served, trainer idle                    trainer stays idle
 mode change served during host staging              staging discarded,
                                                     STAGING_LOST set
@@ -1188,16 +1222,17 @@ with its sums cleared, and it counts towards TRAIN_TIMEOUT.
 
 A mode change served in cycle s restarts the trainer in cycle s+1 when its
 state in cycle s+1 is not idle. The restart is that of a RETRAIN reaching the
-trainer in cycle s+1 (Section 8.3), so the run takes the new mode, and a load
-request that is waiting is withdrawn. A RETRAIN that also reaches the
-trainer in cycle s+1 gives the same single restart. A load that has been
-served cannot meet a mode change, because the sequencer runs one operation
-at a time, so it completes first. A trainer that is idle in cycle s+1 stays
+trainer in cycle s+1 (Section 8.3), so the run takes the new mode, and a
+divide or a waiting install request is dropped. A RETRAIN that also reaches the
+trainer in cycle s+1 gives the same single restart. An install that has
+been served cannot meet a mode change, because the sequencer runs one
+operation at a time, so it completes first. A trainer that is idle in cycle s+1 stays
 idle. A RETRAIN written with L_CHANGE (q = s) therefore starts a run in the
 old mode that is restarted in the new mode in cycle s+1, and a RETRAIN during
 the mode change trains in the new mode.
 
-When a training load is served, the run's mode equals the active mode.
+When a training install is served, the buffer's mode and L equal the active
+ones, and the mode is the run's mode.
 
 14.7 Registers
 --------------
@@ -1528,16 +1563,46 @@ squelch causes:
 
 - a word squelched by the profile cause;
 - a word whose profile tag differs from the run profile;
-- a word that is LOS-flagged itself.
+- a word that is LOS-flagged itself;
+- a last word of a burst;
+- when BURST_CTRL.LEVEL is 1 in cycle o(N), a word decoded with a bank whose
+  fitted bit is 0 (Section 15.6).
 
 A pause unseeds the checker and, in the accumulate state, returns the state
-to lock with the sums, counts and TRAIN_STATUS.COUNT kept. A paused word adds
-nothing to the lock-word count, so it does not count towards TRAIN_TIMEOUT. A
-failed group, and an unusable word of the other kinds, still clear the sums.
-While BURST_CTRL.ENABLE is 1, the trainer presents its load request only in
-cycles in which the active bank's profile tag equals the run profile, so
-STATUS.PEND_LOAD reads 1 only then. A run over several bursts averages their
-levels, and the level fit of later bursts corrects the result.
+to lock with the sums, level sums, counts and TRAIN_STATUS.COUNT kept. A
+paused word adds nothing to the lock-word count, so it does not count towards
+TRAIN_TIMEOUT. A failed group, and an unusable word of the other kinds, still
+clear the sums.
+
+A new transmitter decodes with a reset table at the wrong level until its
+burst is fitted, and a lock taken on those words would fail a group and
+clear what earlier bursts gathered. With LEVEL at 1 the run therefore uses
+only the words of each burst of its profile from the first word decoded with
+that burst's fitted table, so it seeds on a fitted word and the preamble
+never reaches it. A burst that gets no fit leaves the fitted bit at 0, so
+every word of it pauses. With LEVEL at 0 no burst is fitted and the fitted
+bit does not pause the run, so the run uses the words of its profile from
+the flagged word on.
+
+Word N is the *last word* of its burst when its successor (Section 4.2) is
+present and is LOS-flagged or flagged. A burst may end inside its last word,
+whose dark remainder is decided as zeros. The window decides the mark when
+it releases word N, from the flags of word N+1, so a word released at the
+hold limit or flushed at disable is never a last word. A flagged word that
+is also a last word pauses the run and is not checked, like any last word.
+
+Every word of the run adds the references of its own bank to the level sums
+(Section 8.3). A run over several bursts therefore gathers each burst's taps
+with that burst's measured level, and the training install leaves their
+tap-weighted means as the new bank's references, so the table and its
+references describe the same level. The level fit of later bursts corrects
+the result for each burst's own level.
+
+While BURST_CTRL.ENABLE is 1, the trainer presents its install request, and
+divides again for a changed mode or L, only in cycles in which the active
+bank's profile tag equals the run profile, so STATUS.PEND_LOAD reads 1 only
+then. A complete buffer waits for the next burst of the run profile and is
+installed there, however many bursts of other profiles pass in between.
 
 The tracker runs within a burst on unsquelched words as in Section 8.4. While
 BURST_CTRL.ENABLE is 1, a running trainer suspends the tracker only in cycles
@@ -1548,9 +1613,13 @@ of a word in that cycle is discarded.
 
 The monitor unseeds its checker at every flagged word, before the word is
 used, so the flagged word may be a seed word, and the unseeding counts no
-lock loss. MON_BURSTS counts every flag and MON_LATE_BURSTS counts
-BURST_LATE events, with the snapshot and saturation of
-Section 8.5.
+lock loss. A last word accepted in burst mode is not checked. It unseeds the
+checker and ends its lock without counting a loss, as a squelched word does,
+and adds nothing to the checked bits, the bit errors or a check group. Its
+tap metric and the squelched count are taken as for any other word. A
+flagged last word is unseeded at its flag and stays unseeded. MON_BURSTS
+counts every flag and MON_LATE_BURSTS counts BURST_LATE events, with the
+snapshot and saturation of Section 8.5.
 
 15.9 Host profile operations
 ----------------------------
