@@ -13,6 +13,7 @@ rtl/eru_egress.sv
 rtl/eru_prbs31.sv
 rtl/eru_train_divide.sv
 rtl/eru_train_lock.sv
+rtl/eru_train_result.sv
 rtl/eru_train.sv
 rtl/eru_track.sv
 rtl/eru_mon_counter.sv

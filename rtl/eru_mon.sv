@@ -53,6 +53,7 @@ module eru_mon
 
   logic                          tap_valid_r;
   logic                          tap_flagged_r;
+  logic                          tap_last_r;
   logic                          tap_squelch_r;
   logic                          tap_unused_r;
   logic            [SYMBOLS-1:0] tap_bits_r;
@@ -74,6 +75,7 @@ module eru_mon
   always_ff @(posedge i_clk) begin
     if (i_tap.valid) begin
       tap_flagged_r <= i_tap.tag.flagged && i_tap.tag.burst_mode;
+      tap_last_r    <= i_tap.tag.last && i_tap.tag.burst_mode;
       tap_squelch_r <= |i_tap.tag.squelch;
       tap_unused_r  <= i_tap.tag.tap_unused;
       tap_bits_r    <= i_tap.decisions;
@@ -103,6 +105,7 @@ module eru_mon
 
   logic                                       check_valid_r;
   logic                                       check_flagged_r;
+  logic                                       check_last_r;
   logic                                       check_squelch_r;
   logic                                       check_unused_r;
   logic                                       check_seed_ok_r;
@@ -175,6 +178,7 @@ module eru_mon
   always_ff @(posedge i_clk) begin
     if (tap_valid_r) begin
       check_flagged_r      <= tap_flagged_r;
+      check_last_r         <= tap_last_r;
       check_squelch_r      <= tap_squelch_r;
       check_unused_r       <= tap_unused_r;
       check_seed_ok_r      <= |tap_bits_r[PRBS_W-1:0];
@@ -193,6 +197,7 @@ module eru_mon
 
   logic                     usable;
   logic                     squelched;
+  logic                     skipped;
   logic                     locked;
   logic [              1:0] state_in;
 
@@ -216,6 +221,8 @@ module eru_mon
 
   assign usable           = check_valid_r && !check_squelch_r;
   assign squelched        = check_valid_r && check_squelch_r;
+  // The last word of a burst may end in the dark, so it is not checked.
+  assign skipped          = usable && check_last_r;
   assign seeded           = state_r != STATE_UNSEEDED;
   assign locked           = state_r == STATE_LOCKED;
 
@@ -238,7 +245,7 @@ module eru_mon
     checked          = 1'b0;
     lock_loss        = 1'b0;
 
-    if (squelched) begin
+    if (squelched || skipped) begin
       state_nxt = STATE_UNSEEDED;
     end else if (usable) begin
       case (state_in)
@@ -483,6 +490,19 @@ module eru_mon
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r && check_flagged_r |-> !lock_loss && !checked
       ##1 state_r != STATE_LOCKED);
+
+  a_last_word_unchecked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skipped |-> !checked && !lock_loss ##1 state_r == STATE_UNSEEDED);
+
+  a_last_word_keeps_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skipped |=> $stable(
+      group_words_r
+  ) && $stable(
+      group_errors_r
+  ) && $stable(
+      group_ones_r
+  ));
 
   a_quality_between_windows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(usable && window_end) |=> $stable(

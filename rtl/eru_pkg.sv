@@ -362,6 +362,8 @@ package eru_pkg;
     l_t                  l;
     profile_tag_t        profile;      // profile tag of the bank
     logic                flagged;      // i_adc_burst of the word
+    logic                fitted;       // fitted bit of the bank
+    logic                last;         // the successor is LOS-flagged or flagged
     logic                burst_mode;   // BURST_CTRL.ENABLE at acceptance
     squelch_t            squelch;
     logic [SYMBOL_W-1:0] tap_pos;
@@ -616,6 +618,26 @@ package eru_pkg;
     logic [TRAIN_COUNT_W-1:0] count;
     logic                     locked;
   } train_status_t;
+
+  // Divide schedule: pattern q reaches the result buffer at the end of
+  // cycle d + TRAIN_FIRST_WRITE + TRAIN_SLOT q.
+  localparam int TRAIN_SLOT = 12;
+  localparam int TRAIN_FIRST_WRITE = 2 * TRAIN_SLOT;
+  localparam int TRAIN_DIVIDE_LAT = TRAIN_FIRST_WRITE + TRAIN_SLOT * (PATTERNS - 1) + 1;
+
+  // Level sums of a run: 2^18 taps of -256..255 and of 0..511
+  localparam int TRAIN_MEAN_SUM_W = TRAIN_COUNT_W + REP_W - 1;
+  localparam int TRAIN_DEV_SUM_W = TRAIN_COUNT_W + DEV_W - 1;
+
+  // Training result of the divide, which a training install takes
+  typedef struct packed {
+    logic                valid;    // complete
+    mode_t               mode;     // active mode at the divide's start
+    l_t                  l;        // active L at the divide's start
+    logic [PATTERNS-1:0] counted;  // divided from taps, below 2^P
+    table_t              entries;  // 0 where not counted
+    level_t              level;    // tap-weighted means of the references
+  } train_result_t;
 
   // Captured tap word, as the trainer's PRBS31 checker takes it
   typedef struct packed {

@@ -4,13 +4,17 @@
 
 module eru_train_divide
   import eru_pkg::*;
-(
+#(
+    parameter int SUM_W = TRAIN_SUM_W,
+    parameter int SHIFT = 3,
+    parameter int OUT_W = REP_W
+) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_start,
-    input  logic signed [  TRAIN_SUM_W-1:0] i_sum,
+    input  logic signed [        SUM_W-1:0] i_sum,
     input  logic        [TRAIN_COUNT_W-1:0] i_count,
-    output rep_t                            o_entry,
+    output logic signed [        OUT_W-1:0] o_entry,
     output logic                            o_valid
 );
 
@@ -18,10 +22,10 @@ module eru_train_divide
   // Constants
   // ===========================================================================
 
-  // The quotient keeps one bit above the entry range, so any quotient that
-  // reaches 512 or more shows up in its top bit and saturates.
-  localparam int ITERATIONS = REP_W + 1;
-  localparam int NUMERATOR_W = TRAIN_SUM_W + 4;
+  // The quotient keeps one bit above the output range, so any quotient that
+  // reaches twice the range shows up in its top bit and saturates.
+  localparam int ITERATIONS = OUT_W + 1;
+  localparam int NUMERATOR_W = SUM_W + SHIFT + 1;
   localparam int MAGNITUDE_W = NUMERATOR_W - 1;
   localparam int DENOMINATOR_W = TRAIN_COUNT_W + 1;
   localparam int PARTIAL_W = DENOMINATOR_W + 1;
@@ -29,8 +33,8 @@ module eru_train_divide
   localparam int DIVIDE_LAT = ITERATIONS + 2;
   localparam int STEP_W = $clog2(DIVIDE_LAT + 1);
 
-  localparam logic [ITERATIONS-1:0] LIMIT_POSITIVE = ITERATIONS'(2 ** (REP_W - 1) - 1);
-  localparam logic [ITERATIONS-1:0] LIMIT_NEGATIVE = ITERATIONS'(2 ** (REP_W - 1));
+  localparam logic [ITERATIONS-1:0] LIMIT_POSITIVE = ITERATIONS'(2 ** (OUT_W - 1) - 1);
+  localparam logic [ITERATIONS-1:0] LIMIT_NEGATIVE = ITERATIONS'(2 ** (OUT_W - 1));
 
   localparam logic [STEP_W-1:0] STEP_IDLE = '0;
   localparam logic [STEP_W-1:0] STEP_MAGNITUDE = STEP_W'(1);
@@ -59,7 +63,7 @@ module eru_train_divide
   // Steps
   // ===========================================================================
 
-  // floor((8 S + C) / (2 C)) for a negative numerator N is
+  // floor((2^SHIFT S + C) / (2 C)) for a negative numerator N is
   // -floor((2 C - 1 - N) / (2 C)), and 2 C - 1 - N is 2 C + ~N, so the
   // divide itself only sees magnitudes. Long division then takes one bit of
   // the magnitude per step into a partial remainder of the divisor's width,
@@ -84,7 +88,7 @@ module eru_train_divide
     denominator_nxt = denominator_r;
     if (i_start) begin
       step_nxt        = STEP_MAGNITUDE;
-      numerator_nxt   = (NUMERATOR_W'(i_sum) <<< 3) + NUMERATOR_W'({1'b0, i_count});
+      numerator_nxt   = (NUMERATOR_W'(i_sum) <<< SHIFT) + NUMERATOR_W'({1'b0, i_count});
       denominator_nxt = {i_count, 1'b0};
     end else if (step_r != STEP_IDLE && step_r != STEP_DONE) begin
       step_nxt = step_r + 1'b1;
@@ -134,7 +138,7 @@ module eru_train_divide
 
   assign limit   = negative_r ? LIMIT_NEGATIVE : LIMIT_POSITIVE;
   assign clamped = (quotient_r > limit) ? limit : quotient_r;
-  assign o_entry = negative_r ? rep_t'(-clamped) : rep_t'(clamped);
+  assign o_entry = negative_r ? OUT_W'(-clamped) : OUT_W'(clamped);
   assign o_valid = step_r == STEP_DONE;
 
   // ===========================================================================
@@ -142,6 +146,11 @@ module eru_train_divide
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // the first partial remainder holds the whole top of the magnitude
+  initial begin
+    a_partial_fits : assert (MAGNITUDE_W - LOW_W <= PARTIAL_W);
+  end
+
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start ##1 !i_start [* DIVIDE_LAT - 1] |=> o_valid);

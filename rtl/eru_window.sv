@@ -173,6 +173,7 @@ module eru_window
     tag_nxt.squelch     = squelch;
     tag_nxt.tap_pos     = tap_pos;
     tag_nxt.tap_unused  = limit_r & (tap_pos < SYMBOL_W'(L_MAX));
+    tag_nxt.last        = tail_present & (i_flags.los | burst_flag(i_flags));
     tag_nxt.tap_samples = word_r[seq_r[SYMBOL_W-1:0]];
     if (pam4) begin
       tag_nxt.tap_samples[0] = word_r[{pam4_tap, 1'b0}][0];
@@ -353,6 +354,17 @@ module eru_window
   a_limit_absent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_limit || release_flush |=> o_tag.squelch.absent);
+
+  // last word of a burst: only a present successor marks it
+  a_last_needs_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_word && !(release_normal && !i_flags.start) |=> !o_tag.last);
+
+  a_last_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_normal && !i_flags.start |=> o_tag.last == $past(
+      i_flags.los || (i_flags.flagged && i_flags.burst_mode)
+  ));
 
 `endif
 
