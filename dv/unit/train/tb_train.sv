@@ -23,14 +23,17 @@ module tb_train;
   localparam int ERRORS_LOW = SYMBOLS / 64;
   localparam int ERRORS_HIGH = SYMBOLS / 2;
 
+  // A divide, the longest grant delay and an install
+  localparam int LOAD_CYCLES = DIVIDE_CYCLES + INSTALL_CYCLES + 300;
+
   typedef enum int {
     AT_IDLE,
     AT_LOCK,
     AT_GROUP,
     AT_ACCUMULATE,
+    AT_DIVIDE,
     AT_WAITING,
     AT_GRANT,
-    AT_WRITES,
     AT_DRAIN,
     AT_DONE,
     AT_COUNT
@@ -40,23 +43,21 @@ module tb_train;
   // Design under test
   // ===========================================================================
 
-  logic                clk;
-  logic                rst_n;
-  cfg_t                cfg;
-  logic                retrain;
-  mode_t               target_mode;
-  logic                mode_restart;
-  tap_t                tap;
-  table_info_t         table_info;
-  table_t        [1:0] banks;
-  logic                load_request;
-  logic                load_grant;
-  logic                load_done;
-  table_write_t        table_write;
-  train_status_t       status;
-  logic                track_hold;
-  logic                load_abandon;
-  irq_t                events;
+  logic          clk;
+  logic          rst_n;
+  cfg_t          cfg;
+  logic          retrain;
+  mode_t         target_mode;
+  logic          mode_restart;
+  tap_t          tap;
+  table_info_t   table_info;
+  logic          load_request;
+  logic          load_grant;
+  logic          load_done;
+  train_result_t result;
+  train_status_t status;
+  logic          track_hold;
+  irq_t          events;
 
   eru_train u_train (
       .i_clk         (clk),
@@ -67,12 +68,10 @@ module tb_train;
       .i_mode_restart(mode_restart),
       .i_tap         (tap),
       .i_table_info  (table_info),
-      .i_banks       (banks),
       .o_load_request(load_request),
       .i_load_grant  (load_grant),
       .i_load_done   (load_done),
-      .i_load_abandon(load_abandon),
-      .o_table_write (table_write),
+      .o_result      (result),
       .o_status      (status),
       .o_track_hold  (track_hold),
       .o_events      (events)
@@ -106,9 +105,9 @@ module tb_train;
   // burst mode
   bit           burst_enable;
   bit           burst_words;
+  bit           burst_level;
+  bit           level_churn;
   profile_tag_t active_profile;
-  int           abandon_after_grant;
-  profile_tag_t abandon_to;
 
   function automatic void default_knobs();
     settings.count       = 300;
@@ -123,7 +122,7 @@ module tb_train;
     retrain_with_grant  = 1'b0;
     retrain_after_grant = -1;
     retrain_at_done     = 1'b0;
-    abandon_after_grant = -1;
+    level_churn         = 1'b0;
   endfunction
 
   // ===========================================================================
@@ -147,17 +146,39 @@ module tb_train;
   // ===========================================================================
 
   table_t tables      [2];
+  level_t levels      [2];
   bit     active_bank;
   mode_t  active_mode;
   l_t     active_l;
+
+  // References of a bank, at the ends of their ranges now and then
+  function automatic level_t random_level();
+    level_t level;
+    level.mean = rep_t'(source.next_random());
+    level.dev  = dev_t'(source.next_random());
+    if (source.chance(10)) level.mean = source.chance(50) ? rep_t'(-256) : rep_t'(255);
+    if (source.chance(10)) level.dev = source.chance(50) ? dev_t'(0) : dev_t'(511);
+    return level;
+  endfunction
 
   // Fresh tables at another L of the active mode, as an L change leaves
   // them. The mode changes only through a mode change below.
   function automatic void new_tables(int l);
     tables[0]   = source.random_table();
     tables[1]   = source.random_table();
+    levels[0]   = random_level();
+    levels[1]   = random_level();
     active_bank = source.pick(0, 1) != 0;
     active_l    = l_t'(l);
+  endfunction
+
+  // The install as the sequencer makes it: counted patterns from the
+  // buffer, the others from the active bank, with the buffer's references
+  function automatic void install_result();
+    for (int q = 0; q < PATTERNS; q++) begin
+      tables[!active_bank][q] = result.counted[q] ? result.entries[q] : tables[active_bank][q];
+    end
+    levels[!active_bank] = result.level;
   endfunction
 
   // A profile tag other than the given one, held or not
@@ -180,6 +201,12 @@ module tb_train;
   function automatic int random_l(mode_t mode);
     if (mode == MODE_PAM4) return source.pick(PAM4_L_MIN, PAM4_L_MAX);
     return source.pick(L_MIN, L_MAX);
+  endfunction
+
+  // The next L of the mode after l, wrapping round
+  function automatic int other_l(mode_t mode, int l);
+    if (mode == MODE_PAM4) return (l == PAM4_L_MAX) ? PAM4_L_MIN : l + 1;
+    return (l == L_MAX) ? L_MIN : l + 1;
   endfunction
 
   // ===========================================================================
@@ -205,6 +232,8 @@ module tb_train;
   int         mode_changes;
   int         mode_retrains_in_serve;
   int         mode_retrains_during;
+  int         shadow_bank_words;
+  int         levels_changed;
 
   // ===========================================================================
   // Cycle
@@ -227,7 +256,7 @@ module tb_train;
   int         gaps;
   int         grants_at_once;
   int         full_runs;
-  int         writes_seen;
+  int         results_seen;
   int         tap_last_cycle = -10;
   int         requests_held;
 
@@ -237,9 +266,11 @@ module tb_train;
       TRAIN_LOCK: return model.seeded ? AT_GROUP : AT_LOCK;
       TRAIN_ACCUMULATE: return AT_ACCUMULATE;
       default: begin
-        if (!model.served) return grant ? AT_GRANT : AT_WAITING;
+        if (!model.served) begin
+          if (grant) return AT_GRANT;
+          return model.complete(cycle) ? AT_WAITING : AT_DIVIDE;
+        end
         if (load_done) return AT_DONE;
-        if (cycle - load_start <= WRITE_LAST) return AT_WRITES;
         return AT_DRAIN;
       end
     endcase
@@ -262,12 +293,19 @@ module tb_train;
     cfg.next_l            = l_t'(source.pick(0, 7));
     cfg.track_shift       = 4'(source.next_random());
     cfg.burst_enable      = burst_enable;
+    cfg.burst_level       = burst_level;
 
-    retrain               = retrain_request;
-    retrain_request       = 1'b0;
+    // A bank's references change behind words already tagged with it.
+    if (level_churn && source.chance(5)) begin
+      levels[source.pick(0, 1)] = random_level();
+      levels_changed++;
+    end
+
+    retrain         = retrain_request;
+    retrain_request = 1'b0;
 
     // mode change in progress
-    mode_restart          = 1'b0;
+    mode_restart    = 1'b0;
     if (rst_n && mode_running) begin
       if (cycle == mode_serve + 1) begin
         mode_restart = 1'b1;
@@ -276,6 +314,7 @@ module tb_train;
       end
       if (cycle == mode_serve + MODE_SWAP + 1) begin
         tables[!active_bank] = source.random_table();
+        levels[!active_bank] = random_level();
         active_bank          = !active_bank;
         active_mode          = mode_new;
         active_l             = l_t'(mode_new_l);
@@ -304,7 +343,7 @@ module tb_train;
       int    newest = (mode == MODE_PAM4) ? 2 * symbol + 1 : symbol;
       tap.valid               = 1'b1;
       tap.tag.valid           = 1'b1;
-      tap.tag.bank            = active_bank;
+      tap.tag.bank            = word.shadow_bank ? !active_bank : active_bank;
       tap.tag.epoch           = epoch_t'(source.next_random());
       tap.tag.mode            = mode;
       tap.tag.l               = (mode == line_mode) ? active_l : l_t'(random_l(mode));
@@ -314,7 +353,10 @@ module tb_train;
       tap.tag.burst_mode      = burst_words;
       tap.tag.flagged         = burst_words && source.chance(5);
       tap.tag.profile         = active_profile;
-      // Outside burst mode a guard word is an LOS word like any other.
+      tap.tag.fitted          = burst_level || source.chance(50);
+      tap.tag.last            = !burst_words && source.chance(5);
+      // Outside burst mode a guard word is an LOS word like any other, and
+      // the last word and the fitted bit do not matter.
       case (word.pause)
         PAUSE_SQUELCHED:     tap.tag.squelch.profile = burst_words;
         PAUSE_OTHER_PROFILE: if (burst_words) tap.tag.profile = other_profile(active_profile);
@@ -322,8 +364,14 @@ module tb_train;
           tap.tag.squelch.los     = 1'b1;
           tap.tag.squelch.profile = burst_words && source.chance(20);
         end
+        PAUSE_LAST: begin
+          tap.tag.last    = 1'b1;
+          tap.tag.flagged = burst_words && source.chance(30);
+        end
+        PAUSE_UNFITTED:      tap.tag.fitted = 1'b0;
         default:             ;
       endcase
+      if (word.shadow_bank) shadow_bank_words++;
       tap.tag.tap_pos = SYMBOL_W'(newest);
       tap.tag.seq     = seq_t'(words_since_reset);
       tap.decisions   = word.bits;
@@ -336,6 +384,11 @@ module tb_train;
       presented.squelch = tap.tag.squelch;
       presented.clean = !(tap.tag.squelch.absent || tap.tag.squelch.los || tap.tag.squelch.stuck);
       presented.burst_mode = tap.tag.burst_mode;
+      presented.last = tap.tag.last;
+      presented.fitted = tap.tag.fitted;
+      presented.level_set = burst_level;
+      presented.mean = int'(levels[tap.tag.bank].mean);
+      presented.dev = int'(levels[tap.tag.bank].dev);
       presented.profile = tap.tag.profile;
       presented.mode = mode;
       presented.bits = word.bits;
@@ -346,13 +399,12 @@ module tb_train;
       words_since_reset++;
     end
 
-    // sequencer, which serves a mode change ahead of a waiting load
-    load_grant   = 1'b0;
-    load_done    = 1'b0;
-    load_abandon = 1'b0;
+    // sequencer, which serves a mode change ahead of a waiting install
+    load_grant = 1'b0;
+    load_done  = 1'b0;
     if (rst_n) begin
       serve_mode = mode_request && !load_running && !mode_running;
-      if (model.request(burst_enable, active_profile)) begin
+      if (model.request(cycle, burst_enable, active_profile, active_mode, int'(active_l))) begin
         if (request_cycles == 0) grant_delay = source.pick(grant_low, grant_high);
         if (!grant_hold && !serve_mode && !mode_running && request_cycles >= grant_delay) begin
           load_grant = 1'b1;
@@ -361,7 +413,7 @@ module tb_train;
       end else begin
         request_cycles = 0;
       end
-      if (load_running && cycle == load_start + LOAD_CYCLES - 1) load_done = 1'b1;
+      if (load_running && cycle == load_start + INSTALL_CYCLES - 1) load_done = 1'b1;
     end
     if (load_grant) begin
       if (request_cycles == 1) grants_at_once++;
@@ -371,12 +423,6 @@ module tb_train;
         retrain            = 1'b1;
         retrain_with_grant = 1'b0;
       end
-    end
-    // A burst switch abandons the served load before its swap and makes
-    // another profile active.
-    if (load_running && abandon_after_grant >= 0 && cycle == load_start + abandon_after_grant) begin
-      load_abandon        = 1'b1;
-      abandon_after_grant = -1;
     end
     if (load_running && retrain_after_grant >= 0 && cycle == load_start + retrain_after_grant) begin
       retrain             = 1'b1;
@@ -407,8 +453,8 @@ module tb_train;
     table_info.active_mode    = active_mode;
     table_info.active_l       = active_l;
     table_info.active_epoch   = epoch_t'(cycle);
-    banks[0]                  = tables[0];
-    banks[1]                  = tables[1];
+    table_info.active_level   = levels[active_bank];
+    table_info.shadow_level   = levels[!active_bank];
 
     if (rst_n && retrain) retrains_at[moment(load_grant)]++;
     if (!rst_n) resets_in[moment(1'b0)]++;
@@ -418,12 +464,60 @@ module tb_train;
     $fatal(1, "tb_train: seed %0d, cycle %0d: %s", seed, cycle, message);
   endfunction
 
-  function automatic void check_and_step();
-    write_t expected_write;
-    bit     write_expected;
-    bit     fail_event;
+  // The buffer as the specification gives it: entries, counted bits, mode,
+  // L and references from the cycle it is complete
+  function automatic void check_result();
+    bit expected = model.complete(cycle);
+    if (result.valid !== expected) begin
+      fail($sformatf("result valid %0d, expected %0d", result.valid, expected));
+    end
+    if (!expected) return;
+    if (result.mode !== model.result.mode || result.l !== l_t'(model.result.l)) begin
+      fail($sformatf(
+           "result mode %0d L %0d, expected %0d %0d",
+           result.mode,
+           result.l,
+           model.result.mode,
+           model.result.l
+           ));
+    end
+    if (result.level.mean !== rep_t'(model.result.mean)
+        || result.level.dev !== dev_t'(model.result.dev)) begin
+      fail($sformatf(
+           "result references %0d %0d, expected %0d %0d",
+           int'(result.level.mean),
+           int'(result.level.dev),
+           model.result.mean,
+           model.result.dev
+           ));
+    end
+    for (int q = 0; q < PATTERNS; q++) begin
+      if (result.counted[q] !== model.result.counted[q]) begin
+        fail($sformatf(
+             "pattern %0d counted %0d, expected %0d", q, result.counted[q], model.result.counted[q]
+             ));
+      end
+      for (int phase = 0; phase < PHASES; phase++) begin
+        if (result.entries[q][phase] !== rep_t'(model.result.entries[q][phase])) begin
+          fail($sformatf(
+               "pattern %0d phase %0d entry %0d, expected %0d",
+               q,
+               phase,
+               int'(result.entries[q][phase]),
+               model.result.entries[q][phase]
+               ));
+        end
+      end
+    end
+    results_seen++;
+  endfunction
 
-    write_expected = model.write_due(cycle, expected_write);
+  function automatic void check_and_step();
+    bit fail_event;
+    bit expected_request;
+
+    expected_request =
+        model.request(cycle, burst_enable, active_profile, active_mode, int'(active_l));
     if (checking) begin
       if (status.state !== model.state || status.failed !== model.failed ||
           status.done !== model.done || status.count !== 19'(model.count) ||
@@ -443,39 +537,26 @@ module tb_train;
              ));
       end
       if (track_hold !== model.track_hold(burst_enable, active_profile)) fail("tracker hold");
-      if (load_request !== model.request(burst_enable, active_profile)) begin
-        fail($sformatf(
-             "load request %0d, expected %0d",
-             load_request,
-             model.request(
-                 burst_enable, active_profile
-             )
-             ));
+      if (load_request !== expected_request) begin
+        fail($sformatf("install request %0d, expected %0d", load_request, expected_request));
       end
-      if (burst_enable && model.state == TRAIN_LOAD && !model.served
-          && active_profile != model.run_profile) begin
+      if (burst_enable && model.complete(
+              cycle
+          ) && !model.served && active_profile != model.run_profile) begin
         requests_held++;
       end
-      if (table_write.valid !== write_expected) begin
-        fail($sformatf("table write valid %0d, expected %0d", table_write.valid, write_expected));
-      end
-      if (write_expected) begin
-        if (table_write.src !== SRC_TRAIN || table_write.pattern !== pattern_t'(expected_write.pattern))
-          fail($sformatf(
-               "write of pattern %0d, expected %0d", table_write.pattern, expected_write.pattern));
-        for (int phase = 0; phase < PHASES; phase++) begin
-          if (table_write.entry[phase] !== rep_t'(expected_write.entry[phase])) begin
-            fail($sformatf(
-                 "pattern %0d phase %0d entry %0d, expected %0d",
-                 expected_write.pattern,
-                 phase,
-                 int'(table_write.entry[phase]),
-                 expected_write.entry[phase]
-                 ));
-          end
-        end
-        writes_seen++;
-      end
+      check_result();
+    end
+
+    // The install writes the shadow and swaps in its serve cycle, and the
+    // copy follows the drain.
+    if (load_grant && rst_n) begin
+      install_result();
+      active_bank = !active_bank;
+    end
+    if (load_running && cycle == load_start + DRAIN_CYCLES + 1) begin
+      tables[!active_bank] = tables[active_bank];
+      levels[!active_bank] = levels[active_bank];
     end
 
     fail_event = model.step(
@@ -486,10 +567,9 @@ module tb_train;
         target_mode,
         load_grant,
         load_done,
-        load_abandon,
+        burst_enable,
         active_mode,
         int'(active_l),
-        tables[active_bank],
         active_profile
     );
     if (checking) begin
@@ -508,23 +588,7 @@ module tb_train;
       tap_last_cycle = cycle;
     end
 
-    // The table as the sequencer keeps it: trainer writes go to the shadow,
-    // the swap is in the cycle of the last write and the copy follows the
-    // drain.
-    if (table_write.valid && rst_n) tables[!active_bank][table_write.pattern] = table_write.entry;
-    if (load_running && !load_abandon && cycle == load_start + WRITE_LAST) begin
-      active_bank = !active_bank;
-    end
-    if (load_running && cycle == load_start + WRITE_LAST + DRAIN_CYCLES + 1) begin
-      tables[!active_bank] = tables[active_bank];
-    end
     if (load_done) load_running = 1'b0;
-    if (load_abandon && rst_n) begin
-      tables[!active_bank] = source.random_table();
-      active_bank          = !active_bank;
-      active_profile       = abandon_to;
-      load_running         = 1'b0;
-    end
 
     if (!rst_n) begin
       model.reset(cycle);
@@ -575,10 +639,10 @@ module tb_train;
     end
   endtask
 
-  // Runs until the load has finished and the trainer is idle
+  // Runs until the install has finished and the trainer is idle
   task automatic finish_load(string what);
     wait_state(TRAIN_LOAD, 400_000, what);
-    wait_state(TRAIN_IDLE, LOAD_CYCLES + 200, what);
+    wait_state(TRAIN_IDLE, LOAD_CYCLES, what);
     if (!model.done) fail($sformatf("%s: DONE not set", what));
   endtask
 
@@ -846,6 +910,9 @@ module tb_train;
     train_at(source.pick(L_MIN, L_MAX), "bursty errors");
   endtask
 
+  // Cycles of the divide, counted from its start d: 0 picks one at random
+  localparam int DIVIDE_POINTS[3] = '{1, 0, DIVIDE_CYCLES};
+
   task automatic retrain_everywhere();
     default_knobs();
     settings.count = 200;
@@ -866,30 +933,39 @@ module tb_train;
     run(source.pick(3, 50));
     do_retrain();
 
-    // load before the grant: the request is withdrawn
+    // in the divide's first cycle, inside it and in its last cycle: the
+    // buffer is dropped
     grant_hold = 1'b1;
-    wait_state(TRAIN_LOAD, 5000, "load to withdraw");
-    run(source.pick(1, 30));
+    foreach (DIVIDE_POINTS[point]) begin
+      wait_state(TRAIN_LOAD, 5000, "retrain in the divide");
+      run(DIVIDE_POINTS[point] == 0 ? source.pick(1, DIVIDE_CYCLES - 2) : DIVIDE_POINTS[point] - 1);
+      do_retrain();
+      if (model.state != TRAIN_LOCK || model.result.started) fail("retrain in the divide kept it");
+    end
+
+    // with the install request waiting: the request is withdrawn
+    wait_state(TRAIN_LOAD, 5000, "install to withdraw");
+    run(DIVIDE_CYCLES + source.pick(0, 30));
+    if (!model.request(cycle + 1, burst_enable, active_profile, active_mode, int'(active_l))) begin
+      fail("no install request after the divide");
+    end
     do_retrain();
     if (model.state != TRAIN_LOCK) fail("retrain before grant did not restart");
     grant_hold = 1'b0;
-    finish_load("load after withdrawal");
+    finish_load("install after withdrawal");
 
-    // in the grant cycle, in the writes, in the drain and at done
+    // in the grant cycle, in the drain and at done
     retrain_with_grant = 1'b1;
     do_retrain();
     wait_state(TRAIN_LOAD, 5000, "retrain at grant");
-    wait_state(TRAIN_LOCK, LOAD_CYCLES + 100, "retrain at grant");
+    wait_state(TRAIN_LOCK, LOAD_CYCLES, "retrain at grant");
     if (model.done) fail("retrain at grant left DONE");
-    retrain_after_grant = source.pick(1, WRITE_LAST);
-    wait_state(TRAIN_LOAD, 5000, "retrain in writes");
-    wait_state(TRAIN_LOCK, LOAD_CYCLES + 100, "retrain in writes");
-    retrain_after_grant = source.pick(WRITE_LAST + 1, LOAD_CYCLES - 2);
-    wait_state(TRAIN_LOAD, 5000, "retrain in drain");
-    wait_state(TRAIN_LOCK, LOAD_CYCLES + 100, "retrain in drain");
+    retrain_after_grant = source.pick(1, INSTALL_CYCLES - 2);
+    wait_state(TRAIN_LOAD, 5000, "retrain in the install");
+    wait_state(TRAIN_LOCK, LOAD_CYCLES, "retrain in the install");
     retrain_at_done = 1'b1;
     wait_state(TRAIN_LOAD, 5000, "retrain at done");
-    wait_state(TRAIN_LOCK, LOAD_CYCLES + 100, "retrain at done");
+    wait_state(TRAIN_LOCK, LOAD_CYCLES, "retrain at done");
     finish_load("load after retrains");
     do_retrain();
 
@@ -919,18 +995,18 @@ module tb_train;
     run(source.pick(10, 100));
     do_reset(1);
 
-    // in the writes of a load, and RETRAIN in the first cycle after it
+    // in the divide, and RETRAIN in the first cycle after it
     do_retrain();
-    wait_served("reset in writes");
-    run(source.pick(1, WRITE_LAST));
+    wait_state(TRAIN_LOAD, 5000, "reset in the divide");
+    run(source.pick(1, DIVIDE_CYCLES));
     do_reset(2);
     do_retrain();
-    finish_load("load after reset");
+    finish_load("install after reset");
 
-    // in the drain
+    // in the install
     do_retrain();
-    wait_served("reset in drain");
-    run(source.pick(WRITE_LAST + 1, LOAD_CYCLES - 3));
+    wait_served("reset in the install");
+    run(source.pick(0, INSTALL_CYCLES - 3));
     do_reset(1);
     run(10);
   endtask
@@ -953,7 +1029,7 @@ module tb_train;
     while (mode_request) begin
       tick();
       waited++;
-      if (waited > 2 * LOAD_CYCLES) fail($sformatf("%s: mode change not served", what));
+      if (waited > LOAD_CYCLES) fail($sformatf("%s: mode change not served", what));
     end
     tick();
   endtask
@@ -963,7 +1039,7 @@ module tb_train;
     while (mode_request || mode_running) begin
       tick();
       waited++;
-      if (waited > 2 * LOAD_CYCLES + MODE_BUSY) fail($sformatf("%s: mode change not done", what));
+      if (waited > LOAD_CYCLES + MODE_BUSY) fail($sformatf("%s: mode change not done", what));
     end
   endtask
 
@@ -971,7 +1047,7 @@ module tb_train;
     if (model.state != TRAIN_LOCK || model.run_mode != mode || model.count != 0) begin
       fail($sformatf("%s: no restart in mode %0d", what, mode));
     end
-    if (model.request(burst_enable, active_profile)) fail($sformatf("%s: load request kept", what));
+    if (model.result.started || load_request) fail($sformatf("%s: divide or request kept", what));
   endtask
 
   task automatic pam4_loads();
@@ -1136,10 +1212,11 @@ module tb_train;
     end
   endtask
 
-  // Makes another profile active, as a switch does, outside any load
+  // Makes another profile active, as a switch does, outside any install
   task automatic switch_profile(profile_tag_t profile);
     while (load_running) tick();
     tables[!active_bank] = source.random_table();
+    levels[!active_bank] = random_level();
     active_bank          = !active_bank;
     active_profile       = profile;
   endtask
@@ -1153,11 +1230,12 @@ module tb_train;
     default_knobs();
     burst_enable   = 1'b1;
     burst_words    = 1'b1;
+    burst_level    = 1'b1;
     source.stream  = 1'b0;
     settings.count = 4 * SYMBOLS;
     switch_profile(held_profile());
 
-    for (int kind = PAUSE_SQUELCHED; kind <= PAUSE_GUARD; kind++) begin
+    for (int kind = PAUSE_SQUELCHED; kind <= PAUSE_UNFITTED; kind++) begin
       // inside a check group
       do_retrain();
       queued.push_back(source.clean_word());
@@ -1173,7 +1251,7 @@ module tb_train;
       kept = model.count;
       queued.push_back(pause_word(pause_t'(kind)));
       expect_paused(kept, "pause in accumulation");
-      repeat (source.pick(0, 3)) queued.push_back(pause_word(pause_t'(source.pick(1, 3))));
+      repeat (source.pick(0, 3)) queued.push_back(pause_word(pause_t'(source.pick(1, 5))));
       queue_group(errors);
       expect_lock(1'b1, "lock after a pause");
       queued.push_back(source.clean_word());
@@ -1189,7 +1267,7 @@ module tb_train;
     drain_queue();
     kept = model.count;
     begin
-      stimulus_t word = pause_word(pause_t'(source.pick(1, 3)));
+      stimulus_t word = pause_word(pause_t'(source.pick(1, 5)));
       word.squelch.absent = source.chance(50);
       word.squelch.stuck  = !word.squelch.absent || source.chance(50);
       word.other_mode     = source.chance(50);
@@ -1201,7 +1279,7 @@ module tb_train;
     settings.timeout = 8;
     do_retrain();
     repeat (settings.timeout - 1) queued.push_back(source.dirty_word(ERRORS_HIGH));
-    repeat (3 * settings.timeout) queued.push_back(pause_word(pause_t'(source.pick(1, 3))));
+    repeat (3 * settings.timeout) queued.push_back(pause_word(pause_t'(source.pick(1, 5))));
     drain_queue();
     if (model.state != TRAIN_LOCK || model.failed) fail("pausing words reached TRAIN_TIMEOUT");
     queued.push_back(source.dirty_word(ERRORS_HIGH));
@@ -1222,12 +1300,35 @@ module tb_train;
     drain_queue();
     if (model.state != TRAIN_LOCK || model.count != 0) fail("absent word in burst mode kept sums");
 
-    // outside burst mode a guard word clears
+    // with LEVEL clear an unfitted word is used
+    burst_level = 1'b0;
+    do_retrain();
+    queue_group(errors);
+    expect_lock(1'b1, "lock before unfitted words with LEVEL clear");
+    repeat (3) queued.push_back(pause_word(PAUSE_UNFITTED));
+    drain_queue();
+    if (model.state != TRAIN_ACCUMULATE || model.count != 3)
+      fail("LEVEL clear: unfitted word paused");
+
+    // and so is a fitted word, on which a run may seed
+    burst_level = 1'b1;
+    do_retrain();
+    queued.push_back(pause_word(PAUSE_UNFITTED));
+    queue_group(errors);
+    expect_lock(1'b1, "seed on the first fitted word");
+
+    // outside burst mode a guard word clears, and a last word is used
     burst_words = 1'b0;
     do_retrain();
     queue_group(errors);
-    expect_lock(1'b1, "lock before a guard word outside burst mode");
+    expect_lock(1'b1, "lock before a last word outside burst mode");
     queued.push_back(source.clean_word());
+    queued.push_back(pause_word(PAUSE_LAST));
+    queued.push_back(pause_word(PAUSE_UNFITTED));
+    drain_queue();
+    if (model.state != TRAIN_ACCUMULATE || model.count != 3) begin
+      fail("last or unfitted word outside burst mode not used");
+    end
     queued.push_back(pause_word(PAUSE_GUARD));
     drain_queue();
     if (model.state != TRAIN_LOCK || model.count != 0)
@@ -1238,9 +1339,11 @@ module tb_train;
     source.stream     = 1'b1;
     source.pause_rate = 3;
     settings.count    = 400;
+    level_churn       = 1'b1;
     train_at(L_MAX, "training through pauses");
     burst_enable = 1'b0;
     burst_words  = 1'b0;
+    burst_level  = 1'b0;
   endtask
 
   // The load request waits while another profile is active. The run
@@ -1291,50 +1394,148 @@ module tb_train;
     burst_words  = 1'b0;
   endtask
 
-  // A switch withdraws a served load before its swap. The trainer asks
-  // again once its profile is back, and the load merges the kept sums.
-  task automatic burst_abandons();
+  // A divide runs across switches. The buffer waits while another profile
+  // is active, and is divided again when its profile comes back at another
+  // L. While its profile is active in another mode it waits.
+  task automatic burst_installs();
     profile_tag_t home;
+    profile_tag_t away;
+    int           home_l;
+    int           kept;
     default_knobs();
     burst_enable   = 1'b1;
     burst_words    = 1'b1;
     settings.count = 300;
     home           = held_profile();
+    away           = other_profile(home);
+    home_l         = int'(active_l);
     switch_profile(home);
 
-    for (int round = 0; round < 4; round++) begin
-      do_retrain();
-      abandon_after_grant = (round == 0) ?
-          1 : (round == 1) ? WRITE_LAST : source.pick(2, WRITE_LAST - 1);
-      abandon_to = other_profile(home);
-      wait_served("load to abandon");
-      while (abandon_after_grant >= 0) tick();
-      tick();
-      if (model.state != TRAIN_LOAD || model.served || model.request(burst_enable, active_profile))
-        fail("abandoned load not withdrawn");
-      run(source.pick(1, 30));
-      switch_profile(home);
-      finish_load("load after an abandon");
-    end
-
-    // abandon with the switch back at once, so the request returns in s + 1
+    // away for the whole divide, back after it
+    grant_hold = 1'b1;
     do_retrain();
-    abandon_after_grant = source.pick(1, WRITE_LAST);
-    abandon_to          = home;
-    wait_served("load abandoned in its own profile");
-    finish_load("load abandoned in its own profile");
+    wait_state(TRAIN_LOAD, 5000, "divide away");
+    run(source.pick(1, 10));
+    switch_profile(away);
+    active_l = l_t'(random_l(active_mode));
+    run(DIVIDE_CYCLES + source.pick(1, 40));
+    if (load_request || !model.complete(cycle)) fail("buffer not held away from its profile");
+    run(source.pick(1, 20));
+    switch_profile(home);
+    active_l   = l_t'(home_l);
+    grant_hold = 1'b0;
+    finish_load("install after the divide away");
+    if (!model.waited_away && model.installs_after_wait == 0) fail("install did not wait");
 
-    // a kept RETRAIN takes effect at the abandon
+    // back at another L: divided again there, then installed
+    grant_hold = 1'b1;
     do_retrain();
-    retrain_after_grant = source.pick(1, WRITE_LAST / 2);
-    abandon_after_grant = source.pick(retrain_after_grant, WRITE_LAST);
-    abandon_to          = home;
-    wait_served("abandon with a kept RETRAIN");
-    wait_state(TRAIN_LOCK, LOAD_CYCLES, "abandon with a kept RETRAIN");
-    if (model.count != 0) fail("kept RETRAIN at an abandon kept the sums");
-    finish_load("load after a RETRAIN at an abandon");
+    wait_state(TRAIN_LOAD, 5000, "divide before an L change");
+    switch_profile(away);
+    run(DIVIDE_CYCLES + source.pick(1, 40));
+    kept = model.redivides;
+    switch_profile(home);
+    active_l = l_t'(other_l(active_mode, home_l));
+    tick();
+    if (model.redivides != kept + 1) fail("no divide at the new L");
+    run(source.pick(1, DIVIDE_CYCLES - 2));
+    grant_hold = 1'b0;
+    finish_load("install at the new L");
+    home_l = int'(active_l);
+
+    // its profile active in another mode: no request and no new divide
+    grant_hold = 1'b1;
+    do_retrain();
+    wait_state(TRAIN_LOAD, 5000, "divide before a mode away");
+    run(DIVIDE_CYCLES + 1);
+    kept        = model.redivides;
+    active_mode = mode_t'(!active_mode);
+    active_l    = l_t'(random_l(active_mode));
+    run(source.pick(5, 30));
+    if (load_request || model.redivides != kept) fail("buffer used in another mode");
+    active_mode = mode_t'(!active_mode);
+    active_l    = l_t'(home_l);
+    grant_hold  = 1'b0;
+    finish_load("install back in the run's mode");
+
+    // a kept RETRAIN takes effect at the end of the install
+    do_retrain();
+    retrain_after_grant = source.pick(0, INSTALL_CYCLES - 2);
+    wait_served("install with a kept RETRAIN");
+    wait_state(TRAIN_LOCK, LOAD_CYCLES, "install with a kept RETRAIN");
+    if (model.count != 0 || model.done) fail("kept RETRAIN at an install's end kept the sums");
+    finish_load("install after a kept RETRAIN");
     burst_enable = 1'b0;
     burst_words  = 1'b0;
+  endtask
+
+  // An L change in continuous mode while the request waits: the buffer is
+  // divided again at the new L
+  task automatic continuous_redivide();
+    int kept;
+    default_knobs();
+    settings.count = 300;
+    grant_hold     = 1'b1;
+    do_retrain();
+    wait_state(TRAIN_LOAD, 5000, "divide before an L change");
+    run(source.pick(1, DIVIDE_CYCLES + 50));
+    kept     = model.redivides;
+    active_l = l_t'(other_l(active_mode, int'(active_l)));
+    while (model.result.started && model.result.l != int'(active_l) && model.state == TRAIN_LOAD) begin
+      tick();
+    end
+    if (model.redivides != kept + 1) fail("no divide after an L change");
+    run(source.pick(1, 40));
+    grant_hold = 1'b0;
+    finish_load("install after an L change");
+  endtask
+
+  // Level references, rounded to nearest with halves up: two accumulated
+  // words of the active and the shadow bank, and words at the range ends
+  task automatic level_rounding();
+    int        errors  [] = new[CHECK_DEFAULT];
+    level_t    pairs   [4                      ] [2];
+    int        expected[4                      ] [2];
+    int        words   [4                      ];
+    stimulus_t word;
+    foreach (errors[i]) errors[i] = 0;
+    pairs[0] = '{'{mean: rep_t'(1), dev: dev_t'(3)}, '{mean: rep_t'(2), dev: dev_t'(4)}};
+    pairs[1] = '{'{mean: rep_t'(-1), dev: dev_t'(0)}, '{mean: rep_t'(-2), dev: dev_t'(511)}};
+    pairs[2] = '{'{mean: rep_t'(-256), dev: dev_t'(511)}, '{mean: rep_t'(-256), dev: dev_t'(511)}};
+    pairs[3] = '{'{mean: rep_t'(255), dev: dev_t'(0)}, '{mean: rep_t'(100), dev: dev_t'(1)}};
+    expected = '{'{2, 4}, '{-1, 256}, '{-256, 511}, '{178, 1}};
+    words    = '{2, 2, 3, 2};
+    default_knobs();
+    source.stream = 1'b0;
+    for (int test = 0; test < 4; test++) begin
+      settings.count       = words[test];
+      grant_hold           = 1'b1;
+      levels[active_bank]  = pairs[test][0];
+      levels[!active_bank] = pairs[test][1];
+      do_retrain();
+      queue_group(errors);
+      for (int w = 0; w < words[test]; w++) begin
+        word = source.clean_word();
+        word.shadow_bank = w % 2 != 0;
+        queued.push_back(word);
+      end
+      drain_queue();
+      wait_state(TRAIN_LOAD, 100, "level rounding");
+      run(DIVIDE_CYCLES + 1);
+      if (!result.valid || int'(result.level.mean) != expected[test][0]
+          || int'(result.level.dev) != expected[test][1]) begin
+        fail($sformatf(
+             "level rounding %0d: references %0d %0d, expected %0d %0d",
+             test,
+             int'(result.level.mean),
+             int'(result.level.dev),
+             expected[test][0],
+             expected[test][1]
+             ));
+      end
+      grant_hold = 1'b0;
+      finish_load("level rounding");
+    end
   endtask
 
   task automatic saturation();
@@ -1389,12 +1590,10 @@ module tb_train;
         end
       end
       if (source.chance(30)) retrain_with_grant = 1'b1;
-      else if (source.chance(30)) retrain_after_grant = source.pick(1, LOAD_CYCLES - 1);
+      else if (source.chance(30)) retrain_after_grant = source.pick(1, INSTALL_CYCLES - 2);
       else if (source.chance(30)) retrain_at_done = 1'b1;
-      if (burst_enable && source.chance(30)) begin
-        abandon_after_grant = source.pick(1, WRITE_LAST);
-        abandon_to          = source.chance(50) ? active_profile : other_profile(active_profile);
-      end
+      burst_level = burst_enable && source.chance(50);
+      level_churn = source.chance(50);
       do_retrain();
       for (int step = source.pick(200, 3000); step > 0; step--) begin
         tick();
@@ -1411,6 +1610,9 @@ module tb_train;
             new_tables(random_l(active_mode));
           end else if (burst_enable && source.chance(20)) begin
             switch_profile(source.chance(50) ? held_profile() : model.run_profile);
+            if (source.chance(30)) active_l = l_t'(random_l(active_mode));
+          end else if (source.chance(3)) begin
+            active_l = l_t'(random_l(active_mode));
           end
         end
       end
@@ -1466,7 +1668,9 @@ module tb_train;
     mode_restarts(MODE_PAM4, PAM4_L_MIN);
     burst_pauses();
     burst_requests();
-    burst_abandons();
+    burst_installs();
+    continuous_redivide();
+    level_rounding();
     saturation();
     full_count();
     soak();
@@ -1493,7 +1697,8 @@ module tb_train;
     for (int at = 0; at < AT_COUNT; at++) require(retrains_at[at] > 0, "retrain in every state");
     require(resets_in[AT_LOCK] + resets_in[AT_GROUP] > 0, "reset in lock");
     require(resets_in[AT_ACCUMULATE] > 0, "reset in accumulation");
-    require(resets_in[AT_WRITES] + resets_in[AT_DRAIN] > 0, "reset in a load");
+    require(resets_in[AT_DIVIDE] > 0, "reset in a divide");
+    require(resets_in[AT_DRAIN] > 0, "reset in an install");
     require(back_to_back > 0 && gaps > 0, "words back to back and with gaps");
     require(grants_at_once > 0, "grant in the first request cycle");
     require(full_runs > 0, "full TRAIN_COUNT");
@@ -1511,7 +1716,7 @@ module tb_train;
     require(model.mode_restarts_with_retrain > 0, "RETRAIN and mode restart in one cycle");
     require(mode_retrains_in_serve > 0, "RETRAIN with L_CHANGE");
     require(mode_retrains_during > 0, "RETRAIN during a mode change");
-    for (int cause = 0; cause < 3; cause++) begin
+    for (int cause = 0; cause < PAUSE_CAUSES; cause++) begin
       require(model.pauses_in_lock[cause] > 0, "pause of every kind in lock");
       require(model.pauses_in_accumulate[cause] > 0, "pause of every kind in accumulation");
     end
@@ -1521,12 +1726,18 @@ module tb_train;
     require(model.resumed_runs > 0, "run resumed after a pause");
     require(model.clears_in_burst_mode > 0, "unusable word clears in burst mode");
     require(requests_held > 0, "load request held while another profile is active");
-    require(model.abandons > 0, "load abandoned");
-    require(model.abandons_with_retrain > 0, "kept RETRAIN at an abandon");
-    require(model.loads_after_abandon > 0, "load after an abandon");
+    require(model.installs_after_wait > 0, "install after its profile came back");
+    require(model.redivides > 0, "divide again at another L");
+    require(model.buffers_dropped > 0, "buffer dropped");
+    require(model.unfitted_without_level > 0, "unfitted word used with LEVEL clear");
+    require(model.last_in_continuous > 0, "last word outside burst mode");
+    require(model.mean_rounded_up > 0 && model.mean_rounded_down > 0, "mean rounded both ways");
+    require(model.negative_means > 0, "negative mean");
+    require(shadow_bank_words > 0 && levels_changed > 0, "references of either bank, changed");
+    require(results_seen > 0, "result buffer compared");
 
-    $display("PASS tb_train seed=%0d cycles=%0d loads=%0d writes=%0d locks=%0d", seed, cycle,
-             model.loads, writes_seen, model.locks,
+    $display("PASS tb_train seed=%0d cycles=%0d divides=%0d results=%0d locks=%0d", seed, cycle,
+             model.divides, results_seen, model.locks,
              " refused=%0d/%0d/%0d drops=%0d/%0d/%0d timeouts=%0d", model.refusals[REFUSE_ERRORS],
              model.refusals[REFUSE_ONES], model.refusals[REFUSE_ZERO_SEED],
              model.drops[DROP_UNUSABLE], model.drops[DROP_FAILED_GROUP],

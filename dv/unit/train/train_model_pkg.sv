@@ -9,14 +9,13 @@ package train_model_pkg;
   // Constants
   // ===========================================================================
 
-  // Word timing and training load schedule as the interface specification
+  // Word timing, divide length and install as the interface specification
   // gives them
   localparam int APPLY_DELAY = 2;
-  localparam int WRITE_FIRST = 24;
-  localparam int WRITE_SLOT = 12;
-  localparam int WRITE_LAST = WRITE_FIRST + WRITE_SLOT * (PATTERNS - 1);
-  localparam int LOAD_CYCLES = (SYMBOLS == 128) ? 822 : 242;
+  localparam int DIVIDE_START = 1;
+  localparam int DIVIDE_CYCLES = (SYMBOLS == 128) ? 781 : 205;
   localparam int DRAIN_CYCLES = (SYMBOLS == 128) ? 40 : 36;
+  localparam int INSTALL_CYCLES = DRAIN_CYCLES + 2;
   localparam int SEQUENCE_TAP = 3;
   localparam int ENTRY_MIN = -256;
   localparam int ENTRY_MAX = 255;
@@ -32,18 +31,31 @@ package train_model_pkg;
     bit               clean;
     squelch_t         squelch;
     bit               burst_mode;
+    bit               last;
+    bit               fitted;
+    bit               level_set;        // BURST_CTRL.LEVEL in cycle o(N)
     profile_tag_t     profile;
     mode_t            mode;
     bit [SYMBOLS-1:0] bits;
     int               tap;
     int               samples[PHASES];
+    int               mean;             // references of the word's bank in o(N)
+    int               dev;
   } word_t;
 
+  // Result buffer of a divide
   typedef struct {
-    int cycle;
-    int pattern;
-    int entry[PHASES];
-  } write_t;
+    bit    started;
+    int    complete_from;
+    mode_t mode;
+    int    l;
+    bit    counted[PATTERNS];
+    int    entries[PATTERNS][PHASES];
+    int    mean;
+    int    dev;
+  } result_t;
+
+  localparam int PAUSE_CAUSES = 5;
 
   typedef struct {
     int count;
@@ -99,12 +111,17 @@ package train_model_pkg;
     int group_ones;
     bit [PRBS_W-1:0] history;
 
-    // per-pattern sums at L_MAX
+    // per-pattern sums at L_MAX and level sums
     longint sums[PATTERNS][PHASES];
     int counts[PATTERNS];
+    longint mean_sum;
+    longint dev_sum;
+
+    // divide
+    int divide_at;
+    result_t result;
 
     word_t words[$];
-    write_t writes[$];
 
     // coverage
     int locks;
@@ -133,17 +150,25 @@ package train_model_pkg;
     int mode_restarts_at[TRAIN_LOAD+1];
     int mode_restarts_waiting;
     int mode_restarts_with_retrain;
-    int pauses_in_lock[3];
+    int pauses_in_lock[PAUSE_CAUSES];
     int pauses_in_group;
-    int pauses_in_accumulate[3];
+    int pauses_in_accumulate[PAUSE_CAUSES];
     int pauses_at_timeout;
     int pauses_over_other_causes;
     int resumed_runs;
     int clears_in_burst_mode;
-    int abandons;
-    int abandons_with_retrain;
-    int loads_after_abandon;
-    bit abandoned;
+    int unfitted_without_level;
+    int last_in_continuous;
+    int divides;
+    int redivides;
+    int redivides_for_mode;
+    int buffers_dropped;
+    int installs;
+    int installs_after_wait;
+    int mean_rounded_up;
+    int mean_rounded_down;
+    int negative_means;
+    bit waited_away;
 
     function new();
       reset(0);
@@ -158,11 +183,17 @@ package train_model_pkg;
       retrain_pending = 1'b0;
       run_mode        = MODE_NRZ;
       run_profile     = '0;
-      abandoned       = 1'b0;
       clear_training();
+      drop_result();
       dropped_through = c;
       words.delete();
-      while (writes.size() > 0 && writes[$].cycle > c) void'(writes.pop_back());
+    endfunction
+
+    function void drop_result();
+      if (result.started) buffers_dropped++;
+      result.started = 1'b0;
+      divide_at      = -1;
+      waited_away    = 1'b0;
     endfunction
 
     function void clear_training();
@@ -171,6 +202,8 @@ package train_model_pkg;
       unseed();
       foreach (sums[p, phase]) sums[p][phase] = 0;
       foreach (counts[p]) counts[p] = 0;
+      mean_sum = 0;
+      dev_sum  = 0;
     endfunction
 
     function void unseed();
@@ -186,10 +219,10 @@ package train_model_pkg;
       done            = 1'b0;
       served          = 1'b0;
       retrain_pending = 1'b0;
-      abandoned       = 1'b0;
       run_mode        = target_mode;
       run_profile     = active_profile;
       clear_training();
+      drop_result();
       dropped_through = c;
     endfunction
 
@@ -245,13 +278,16 @@ package train_model_pkg;
     endfunction
 
     // A burst-mode word squelched for the profile cause, tagged with another
-    // profile than the run's, or LOS-flagged itself pauses the run. In burst
-    // mode the los cause is the word's own flag.
+    // profile than the run's, LOS-flagged itself, last in its burst or, with
+    // LEVEL set, decoded with an unfitted bank pauses the run. In burst mode
+    // the los cause is the word's own flag.
     static function int pause_cause(word_t w, profile_tag_t profile);
       if (!w.burst_mode) return -1;
       if (w.squelch.profile) return 0;
       if (w.profile != profile) return 1;
       if (w.squelch.los) return 2;
+      if (w.last) return 3;
+      if (w.level_set && !w.fitted) return 4;
       return -1;
     endfunction
 
@@ -263,6 +299,9 @@ package train_model_pkg;
       int pause = pause_cause(w, run_profile);
       bit other_mode = w.mode != run_mode;
       bit usable = w.clean && !other_mode;
+
+      if (pause < 0 && w.burst_mode && !w.level_set && !w.fitted) unfitted_without_level++;
+      if (!w.burst_mode && w.last) last_in_continuous++;
 
       // A pause unseeds, keeps the sums and counts no lock word.
       if (pause >= 0) begin
@@ -354,6 +393,8 @@ package train_model_pkg;
       for (int phase = 0; phase < PHASES; phase++) sums[pattern][phase] += w.samples[phase];
       counts[pattern]++;
       count++;
+      mean_sum += w.mean;
+      dev_sum += w.dev;
       if (w.mode == MODE_PAM4) pam4_samples++;
       group_words++;
       group_errors += errors;
@@ -370,41 +411,48 @@ package train_model_pkg;
       end
       if (count >= settings.count) begin
         if (count > largest_count) largest_count = count;
-        state  = TRAIN_LOAD;
-        served = 1'b0;
+        state     = TRAIN_LOAD;
+        served    = 1'b0;
+        divide_at = w.cycle + APPLY_DELAY + DIVIDE_START;
       end
       return 1'b0;
     endfunction
 
     // =========================================================================
-    // Training load
+    // Divide
     // =========================================================================
 
-    static function int floor_divide(longint numerator, longint denominator);
+    static function longint floor_divide(longint numerator, longint denominator);
       longint quotient = numerator / denominator;
       if (numerator % denominator != 0 && numerator < 0) quotient--;
-      if (quotient < ENTRY_MIN) return ENTRY_MIN;
-      if (quotient > ENTRY_MAX) return ENTRY_MAX;
-      return int'(quotient);
+      return quotient;
+    endfunction
+
+    static function int saturate(longint value);
+      if (value < ENTRY_MIN) return ENTRY_MIN;
+      if (value > ENTRY_MAX) return ENTRY_MAX;
+      return int'(value);
     endfunction
 
     // The merge of 2^(6-P) bins an entry at the pattern width P of the
-    // active mode and memory
-    function void schedule_load(int s, mode_t mode, int l, table_t active);
+    // active mode and memory of the start cycle d.
+    function void divide(int d, mode_t mode, int l);
       int width = width_of(mode, l);
       int fan = 1 << (L_MAX + 1 - width);
-      loads++;
+      divides++;
       if (mode == MODE_PAM4) pam4_loads_at_width[width]++;
       else loads_at_l[l]++;
+      result.started       = 1'b1;
+      result.complete_from = d + DIVIDE_CYCLES;
+      result.mode          = mode;
+      result.l             = l;
       for (int q = 0; q < PATTERNS; q++) begin
-        write_t w;
         longint total[PHASES];
         longint samples = 0;
-        w.cycle   = s + WRITE_FIRST + WRITE_SLOT * q;
-        w.pattern = q;
+        result.counted[q] = 1'b0;
         for (int phase = 0; phase < PHASES; phase++) begin
-          w.entry[phase] = int'(active[q][phase]);
-          total[phase]   = 0;
+          result.entries[q][phase] = 0;
+          total[phase] = 0;
         end
         if (q < (1 << width)) begin
           for (int j = 0; j < fan; j++) begin
@@ -412,10 +460,12 @@ package train_model_pkg;
             for (int phase = 0; phase < PHASES; phase++) total[phase] += sums[q*fan+j][phase];
           end
           if (samples > 0) begin
+            result.counted[q] = 1'b1;
             for (int phase = 0; phase < PHASES; phase++) begin
-              w.entry[phase] = floor_divide(8 * total[phase] + samples, 2 * samples);
-              if (w.entry[phase] == ENTRY_MIN) low_entries++;
-              if (w.entry[phase] >= ENTRY_MAX - 4) high_entries++;
+              result.entries[q][phase] =
+                  saturate(floor_divide(8 * total[phase] + samples, 2 * samples));
+              if (result.entries[q][phase] == ENTRY_MIN) low_entries++;
+              if (result.entries[q][phase] >= ENTRY_MAX - 4) high_entries++;
             end
           end else begin
             empty_writes++;
@@ -423,8 +473,23 @@ package train_model_pkg;
         end else begin
           unused_writes++;
         end
-        writes.push_back(w);
       end
+      result.mean = int'(floor_divide(2 * mean_sum + count, 2 * longint'(count)));
+      result.dev  = int'(floor_divide(2 * dev_sum + count, 2 * longint'(count)));
+      if (2 * mean_sum > 2 * longint'(result.mean) * count) mean_rounded_down++;
+      if (2 * mean_sum < 2 * longint'(result.mean) * count) mean_rounded_up++;
+      if (result.mean < 0) negative_means++;
+    endfunction
+
+    function bit complete(int c);
+      return state == TRAIN_LOAD && result.started && c >= result.complete_from;
+    endfunction
+
+    // A complete buffer waits for the run's profile and mode, and is
+    // divided again there when the active mode or L is not its own.
+    function bit ready(int c, bit burst_enable, profile_tag_t active_profile, mode_t mode);
+      return complete(c) && !served && (!burst_enable || active_profile == run_profile) &&
+          mode == run_mode;
     endfunction
 
     // =========================================================================
@@ -435,8 +500,8 @@ package train_model_pkg;
     // of the cycle. A mode restart acts as a RETRAIN of the same cycle unless
     // the trainer is idle.
     function bit step(int c, settings_t settings, bit host_retrain, bit mode_restart,
-                      mode_t target_mode, bit grant, bit load_done, bit abandon, mode_t mode, int l,
-                      table_t active, profile_tag_t active_profile);
+                      mode_t target_mode, bit grant, bit install_done, bit burst_enable,
+                      mode_t mode, int l, profile_tag_t active_profile);
       bit kept = 1'b0;
       bit now = 1'b0;
       bit have = 1'b0;
@@ -461,12 +526,7 @@ package train_model_pkg;
         if (state == TRAIN_LOAD && (served || grant)) kept = 1'b1;
         else now = 1'b1;
       end
-      if ((load_done || abandon) && served && (retrain_pending || retrain)) now = 1'b1;
-      if (abandon && served) begin
-        abandons++;
-        if (now) abandons_with_retrain++;
-        while (writes.size() > 0 && writes[$].cycle > c) void'(writes.pop_back());
-      end
+      if (install_done && served && (retrain_pending || retrain)) now = 1'b1;
       if (now) begin
         restart(c, target_mode, active_profile);
         return 1'b0;
@@ -474,19 +534,27 @@ package train_model_pkg;
       if (kept) retrain_pending = 1'b1;
 
       if (state == TRAIN_LOAD) begin
-        if (grant && !served) begin
+        if (c == divide_at) begin
+          divide(c, mode, l);
+          divide_at = -1;
+        end else if (grant && !served) begin
           served = 1'b1;
-          schedule_load(c, mode, l, active);
-        end else if (abandon && served) begin
-          served    = 1'b0;
-          abandoned = 1'b1;
-        end else if (load_done && served) begin
-          if (abandoned) loads_after_abandon++;
-          abandoned       = 1'b0;
+          installs++;
+          if (waited_away) installs_after_wait++;
+        end else if (install_done && served) begin
           state           = TRAIN_IDLE;
           done            = 1'b1;
           served          = 1'b0;
           retrain_pending = 1'b0;
+          drop_result();
+        end else if (ready(
+                c, burst_enable, active_profile, mode
+            ) && (mode != result.mode || l != result.l)) begin
+          redivides++;
+          if (mode != result.mode) redivides_for_mode++;
+          divide(c, mode, l);
+        end else if (complete(c) && !served && !ready(c, burst_enable, active_profile, mode)) begin
+          waited_away = 1'b1;
         end
         return 1'b0;
       end
@@ -499,9 +567,8 @@ package train_model_pkg;
     // Expected outputs of the current cycle
     // =========================================================================
 
-    // With burst mode on, the run's profile must be active.
-    function bit request(bit burst_enable, profile_tag_t active_profile);
-      return state == TRAIN_LOAD && !served && (!burst_enable || active_profile == run_profile);
+    function bit request(int c, bit burst_enable, profile_tag_t active_profile, mode_t mode, int l);
+      return ready(c, burst_enable, active_profile, mode) && mode == result.mode && l == result.l;
     endfunction
 
     function bit track_hold(bit burst_enable, profile_tag_t active_profile);
@@ -510,16 +577,6 @@ package train_model_pkg;
 
     function bit locked();
       return state == TRAIN_ACCUMULATE || state == TRAIN_LOAD;
-    endfunction
-
-    // The write due in cycle c, if any
-    function bit write_due(int c, output write_t w);
-      while (writes.size() > 0 && writes[0].cycle < c) void'(writes.pop_front());
-      if (writes.size() > 0 && writes[0].cycle == c) begin
-        w = writes.pop_front();
-        return 1'b1;
-      end
-      return 1'b0;
     endfunction
 
   endclass

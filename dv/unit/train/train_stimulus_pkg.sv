@@ -19,6 +19,8 @@ package train_stimulus_pkg;
     PAUSE_SQUELCHED,
     PAUSE_OTHER_PROFILE,
     PAUSE_GUARD,
+    PAUSE_LAST,
+    PAUSE_UNFITTED,
     PAUSE_COUNT
   } pause_t;
 
@@ -28,6 +30,7 @@ package train_stimulus_pkg;
     squelch_t         squelch;
     bit               other_mode;
     pause_t           pause;
+    bit               shadow_bank;      // decoded with the bank before the last swap
     int               samples[PHASES];
   } stimulus_t;
 
@@ -155,11 +158,12 @@ package train_stimulus_pkg;
     function stimulus_t clean_word();
       stimulus_t word;
       int level;
-      word.bits       = line_word();
-      word.squelch    = '0;
-      word.other_mode = 1'b0;
-      word.pause      = PAUSE_NONE;
-      level           = $countones(word.bits[SYMBOLS/2+:3]);
+      word.bits        = line_word();
+      word.squelch     = '0;
+      word.other_mode  = 1'b0;
+      word.pause       = PAUSE_NONE;
+      word.shadow_bank = 1'b0;
+      level            = $countones(word.bits[SYMBOLS/2+:3]);
       for (int phase = 0; phase < PHASES; phase++) word.samples[phase] = sample_for(level + phase);
       return word;
     endfunction
@@ -204,7 +208,8 @@ package train_stimulus_pkg;
       end
       if (chance(unusable_rate)) word.squelch = random_cause();
       word.other_mode = chance(other_mode_rate);
-      if (chance(pause_rate)) word.pause = pause_t'(pick(PAUSE_SQUELCHED, PAUSE_GUARD));
+      if (chance(pause_rate)) word.pause = pause_t'(pick(PAUSE_SQUELCHED, PAUSE_UNFITTED));
+      word.shadow_bank = chance(10);
       return word;
     endfunction
 
