@@ -141,6 +141,8 @@ module tb_mon;
     bit                 unused;
     bit                 flagged;       // flag of a word accepted in burst mode
     bit                 flag_ignored;  // flag of a word accepted outside it
+    bit                 last;          // last word of a burst, in burst mode
+    bit                 last_ignored;  // last mark of a word outside burst mode
     logic [SYMBOLS-1:0] bits;
     int                 metric;
     int                 pam4_l;        // 0 for an NRZ word
@@ -224,6 +226,12 @@ module tb_mon;
   longint flagged_seeds;
   longint flagged_zero_seeds;
   longint flags_ignored;
+  longint last_unlocks;
+  longint last_group_restarts;
+  longint last_unseeded;
+  longint last_flagged;
+  longint last_squelched;
+  longint last_ignored_checked;
   longint failed_on_errors;
   longint failed_on_ones;
   longint zero_seeds_skipped;
@@ -280,6 +288,7 @@ module tb_mon;
       model_add(COUNTER_SQUELCHED, 1);
       model_squelched = 1'b1;
       if (model_state == STATE_LOCKED) squelch_unlocks++;
+      if (word.last) last_squelched++;
       model_state = STATE_UNSEEDED;
       return;
     end
@@ -307,6 +316,18 @@ module tb_mon;
       if (window == 1) windows_of_one++;
       else windows_longer++;
     end
+
+    // The last word of a burst unseeds the checker with no loss and is not
+    // checked. Its tap metric counts as for any word.
+    if (word.last) begin
+      if (word.flagged) last_flagged++;
+      if (model_state == STATE_LOCKED) last_unlocks++;
+      else if (model_state == STATE_SEEDED) last_group_restarts++;
+      else last_unseeded++;
+      model_state = STATE_UNSEEDED;
+      return;
+    end
+    if (word.last_ignored && model_state == STATE_LOCKED) last_ignored_checked++;
 
     // PRBS31 checker
     if (model_state == STATE_UNSEEDED) begin
@@ -579,6 +600,7 @@ module tb_mon;
     int    snapshot_percent;
     int    clip_percent;
     int    flag_percent;  // flagged words, most of them in burst mode
+    int    last_percent;  // last words of a burst, with a dark half at times
     int    burst_event_percent;  // cycles with a burst event
     int    late_percent;  // burst events that are late
     int    rail_percent;  // tap samples and entries at the rails
@@ -611,6 +633,7 @@ module tb_mon;
     segment.snapshot_percent    = 3;
     segment.clip_percent        = 20;
     segment.flag_percent        = 0;
+    segment.last_percent        = 0;
     segment.burst_event_percent = 0;
     segment.late_percent        = 0;
     segment.rail_percent        = 5;
@@ -657,6 +680,7 @@ module tb_mon;
     segment.snapshot_percent = pick(0, 30);
     segment.clip_percent = pick(0, 100);
     segment.flag_percent = chance(40) ? pick(1, 8) : 0;
+    segment.last_percent = chance(40) ? pick(1, 8) : 0;
     segment.burst_event_percent = chance(50) ? pick(1, 30) : 0;
     segment.late_percent = pick(0, 100);
     segment.rail_percent = pick(0, 40);
@@ -830,6 +854,12 @@ module tb_mon;
       tap.tag.burst_mode = tap.tag.flagged ? chance(80) : chance(50);
       if (tap.tag.flagged && tap.tag.burst_mode && chance(70)) line_reseed();
       tap.decisions = next_word();
+
+      // A burst may end inside its last word, whose dark part decides zeros.
+      tap.tag.last  = chance(segment.last_percent);
+      if (tap.tag.last && tap.tag.burst_mode && chance(60)) begin
+        tap.decisions[SYMBOLS-1-:SYMBOLS/2] = '0;
+      end
       tap.previous  = previous_bits;
       tap.pattern   = decided_pattern(tap.decisions, int'(tap.tag.tap_pos));
       previous_bits = tap.decisions[SYMBOLS-1-:L_MAX];
@@ -844,6 +874,8 @@ module tb_mon;
       word.unused = tap.tag.tap_unused;
       word.flagged = tap.tag.flagged && tap.tag.burst_mode;
       word.flag_ignored = tap.tag.flagged && !tap.tag.burst_mode;
+      word.last = tap.tag.last && tap.tag.burst_mode;
+      word.last_ignored = tap.tag.last && !tap.tag.burst_mode;
       word.bits = tap.decisions;
       word.pam4_l = pam4 ? length : 0;
       word.metric = reference_metric(
@@ -1033,6 +1065,30 @@ module tb_mon;
     segment.window = 1;
     plan.push_back(segment);
 
+    // Bursts that end in their last word, some inside it: the last word
+    // ends a lock or a check group without a loss and is never checked.
+    segment = make_segment("burst ends", 3000, SOURCE_PRBS);
+    segment.flag_percent = 4;
+    segment.last_percent = 5;
+    segment.error_permille = 2;
+    segment.squelch_percent = 3;
+    segment.burst_event_percent = 20;
+    segment.snapshot_percent = 10;
+    segment.window = 3;
+    plan.push_back(segment);
+
+    segment = make_segment("burst ends in mixed words", 2000, SOURCE_MIXED);
+    segment.flag_percent = 10;
+    segment.last_percent = 10;
+    segment.error_permille = 3;
+    segment.squelch_percent = 5;
+    segment.unused_percent = 5;
+    segment.check_words = 2;
+    segment.err_max = 20;
+    segment.min_ones = SYMBOLS / 2;
+    segment.window = 1;
+    plan.push_back(segment);
+
     segment = make_segment("reset in traffic", 1500, SOURCE_PRBS);
     segment.error_permille = 5;
     segment.squelch_percent = 2;
@@ -1162,6 +1218,12 @@ module tb_mon;
     require(flagged_seeds, "flagged seed word");
     require(flagged_zero_seeds, "flagged word skipped for zero seed bits");
     require(flags_ignored, "flag outside burst mode while seeded or locked");
+    require(last_unlocks, "lock ended by a last word");
+    require(last_group_restarts, "check group ended by a last word");
+    require(last_unseeded, "last word meeting an unseeded checker");
+    require(last_flagged, "flagged last word");
+    require(last_squelched, "squelched last word");
+    require(last_ignored_checked, "last mark outside burst mode, checked");
     require(failed_on_errors, "check group failed on errors");
     require(failed_on_ones, "check group failed on ones");
     require(zero_seeds_skipped, "seed word skipped for zero bits");
