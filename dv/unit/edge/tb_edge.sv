@@ -639,6 +639,11 @@ module tb_edge;
   int release_profile = 0;
   int release_burst_clean = 0;
   int release_burst_edge = 0;
+  int release_last_los = 0;
+  int release_last_flag = 0;
+  int release_last_flagged = 0;
+  int release_flag_off = 0;
+  int release_last_absent = 0;
 
   task automatic check_releases();
     int           k = 0;
@@ -655,6 +660,7 @@ module tb_edge;
     int           tap_position;
     squelch_t     squelch;
     bit           burst_word;
+    bit           last;
     profile_tag_t active_profile;
     for (int n = 0; n < word_count; n++) begin
       expected_release(n, release_cycle, tail, limit);
@@ -696,6 +702,9 @@ module tb_edge;
       squelch.holdoff = word_holdoff[n];
       squelch.acquire = !acquired_at(release_cycle - 1);
       squelch.profile = burst_word && !(word_profile(n).valid && word_profile(n) == active_profile);
+      // last word of a burst: a present successor that is LOS-flagged or
+      // carries a flag that acts
+      last = tail && (word_los[n+1] || (word_flagged[n+1] && word_burst_mode[n+1]));
       if (k >= seen_cycle.size()) begin
         check(1'b0, $sformatf("word %0d never released", n));
         continue;
@@ -712,6 +721,14 @@ module tb_edge;
       if (burst_word && !squelch.los && ((head && word_los[n-1]) || (tail && word_los[n+1])))
         release_burst_edge++;
       if (tap_unused && mode == MODE_NRZ) release_tap_unused++;
+      if (last && word_los[n+1]) release_last_los++;
+      if (last && word_flagged[n+1] && word_burst_mode[n+1]) release_last_flag++;
+      if (last && word_flagged[n] && word_burst_mode[n]) release_last_flagged++;
+      if (tail && word_flagged[n+1] && !word_burst_mode[n+1] && !word_los[n+1]) release_flag_off++;
+      if (!tail && n + 1 < word_count && (word_los[n+1] || word_flagged[n+1]))
+        release_last_absent++;
+      check(seen_tag[k].last == last, $sformatf(
+            "word %0d last %b, expected %b", n, seen_tag[k].last, last));
       check(seen_cycle[k] == release_cycle, $sformatf(
             "word %0d released in cycle %0d, expected %0d", n, seen_cycle[k], release_cycle));
       check(seen_tag[k].squelch == squelch, $sformatf(
@@ -1594,6 +1611,10 @@ module tb_edge;
     $display(
         "tb_edge: %0d measurements ended early, LEVEL_FAIL set %0d times, cleared %0d times by a flag and %0d by reset, %0d preamble bursts",
         level_ended, fail_rises, fail_flag_clears, fail_reset_clears, preamble_checked);
+    $display(
+        "tb_edge: last words %0d before LOS, %0d before a flag, %0d flagged, %0d not last before a flag outside burst mode, %0d not last without a successor",
+        release_last_los, release_last_flag, release_last_flagged, release_flag_off,
+        release_last_absent);
     $display("tb_edge: %0d errors", errors);
     if (errors != 0 || release_words == 0 || egress_checked == 0 || release_tap_unused < L_MAX ||
         release_pam4 == 0 || pam4_unused_at[0] == 0 || pam4_unused_at[1] == 0 ||
@@ -1601,7 +1622,8 @@ module tb_edge;
         level_dropped < 4 || release_profile == 0 || release_burst_clean == 0 ||
         release_burst_edge == 0 || holdoff_ended == 0 || run_restarted == 0 || egress_flagged == 0 ||
         level_ended < 8 || fail_rises < 8 || fail_flag_clears < 4 || fail_reset_clears < 2 ||
-        preamble_checked != 8)
+        preamble_checked != 8 || release_last_los == 0 || release_last_flag == 0 ||
+        release_last_flagged == 0 || release_flag_off == 0 || release_last_absent == 0)
       $fatal(1, "tb_edge: FAIL");
     $display("PASS tb_edge");
     $finish;
