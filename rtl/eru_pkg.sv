@@ -110,6 +110,13 @@ package eru_pkg;
   localparam int LOAD_SWAP = LOAD_FIRST_WRITE + LOAD_SLOT * (PATTERNS - 1);
   localparam int LOAD_BOUND = LOAD_SWAP + D_DRAIN + 2;
 
+  // Divide into the result buffer: pattern q written at the end of cycle
+  // d + TRAIN_FIRST_WRITE + TRAIN_SLOT q, complete TRAIN_DIVIDE_LAT cycles
+  // after the start d.
+  localparam int TRAIN_SLOT = 12;
+  localparam int TRAIN_FIRST_WRITE = 2 * TRAIN_SLOT;
+  localparam int TRAIN_DIVIDE_LAT = TRAIN_FIRST_WRITE + TRAIN_SLOT * (PATTERNS - 1) + 1;
+
   // ===========================================================================
   // Burst mode
   // ===========================================================================
@@ -124,6 +131,8 @@ package eru_pkg;
 
   // Level references and the level fit, in table units (1/256)
   localparam int DEV_W = 9;  // mean absolute deviation, 0..511
+  localparam int TRAIN_MEAN_SUM_W = TRAIN_COUNT_W + REP_W - 1;  // 2^18 means of -256..255
+  localparam int TRAIN_DEV_SUM_W = TRAIN_COUNT_W + DEV_W - 1;  // 2^18 deviations of 0..511
   localparam int GAIN_W = 10;  // unsigned Q2.8
   localparam int GAIN_ONE = 256;
   localparam int GAIN_MIN = 128;
@@ -361,8 +370,8 @@ package eru_pkg;
     mode_t               mode;
     l_t                  l;
     profile_tag_t        profile;      // profile tag of the bank
-    logic                flagged;      // i_adc_burst of the word
     logic                fitted;       // fitted bit of the bank
+    logic                flagged;      // i_adc_burst of the word
     logic                last;         // the successor is LOS-flagged or flagged
     logic                burst_mode;   // BURST_CTRL.ENABLE at acceptance
     squelch_t            squelch;
@@ -619,23 +628,13 @@ package eru_pkg;
     logic                     locked;
   } train_status_t;
 
-  // Divide schedule: pattern q reaches the result buffer at the end of
-  // cycle d + TRAIN_FIRST_WRITE + TRAIN_SLOT q.
-  localparam int TRAIN_SLOT = 12;
-  localparam int TRAIN_FIRST_WRITE = 2 * TRAIN_SLOT;
-  localparam int TRAIN_DIVIDE_LAT = TRAIN_FIRST_WRITE + TRAIN_SLOT * (PATTERNS - 1) + 1;
-
-  // Level sums of a run: 2^18 taps of -256..255 and of 0..511
-  localparam int TRAIN_MEAN_SUM_W = TRAIN_COUNT_W + REP_W - 1;
-  localparam int TRAIN_DEV_SUM_W = TRAIN_COUNT_W + DEV_W - 1;
-
-  // Training result of the divide, which a training install takes
+  // Result buffer of the trainer's divide, installed by the sequencer
   typedef struct packed {
-    logic                valid;    // complete
+    logic                valid;    // buffer complete
     mode_t               mode;     // active mode at the divide's start
     l_t                  l;        // active L at the divide's start
-    logic [PATTERNS-1:0] counted;  // divided from taps, below 2^P
-    table_t              entries;  // 0 where not counted
+    logic [PATTERNS-1:0] counted;  // C(q) > 0 and q < 2^P
+    table_t              entries;  // divided entries, 0 where not counted
     level_t              level;    // tap-weighted means of the references
   } train_result_t;
 
