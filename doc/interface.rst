@@ -688,8 +688,8 @@ L change during training                            served, the divide uses
                                                     cycle
 buffer's mode or L no longer the active one         divided again from the
                                                     kept sums
-L change requested during a training load           pending until the load
-                                                    ends
+L change requested during a training install        pending until the
+                                                    install's unlock
 RETRAIN during the divide or while the install     buffer dropped, request
 request waits                                       withdrawn, trainer
                                                     restarts

@@ -536,7 +536,7 @@ module eru_train
   a_level_sums_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       longint'(mean_sum_r) >= -longint'(MEAN_MAX) * longint'(count_r)
-      && longint'(mean_sum_r) <= longint'(MEAN_MAX - 1) * longint'(count_r)
+      && longint'(mean_sum_r) <= (longint'(MEAN_MAX) - 1) * longint'(count_r)
       && longint'(dev_sum_r) <= longint'(DEV_MAX) * longint'(count_r));
 
   a_level_sums_clear :
