@@ -573,13 +573,13 @@ sequencer operation.
 
 From cycle d + 781 the trainer presents the *install request* in every cycle
 in which the buffer's mode and L equal the active mode and L and the active
-mode is the run's mode (Section 14.6). Burst mode adds a condition
-(Section 15.8). STATUS.PEND_LOAD reads 1 while it is presented. The
-sequencer serves it in cycle s with a *training install* (Section 7.2),
-which installs the buffer. The request falls at the end of cycle s and does
-not arm a second install. In a cycle x from d + 781 on in which the active
-mode is the run's mode and the burst-mode condition holds, but the buffer's
-mode or L differs from the active one, the buffer is dropped and a new divide starts in cycle x (d = x) from the
+mode is the run's mode (Section 14.6). Burst mode adds a condition (Section
+15.8). STATUS.PEND_LOAD reads 1 while it is presented. The sequencer serves it
+in cycle s with a *training install* (Section 7.2), which installs the buffer.
+The request falls at the end of cycle s and does not arm a second install. In
+a cycle x from d + 781 on in which the active mode is the run's mode and the
+burst-mode condition holds, but the buffer's mode or L differs from the active
+one, the buffer is dropped and a new divide starts in cycle x (d = x) from the
 kept sums at the active mode and L of cycle x. At the end of the install's
 last busy cycle the TRAIN_DONE event is raised, the state becomes idle and
 TRAIN_STATUS.DONE is set. The sums are kept until the next RETRAIN.
@@ -1223,13 +1223,13 @@ with its sums cleared, and it counts towards TRAIN_TIMEOUT.
 A mode change served in cycle s restarts the trainer in cycle s+1 when its
 state in cycle s+1 is not idle. The restart is that of a RETRAIN reaching the
 trainer in cycle s+1 (Section 8.3), so the run takes the new mode, and a
-divide or a waiting install request is dropped. A RETRAIN that also reaches the
-trainer in cycle s+1 gives the same single restart. An install that has
+divide or a waiting install request is dropped. A RETRAIN that also reaches
+the trainer in cycle s+1 gives the same single restart. An install that has
 been served cannot meet a mode change, because the sequencer runs one
-operation at a time, so it completes first. A trainer that is idle in cycle s+1 stays
-idle. A RETRAIN written with L_CHANGE (q = s) therefore starts a run in the
-old mode that is restarted in the new mode in cycle s+1, and a RETRAIN during
-the mode change trains in the new mode.
+operation at a time, so it completes first. A trainer that is idle in cycle
+s+1 stays idle. A RETRAIN written with L_CHANGE (q = s) therefore starts a run
+in the old mode that is restarted in the new mode in cycle s+1, and a RETRAIN
+during the mode change trains in the new mode.
 
 When a training install is served, the buffer's mode and L equal the active
 ones, and the mode is the run's mode.
