@@ -422,8 +422,10 @@ their serve cycle.
 A host write to the shadow in an access cycle in which the shadow is unlocked
 completes in that cycle and is visible from the next cycle. A host write to a
 locked shadow holds ``o_pready`` low until the first cycle in which the shadow
-is unlocked, and completes then. No write waits more than 121 cycles, the
-bound of a level fit, and no more than 106 cycles while burst mode is off.
+is unlocked, and completes then. No write waits more than 122 cycles (70 in
+the reduced build), which is a level fit ended by a flag in its last write
+cycle and the switch served in the cycle after, and no write waits more than
+106 cycles while burst mode is off.
 
 A host shadow write while staging is off starts *host staging*
 (STATUS.STAGING), also before the first commit after reset. Staging cancels
@@ -1807,9 +1809,10 @@ and those of Section 8, with a lock that takes the least words:
    burst of b words up to its guard adds max(0, b - 123 - CHECK_WORDS) to
    COUNT, from word 122 + CHECK_WORDS to word b - 2.
 3. The word X that brings COUNT to TRAIN_COUNT, accepted in cycle c(X), is
-   output in cycle o(X) = c(X) + 41, and its result buffer is complete 781
-   cycles after the divide's start d (Section 8.3). A divide repeated for a
-   changed mode or L adds its own length.
+   output in cycle o(X) = c(X) + 41. The divide starts in cycle
+   d = o(X) + 3 and the result buffer is complete from cycle d + 781
+   (Section 8.3). A divide repeated for a changed mode or L adds its own
+   781 cycles.
 4. The install is served in the first cycle from the buffer's completion in
    which the run's profile is active and the sequencer is idle: within X's
    burst when the burst's next flag arrives after that cycle, and otherwise

@@ -103,13 +103,6 @@ package eru_pkg;
   localparam int COMMIT_BOUND = D_DRAIN + 2;
   localparam int L_CHANGE_BOUND = PATTERNS + D_DRAIN + 2;
 
-  // Training load: one pattern per slot, written from the second slot on,
-  // and the swap in the cycle of the last write.
-  localparam int LOAD_SLOT = 12;
-  localparam int LOAD_FIRST_WRITE = 2 * LOAD_SLOT;
-  localparam int LOAD_SWAP = LOAD_FIRST_WRITE + LOAD_SLOT * (PATTERNS - 1);
-  localparam int LOAD_BOUND = LOAD_SWAP + D_DRAIN + 2;
-
   // Divide into the result buffer: pattern q written at the end of cycle
   // d + TRAIN_FIRST_WRITE + TRAIN_SLOT q, complete TRAIN_DIVIDE_LAT cycles
   // after the start d.
@@ -167,6 +160,11 @@ package eru_pkg;
   localparam int FIT_FIRST_WRITE = 16;
   localparam int FIT_SWAP = FIT_FIRST_WRITE + PATTERNS - 1;
   localparam int FIT_BOUND = FIT_SWAP + D_DRAIN + 2;
+
+  // Longest lock: a fit ended by a flag in its last write cycle, whose switch
+  // is served in the cycle after and drains. A host shadow write waits out
+  // at most this, less its serve cycle.
+  localparam int LOCK_BOUND = FIT_SWAP + 1 + COMMIT_BOUND;
 
   // Training install: the result buffer written and swapped in the serve
   // cycle, then the drain of a commit.

@@ -53,9 +53,12 @@ module eru_reconf
   // ===========================================================================
 
   localparam int COPY_COUNT = D_DRAIN + 1;
-  localparam int COUNT_MAX = (FIT_SWAP > PROFILE_LOAD_BOUND) ? FIT_SWAP : PROFILE_LOAD_BOUND;
+  // The count runs to a fit's swap, a host LOAD's end or a drain's copy,
+  // and in the reduced build the copy is the farthest.
+  localparam int STEP_MAX = (FIT_SWAP > PROFILE_LOAD_BOUND) ? FIT_SWAP : PROFILE_LOAD_BOUND;
+  localparam int COUNT_MAX = (STEP_MAX > COPY_COUNT) ? STEP_MAX : COPY_COUNT;
   localparam int COUNT_W = $clog2(COUNT_MAX + 1);
-  localparam int BOUND_MAX = FIT_BOUND;
+  localparam int BOUND_MAX = LOCK_BOUND;
 
   // ===========================================================================
   // State
@@ -590,7 +593,7 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_host_write.valid && locked |-> busy_cycles_r < $bits(
       busy_cycles_r
-  )'(FIT_BOUND - 1));
+  )'(LOCK_BOUND - 1));
 
   // served when free and first in order
   a_serve_l_change_free :

@@ -550,7 +550,7 @@ module eru_regs
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [$clog2(FIT_BOUND+2)-1:0] wait_cycles_r;
+  logic [$clog2(LOCK_BOUND+2)-1:0] wait_cycles_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -606,7 +606,7 @@ module eru_regs
   a_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_cycles_r <= $bits(
       wait_cycles_r
-  )'(FIT_BOUND));
+  )'(LOCK_BOUND));
 
   a_request_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_host_req |=> !(|o_host_req));

@@ -24,7 +24,6 @@ module tb_cover
   localparam logic [1:0] PHASE_IDLE = 2'd0;
   localparam logic [1:0] PHASE_WRITE = 2'd1;
   localparam logic [1:0] PHASE_DRAIN = 2'd2;
-  localparam logic [1:0] PHASE_LOAD = 2'd3;
 
   // ===========================================================================
   // Reset history
@@ -63,7 +62,7 @@ module tb_cover
   reconf_phase_t phase;
   logic          serve_commit;
   logic          serve_l_change;
-  logic          serve_load;
+  logic          serve_install;
   logic          serve_track;
   l_t            l_old;
   l_t            l_next;
@@ -84,7 +83,7 @@ module tb_cover
   assign phase          = tb_top.u_dut.u_reconf.phase_r;
   assign serve_commit   = tb_top.u_dut.u_reconf.serve_commit;
   assign serve_l_change = tb_top.u_dut.u_reconf.serve_l_change;
-  assign serve_load     = tb_top.u_dut.u_reconf.serve_load;
+  assign serve_install  = tb_top.u_dut.u_reconf.serve_install;
   assign serve_track    = tb_top.u_dut.u_reconf.serve_track;
   assign l_old          = tb_top.u_dut.u_reconf.i_table_info.active_l;
   assign l_next         = tb_top.u_dut.u_reconf.i_cfg.next_l;
@@ -123,8 +122,8 @@ module tb_cover
   cover property (@(posedge i_clk) live && serve_commit);
   c_serve_l_change :
   cover property (@(posedge i_clk) live && serve_l_change);
-  c_serve_load :
-  cover property (@(posedge i_clk) live && serve_load);
+  c_serve_install :
+  cover property (@(posedge i_clk) live && serve_install);
   c_serve_track :
   cover property (@(posedge i_clk) live && serve_track);
 
@@ -133,8 +132,8 @@ module tb_cover
   cover property (@(posedge i_clk) live && serve_l_change && tb_top.u_dut.u_reconf.want_commit);
   c_meet_commit_retrain :
   cover property (@(posedge i_clk) live && tb_top.u_dut.u_reconf.i_host_req.commit && retrain);
-  c_meet_load_staging :
-  cover property (@(posedge i_clk) live && serve_load && tb_top.u_dut.u_reconf.staging_r);
+  c_meet_install_staging :
+  cover property (@(posedge i_clk) live && serve_install && tb_top.u_dut.u_reconf.staging_r);
   c_meet_track_first_write :
   cover property (@(posedge i_clk) live && tb_top.u_dut.u_reconf.i_track_request
       && tb_top.u_dut.u_reconf.host_write_done && !tb_top.u_dut.u_reconf.staging_r);
@@ -258,8 +257,6 @@ module tb_cover
   cover property (@(posedge i_clk) reset_entry && phase == PHASE_WRITE);
   c_reset_phase_drain :
   cover property (@(posedge i_clk) reset_entry && phase == PHASE_DRAIN);
-  c_reset_phase_load :
-  cover property (@(posedge i_clk) reset_entry && phase == PHASE_LOAD);
 
   c_reset_train_idle :
   cover property (@(posedge i_clk) reset_entry && train_state == TRAIN_IDLE);
@@ -283,7 +280,7 @@ module tb_cover
   localparam int KIND_COMMIT = 0;
   localparam int KIND_L_CHANGE = 1;
   localparam int KIND_MODE_CHANGE = 2;
-  localparam int KIND_LOAD = 3;
+  localparam int KIND_INSTALL = 3;
   localparam int KIND_SWITCH = 4;
   localparam int KIND_PROFILE = 5;
   localparam int KIND_FIT = 6;
@@ -326,7 +323,7 @@ module tb_cover
     else if (serve_switch) kind_r <= KIND_SWITCH;
     else if (phase == PHASE_IDLE) begin
       if (serve_l_change) kind_r <= mode_change ? KIND_MODE_CHANGE : KIND_L_CHANGE;
-      else if (serve_load) kind_r <= KIND_LOAD;
+      else if (serve_install) kind_r <= KIND_INSTALL;
       else if (serve_commit || serve_track) kind_r <= KIND_COMMIT;
       else if (profile_op != PROFILE_NONE) kind_r <= KIND_PROFILE;
       else kind_r <= KIND_FIT;
@@ -361,9 +358,9 @@ module tb_cover
   c_burst_abandon_mode_change :
   cover property (@(posedge i_clk) live && serve_switch && phase != PHASE_IDLE
       && phase != PHASE_DRAIN && kind_r == KIND_MODE_CHANGE);
-  c_burst_abandon_load :
-  cover property (@(posedge i_clk) live && serve_switch && phase != PHASE_IDLE
-      && phase != PHASE_DRAIN && kind_r == KIND_LOAD);
+  // a switch that outranks a waiting install request
+  c_burst_switch_over_install :
+  cover property (@(posedge i_clk) live && serve_switch && tb_top.u_dut.u_reconf.want_install);
   c_burst_abandon_fit :
   cover property (@(posedge i_clk) live && flag_arrival && sequencer_busy
       && phase != PHASE_DRAIN && kind_r == KIND_FIT);

@@ -21,19 +21,19 @@ full: abc pdr
 full_reach: smtbmc yices
 
 [script]
-# The full-size tasks read the shipped sizes. Their cover leaves out the
-# training load, whose 822 cycles the reduced cover reaches at 242. Burst
-# mode is off, so the profile store and the level fit are black boxes. The
-# register file is a black box too, which leaves its outputs free as the
-# cut of its configuration, requests and host shadow write did.
-reduced: read_slang -DFORMAL -DERU_REDUCED --top reconf_proof -f rtl/eru.f top_harness_pkg.sv top_harness.sv reconf_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_track --blackboxed-module eru_mon --blackboxed-module eru_profile --blackboxed-module eru_level_fit --blackboxed-module eru_regs
-shipped: read_slang -DFORMAL --top reconf_proof -f rtl/eru.f top_harness_pkg.sv top_harness.sv reconf_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_track --blackboxed-module eru_mon --blackboxed-module eru_profile --blackboxed-module eru_level_fit --blackboxed-module eru_regs
+# The full-size tasks read the shipped sizes. Burst mode is off, so the
+# profile store and the level fit are black boxes. The register file is a
+# black box too, which leaves its outputs free as the cut of its
+# configuration, requests and host shadow write did. The trainer's result
+# buffer is a black box, so an install may be requested whenever the
+# trainer is in its load state, whatever the divide left.
+reduced: read_slang -DFORMAL -DERU_REDUCED --top reconf_proof -f rtl/eru.f top_harness_pkg.sv top_harness.sv reconf_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_track --blackboxed-module eru_mon --blackboxed-module eru_profile --blackboxed-module eru_level_fit --blackboxed-module eru_regs --blackboxed-module eru_train_result
+shipped: read_slang -DFORMAL --top reconf_proof -f rtl/eru.f top_harness_pkg.sv top_harness.sv reconf_proof.sv --blackboxed-module eru_ingress --blackboxed-module eru_window --blackboxed-module eru_bmu_step --blackboxed-module eru_trellis --blackboxed-module eru_merge --blackboxed-module eru_egress --blackboxed-module eru_track --blackboxed-module eru_mon --blackboxed-module eru_profile --blackboxed-module eru_level_fit --blackboxed-module eru_regs --blackboxed-module eru_train_result
 prep -flatten -top reconf_proof
 cutpoint -blackbox
 cutpoint w:*u_table.g_bank*.entries_r
 cutpoint w:u_harness.u_top.u_train.check w:u_harness.u_top.u_train.count_full w:u_harness.u_top.u_train.word_valid_r w:u_harness.u_top.u_train.word_usable_r
 chformal -remove c:u_harness.u_top.*
-full_reach: chformal -cover -remove c:*c_load_retrain c:*g_reach?2?.c_unlock
 opt_dff
 opt_clean -purge
 stat

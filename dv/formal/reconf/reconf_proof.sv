@@ -1,5 +1,5 @@
 // =============================================================================
-// reconf_proof.sv : reconfiguration bounds and load handshake, proof harness
+// reconf_proof.sv : reconfiguration bounds and install handshake, proof harness
 // =============================================================================
 
 module reconf_proof
@@ -18,21 +18,19 @@ module reconf_proof
 `ifdef ERU_REDUCED
   localparam int SPEC_COMMIT = 38;
   localparam int SPEC_L_CHANGE = 54;
-  localparam int SPEC_LOAD = 242;
+  localparam int SPEC_INSTALL = 38;
   localparam int SPEC_DRAIN = 36;
 `else
   localparam int SPEC_COMMIT = 42;
   localparam int SPEC_L_CHANGE = 106;
-  localparam int SPEC_LOAD = 822;
+  localparam int SPEC_INSTALL = 42;
   localparam int SPEC_DRAIN = 40;
 `endif
 
-  // swap cycles counted from the serve cycle
+  // swap cycles counted from the serve cycle, the longest bound with burst
+  // mode off
   localparam int SWAP_L_CHANGE = PATTERNS;
-  localparam int FIRST_LOAD_WRITE = 24;
-  localparam int LOAD_WRITE_GAP = 12;
-  localparam int SWAP_LOAD = FIRST_LOAD_WRITE + LOAD_WRITE_GAP * (PATTERNS - 1);
-  localparam int AGE_W = $clog2(SPEC_LOAD + 2);
+  localparam int AGE_W = $clog2(SPEC_L_CHANGE + 2);
 
   // ===========================================================================
   // Design under proof
@@ -56,7 +54,7 @@ module reconf_proof
   irq_t           events;
   logic           load_request;
   logic           load_grant;
-  table_write_t   train_write;
+  train_result_t  train_result;
   train_status_t  train_status;
   logic           track_request;
 
@@ -69,7 +67,7 @@ module reconf_proof
   assign events        = u_harness.u_top.events;
   assign load_request  = u_harness.u_top.load_request;
   assign load_grant    = u_harness.u_top.load_grant;
-  assign train_write   = u_harness.u_top.train_write;
+  assign train_result  = u_harness.u_top.train_result;
   assign train_status  = u_harness.u_top.train_status;
   assign track_request = u_harness.u_top.track_request;
 
@@ -101,7 +99,7 @@ module reconf_proof
 
   assign served = {
     u_harness.u_top.u_reconf.serve_track,
-    u_harness.u_top.u_reconf.serve_load,
+    u_harness.u_top.u_reconf.serve_install,
     u_harness.u_top.u_reconf.serve_commit,
     u_harness.u_top.u_reconf.serve_l_change
   };
@@ -115,7 +113,7 @@ module reconf_proof
   always_comb begin
     serve_kind = KIND_COMMIT;
     if (u_harness.u_top.u_reconf.serve_l_change) serve_kind = KIND_L_CHANGE;
-    if (u_harness.u_top.u_reconf.serve_load) serve_kind = KIND_LOAD;
+    if (u_harness.u_top.u_reconf.serve_install) serve_kind = KIND_INSTALL;
     if (u_harness.u_top.u_reconf.serve_track) serve_kind = KIND_TRACK;
   end
 
@@ -125,9 +123,9 @@ module reconf_proof
         bound    = AGE_W'(SPEC_L_CHANGE);
         swap_age = AGE_W'(SWAP_L_CHANGE);
       end
-      KIND_LOAD: begin
-        bound    = AGE_W'(SPEC_LOAD);
-        swap_age = AGE_W'(SWAP_LOAD);
+      KIND_INSTALL: begin
+        bound    = AGE_W'(SPEC_INSTALL);
+        swap_age = '0;
       end
       default: begin
         bound    = AGE_W'(SPEC_COMMIT);
@@ -137,7 +135,8 @@ module reconf_proof
   end
 
   // Age 0 is the serve cycle. A RETRAIN that reaches the trainer from the
-  // serve cycle of a load on is kept until the load's last busy cycle.
+  // serve cycle of an install on is kept until the install's last busy
+  // cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       operating_r    <= 1'b0;
@@ -161,13 +160,8 @@ module reconf_proof
   // ===========================================================================
 
   logic busy_end;
-  logic write_age;
-  logic [AGE_W-1:0] load_offset;
 
   assign busy_end = operating_r && age_r == bound;
-  assign load_offset = age_r - AGE_W'(FIRST_LOAD_WRITE);
-  assign write_age   = age_r >= AGE_W'(FIRST_LOAD_WRITE) && age_r <= AGE_W'(SWAP_LOAD)
-      && (load_offset % LOAD_WRITE_GAP) == 0;
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
@@ -182,9 +176,20 @@ module reconf_proof
       if (!operating_r) a_idle : assert (!status.busy);
 
       // swap, copy and the done event in their cycles
-      if (serve)
+      // an install writes the result buffer and swaps in its serve cycle
+      if (serve) begin
         a_serve_swap :
-        assert (table_ctrl.swap == (serve_kind == KIND_COMMIT || serve_kind == KIND_TRACK));
+        assert (table_ctrl.swap == (serve_kind == KIND_COMMIT || serve_kind == KIND_TRACK
+            || serve_kind == KIND_INSTALL));
+        a_serve_install :
+        assert (table_ctrl.install == (serve_kind == KIND_INSTALL) && load_grant == table_ctrl.install);
+      end else begin
+        a_install_at_serve : assert (!table_ctrl.install && !load_grant);
+      end
+      if (load_grant)
+        a_install_result :
+        assert (train_result.valid && train_result.mode == u_harness.u_top.table_info.active_mode
+            && train_result.l == u_harness.u_top.table_info.active_l);
       if (operating_r && age_r < bound) begin
         a_swap : assert (table_ctrl.swap == (age_r == swap_age));
         a_copy : assert (table_ctrl.copy == (age_r == swap_age + AGE_W'(SPEC_DRAIN + 1)));
@@ -192,7 +197,7 @@ module reconf_proof
         assert (
             events[IRQ_COMMIT_DONE] == (age_r == bound - 1'b1 && kind_r == KIND_COMMIT)
             && events[IRQ_L_CHANGE_DONE] == (age_r == bound - 1'b1 && kind_r == KIND_L_CHANGE)
-            && events[IRQ_TRAIN_DONE] == (age_r == bound - 1'b1 && kind_r == KIND_LOAD)
+            && events[IRQ_TRAIN_DONE] == (age_r == bound - 1'b1 && kind_r == KIND_INSTALL)
             && events[IRQ_TRACK_COMMIT] == (age_r == bound - 1'b1 && kind_r == KIND_TRACK));
       end
       if (!operating_r && !serve) begin
@@ -201,8 +206,8 @@ module reconf_proof
     end
   end
 
-  // L change writes in s+1 .. s+PATTERNS in ascending order, and a load
-  // writes pattern q in s+24+12q.
+  // L change writes in s+1 .. s+PATTERNS in ascending order, and no other
+  // operation of the continuous mode writes the port.
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r && operating_r && age_r < bound) begin
       if (kind_r == KIND_L_CHANGE) begin
@@ -214,14 +219,7 @@ module reconf_proof
       end else begin
         a_sequencer_quiet : assert (!(table_write.valid && table_write.src == SRC_SEQUENCER));
       end
-      if (kind_r == KIND_LOAD) begin
-        a_load_write : assert ((table_write.valid && table_write.src == SRC_TRAIN) == write_age);
-        if (write_age)
-          a_load_pattern :
-          assert (table_write.pattern == pattern_t'(load_offset / AGE_W'(LOAD_WRITE_GAP)));
-      end else begin
-        a_train_quiet : assert (!(table_write.valid && table_write.src == SRC_TRAIN));
-      end
+      a_train_quiet : assert (!(table_write.valid && table_write.src == SRC_TRAIN));
     end
   end
 
@@ -318,7 +316,7 @@ module reconf_proof
     always_ff @(posedge i_clk) begin
       if (i_rst_n && !first_r) begin
         if (waiting[kind] && free) a_served_when_free : assert (served[kind]);
-        a_wait_bound : assert (wait_r[kind] <= AGE_W'(SPEC_LOAD));
+        a_wait_bound : assert (wait_r[kind] <= AGE_W'(SPEC_L_CHANGE));
         h_wait : assert (wait_r[kind] <= (operating_r ? age_r : '0));
       end
     end
@@ -364,13 +362,14 @@ module reconf_proof
         a_retrain_withdraws : assert (!load_request && train_status.state == TRAIN_LOCK);
       end
 
-      // the load runs to its end whatever RETRAIN does
-      if (operating_r && kind_r == KIND_LOAD && age_r < bound) begin
+      // the install runs to its end whatever RETRAIN does
+      if (operating_r && kind_r == KIND_INSTALL && age_r < bound) begin
         a_load_holds : assert (train_status.state == TRAIN_LOAD && !load_request);
       end
 
-      // after the load the trainer is idle and done, or restarted by a RETRAIN
-      if (busy_end && kind_r == KIND_LOAD) begin
+      // after the install the trainer is idle and done, or restarted by a
+      // RETRAIN
+      if (busy_end && kind_r == KIND_INSTALL) begin
         if (retrain_seen_r)
           a_load_restart :
           assert (train_status.state == TRAIN_LOCK && !train_status.done);
@@ -387,11 +386,11 @@ module reconf_proof
   // age, so that induction closes in a few steps. They are proved with the
   // rest and assumed by nothing.
   logic in_operation;
-  logic in_load;
+  logic in_install;
   logic before_swap;
 
   assign in_operation = operating_r && age_r < bound;
-  assign in_load      = in_operation && kind_r == KIND_LOAD;
+  assign in_install   = in_operation && kind_r == KIND_INSTALL;
   assign before_swap  = age_r <= swap_age;
 
   always_ff @(posedge i_clk) begin
@@ -403,17 +402,13 @@ module reconf_proof
           && !u_harness.u_top.u_reconf.u_burst.level_wait_r
           && !u_harness.u_top.u_reconf.u_burst.fit_pend_r
           && !u_harness.u_top.u_reconf.u_burst.profile_pend_r
-          && u_harness.u_top.u_reconf.phase_r < 3'd4);
+          && u_harness.u_top.u_reconf.phase_r <= PHASE_DRAIN);
       h_age : assert (!operating_r || (age_r != '0 && age_r <= bound));
       if (in_operation) begin
         h_kind : assert (u_harness.u_top.u_reconf.kind_r == kind_r);
         if (kind_r == KIND_L_CHANGE && before_swap) begin
           h_write_phase :
           assert (u_harness.u_top.u_reconf.phase_r == PHASE_WRITE
-              && u_harness.u_top.u_reconf.count_r == age_r);
-        end else if (kind_r == KIND_LOAD && before_swap) begin
-          h_load_phase :
-          assert (u_harness.u_top.u_reconf.phase_r == PHASE_LOAD
               && u_harness.u_top.u_reconf.count_r == age_r);
         end else begin
           h_drain_phase :
@@ -436,29 +431,13 @@ module reconf_proof
             && !u_harness.u_top.u_reconf.u_transform.seq_valid_r);
       end
 
-      if (in_load) begin
+      if (in_install) begin
         h_train_served :
         assert (u_harness.u_top.u_train.served_r
             && u_harness.u_top.u_train.retrain_pending_r == retrain_seen_r);
-        h_train_loading : assert (u_harness.u_top.u_train.loading_r == (age_r < AGE_W'(SWAP_LOAD)));
-        if (age_r < AGE_W'(SWAP_LOAD)) begin
-          h_train_slot :
-          assert (u_harness.u_top.u_train.position_r < LOAD_WRITE_GAP
-                                 && AGE_W'(u_harness.u_top.u_train.slot_r) * AGE_W'(LOAD_WRITE_GAP)
-                                 + AGE_W'(u_harness.u_top.u_train.position_r) == age_r);
-          if (u_harness.u_top.u_train.slot_r != '0)
-            h_train_divide :
-            assert (AGE_W'(u_harness.u_top.u_train.divide_pattern_r)
-                == AGE_W'(u_harness.u_top.u_train.slot_r) - 1'b1);
-        end
-        h_train_write : assert (train_write.valid == write_age);
-        if (write_age)
-          h_train_pattern :
-          assert (train_write.pattern == pattern_t'(load_offset / AGE_W'(LOAD_WRITE_GAP)));
       end else begin
         h_train_rest :
-        assert (!u_harness.u_top.u_train.served_r && !u_harness.u_top.u_train.loading_r
-                               && !u_harness.u_top.u_train.retrain_pending_r && !train_write.valid);
+        assert (!u_harness.u_top.u_train.served_r && !u_harness.u_top.u_train.retrain_pending_r);
       end
     end
   end
@@ -467,7 +446,7 @@ module reconf_proof
   // Reach
   // ===========================================================================
 
-  // Every kind runs to its unlock, a load also with a RETRAIN during it, a
+  // Every kind runs to its unlock, an install also with a RETRAIN during it, a
   // RETRAIN withdraws a waiting request, and a mode change with a host commit
   // pending at its serve runs to its unlock.
   for (genvar kind = 0; kind < 4; kind++) begin : g_reach
@@ -478,7 +457,7 @@ module reconf_proof
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
-      c_load_retrain : cover (busy_end && kind_r == KIND_LOAD && retrain_seen_r);
+      c_install_retrain : cover (busy_end && kind_r == KIND_INSTALL && retrain_seen_r);
       c_withdraw : cover (retrain_waiting_r);
       c_mode_change : cover (busy_end && kind_r == KIND_L_CHANGE && mode_change_r && commit_cut_r);
     end

@@ -12,12 +12,14 @@ module shadow_proof
     input top_inputs_t i_top
 );
 
+  // longest host write wait: a level fit ended in its last write cycle and
+  // the switch of the cycle after
 `ifdef ERU_REDUCED
-  localparam int SPEC_LOAD = 242;
+  localparam int SPEC_WAIT = 70;
 `else
-  localparam int SPEC_LOAD = 822;
+  localparam int SPEC_WAIT = 122;
 `endif
-  localparam int WAIT_W = $clog2(SPEC_LOAD + 1);
+  localparam int WAIT_W = $clog2(SPEC_WAIT + 1);
   localparam logic [APB_ADDR_W-1:0] SHADOW_BASE = 12'h500;
 
   // ===========================================================================
@@ -42,7 +44,6 @@ module shadow_proof
   reconf_status_t status;
   logic           serve;
   logic           load_grant;
-  table_write_t   train_write;
   table_write_t   track_write;
   logic           track_applied;
 
@@ -52,7 +53,6 @@ module shadow_proof
   assign status        = u_harness.u_top.reconf_status;
   assign serve         = u_harness.u_top.serve;
   assign load_grant    = u_harness.u_top.load_grant;
-  assign train_write   = u_harness.u_top.train_write;
   assign track_write   = u_harness.u_top.track_write;
   assign track_applied = u_harness.u_top.track_applied;
 
@@ -83,7 +83,7 @@ module shadow_proof
   // burst cover tasks leave it free.
   // APB4 master: a setup cycle before every access, the transfer held
   // unchanged from its setup through its access. The outputs of the trainer
-  // and tracker are cut to free values, and each names its own source. The
+  // and tracker are cut to free values, and the tracker names its own source. The
   // ingress is cut too, so burst flags and level results are free, and so
   // are the announcements at the port.
   always_comb begin
@@ -99,7 +99,6 @@ module shadow_proof
               && i_top.pwdata == held_data_r && i_top.pstrb == held_strobes_r
               && i_top.pwrite == held_write_r);
     end
-    assume (train_write.src == SRC_TRAIN);
     assume (track_write.src == SRC_TRACK);
 `ifdef SHADOW_BURST_OFF
     assume (!u_harness.u_top.cfg.burst_enable && !u_harness.u_top.word_flag);
@@ -114,7 +113,6 @@ module shadow_proof
   logic access;
   logic shadow_write;
   logic sequencer_writes;
-  logic train_writes;
   logic host_writes;
   logic track_writes;
   logic [2:0] writers;
@@ -128,10 +126,9 @@ module shadow_proof
   assign sequencer_writes = u_harness.u_top.u_reconf.u_transform.seq_valid_r
       || (u_harness.u_top.u_reconf.u_level_fit.o_write.valid && u_harness.u_top.u_reconf.fitting)
       || (u_harness.u_top.profile_write.valid && u_harness.u_top.u_reconf.profiling);
-  assign train_writes = train_write.valid && u_harness.u_top.u_reconf.loading;
   assign host_writes = host_write.valid && pready;
   assign track_writes = track_applied;
-  assign writers = 3'(sequencer_writes) + 3'(train_writes) + 3'(host_writes) + 3'(track_writes);
+  assign writers = 3'(sequencer_writes) + 3'(host_writes) + 3'(track_writes);
 
   logic [WAIT_W-1:0] wait_r;
 
@@ -150,12 +147,15 @@ module shadow_proof
       a_one_writer : assert (writers <= 3'd1);
       a_port_owned : assert (table_write.valid == (writers == 3'd1));
       if (sequencer_writes) a_port_sequencer : assert (table_write.src == SRC_SEQUENCER);
-      if (train_writes) a_port_train : assert (table_write == train_write);
       if (host_writes) a_port_host : assert (table_write == host_write);
       if (track_writes) a_port_track : assert (table_write == track_write);
 
-      // sequencer and trainer only while locked, host and tracker only while unlocked
-      if (sequencer_writes || train_writes) a_locked_writers : assert (status.busy);
+      // sequencer only while locked, host and tracker only while unlocked, and
+      // an install writes the whole shadow beside the port
+      if (sequencer_writes) a_locked_writers : assert (status.busy);
+      if (u_harness.u_top.u_reconf.serve_install)
+        a_install_beside_port :
+        assert (!table_write.valid && table_ctrl.install && table_ctrl.swap);
       if (host_writes || track_writes) a_unlocked_writers : assert (!status.busy);
 
       // a host shadow write waits with PREADY low while locked, completes at
@@ -168,7 +168,7 @@ module shadow_proof
         a_host_refused : assert (pready && pslverr && !host_write.valid);
       end
       if (!shadow_write) a_host_quiet : assert (!host_write.valid);
-      a_wait_bound : assert (wait_r < WAIT_W'(SPEC_LOAD));
+      a_wait_bound : assert (wait_r < WAIT_W'(SPEC_WAIT));
 
       // the tracker yields to the host, staging and a serve
       if (track_writes) a_track_yields : assert (!host_write.valid && !status.staging && !serve);
@@ -246,7 +246,7 @@ module shadow_proof
     u_harness.u_top.u_reconf.serve_fit,
     serve_switch,
     u_harness.u_top.u_reconf.serve_track,
-    u_harness.u_top.u_reconf.serve_load,
+    u_harness.u_top.u_reconf.serve_install,
     u_harness.u_top.u_reconf.serve_commit,
     u_harness.u_top.u_reconf.serve_l_change
   };
@@ -259,7 +259,7 @@ module shadow_proof
     host_writes_r <= i_rst_n && host_writes;
     switch_r <= i_rst_n && serve_switch;
     staged_loss_r <= i_rst_n && status.staging && (u_harness.u_top.u_reconf.serve_l_change
-        || u_harness.u_top.u_reconf.serve_load || serve_switch
+        || u_harness.u_top.u_reconf.serve_install || serve_switch
         || u_harness.u_top.u_reconf.serve_fit);
   end
 
@@ -270,7 +270,7 @@ module shadow_proof
       // shadow write in its access phase
       a_serve_unlocked : assert (!(serve && !serve_switch && status.busy));
       a_serve_no_host_write : assert (!(serve && !serve_switch && host_write.valid));
-      a_grant_is_serve : assert (load_grant == u_harness.u_top.u_reconf.serve_load);
+      a_grant_is_serve : assert (load_grant == u_harness.u_top.u_reconf.serve_install);
       // BUSY rises only after a serve and falls only after a copy or the last
       // busy cycle of a host profile operation
       if (status.busy && !locked_r) a_lock_by_serve : assert (serve_r);
@@ -278,7 +278,7 @@ module shadow_proof
       if (serve_r) a_serve_locks : assert (status.busy);
 
       // host staging: no tracker commit while it lasts, and an L change, a
-      // load, a burst switch or a level fit served during it discards it
+      // install, a burst switch or a level fit served during it discards it
       if (status.staging)
         a_staging_no_track : assert (!status.pend_track && !u_harness.u_top.u_reconf.serve_track);
       if (host_writes_r && !switch_r) begin
@@ -300,7 +300,7 @@ module shadow_proof
   // so that induction closes in a few steps. They are proved with the rest.
   // A burst switch may abandon an operation before its swap, so a host
   // write that waits through the switch's drain may have waited for up to a
-  // training load's swap before it.
+  // level fit's swap and the copy cycle of its end before it.
   localparam int DRAIN_LAST = D_DRAIN + 1;
 
   logic [WAIT_W-1:0] elapsed;
@@ -313,8 +313,7 @@ module shadow_proof
     if (u_harness.u_top.u_reconf.phase_r == PHASE_DRAIN) begin
       case (u_harness.u_top.u_reconf.kind_r)
         KIND_L_CHANGE: elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r) + WAIT_W'(PATTERNS);
-        KIND_LOAD:     elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
-        KIND_SWITCH:   elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r) + WAIT_W'(LOAD_SWAP);
+        KIND_SWITCH:   elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r) + WAIT_W'(FIT_SWAP + 1);
         KIND_FIT:      elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r) + WAIT_W'(FIT_SWAP);
         default:       elapsed = WAIT_W'(u_harness.u_top.u_reconf.count_r);
       endcase
@@ -331,11 +330,6 @@ module shadow_proof
         assert (u_harness.u_top.u_reconf.kind_r == KIND_L_CHANGE
             && u_harness.u_top.u_reconf.count_r != '0
             && u_harness.u_top.u_reconf.count_r <= PATTERNS);
-        PHASE_LOAD:
-        h_load :
-        assert (u_harness.u_top.u_reconf.kind_r == KIND_LOAD
-            && u_harness.u_top.u_reconf.count_r != '0
-            && u_harness.u_top.u_reconf.count_r <= LOAD_SWAP);
         PHASE_FIT:
         h_fit :
         assert (u_harness.u_top.u_reconf.kind_r == KIND_FIT
@@ -399,7 +393,7 @@ module shadow_proof
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !first_r) begin
       c_sequencer_writes : cover (sequencer_writes);
-      c_train_writes : cover (train_writes);
+      c_install : cover (u_harness.u_top.u_reconf.serve_install);
       c_track_writes : cover (track_writes);
       c_host_waited : cover (host_writes && wait_r > WAIT_W'(2));
       c_staging_lost : cover (staged_loss_r);

@@ -19,7 +19,7 @@ module tb_reconf;
   localparam int COMMIT_CYCLES = DRAIN + 2;
   localparam int L_CHANGE_CYCLES = PATTERNS + DRAIN + 2;
   localparam int FIT_CYCLES = (SYMBOLS == 128) ? 121 : 69;
-  localparam int HOST_WAIT_MAX = FIT_CYCLES;
+  localparam int HOST_WAIT_MAX = (SYMBOLS == 128) ? 122 : 70;
 
   localparam logic [31:0] BIT_COMMIT = 32'h0000_0100;
   localparam logic [31:0] BIT_L_CHANGE = 32'h0000_0200;
@@ -3612,7 +3612,7 @@ module tb_reconf;
     if (SYMBOLS == 128) begin
       check(
           D_DRAIN == DRAIN && COMMIT_BOUND == 42 && L_CHANGE_BOUND == 106
-            && FIT_BOUND == HOST_WAIT_MAX,
+            && LOCK_BOUND == HOST_WAIT_MAX,
           "package bounds differ from the specification");
     end
     check(INSTALL_BOUND == COMMIT_CYCLES && FIT_BOUND == FIT_CYCLES,
