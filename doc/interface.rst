@@ -1823,8 +1823,8 @@ and those of Section 8, with a lock that takes the least words:
 
 The bound is the number of cycles from the accept cycle of the first
 flagged word of the run's profile to the last write of that save, both
-included. A failed check group clears the sums
-(Section 8.3) and is not covered by the bound.
+included. A failed check group clears the sums (Section 8.3) and is not
+covered by the bound.
 
 15.12 Where burst requests meet
 -------------------------------

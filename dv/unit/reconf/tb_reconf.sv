@@ -2138,6 +2138,17 @@ module tb_reconf;
     check_tables();
     check_bank_tags();
 
+    // a fit served during host staging discards it and sets STAGING_LOST
+    write_shadow(3, random_entry());
+    check(status.staging, "host write started no staging");
+    exp_staging      = 1'b0;
+    exp_staging_lost = 1'b1;
+    fit_now();
+    check(lost_cycles.size() == 1, "fit during staging raised no STAGING_LOST event");
+    write_reg(ADDR_CTRL, BIT_STAGING_CLEAR);
+    exp_staging_lost = 1'b0;
+    check_tables();
+
     // a mode change clears the bit, an L change keeps it
     mode_to = (exp_mode == NRZ) ? PAM4 : NRZ;
     mode_change_idle(mode_to, (mode_to == NRZ) ? L_MAX : PAM4_LONGEST);
