@@ -103,12 +103,12 @@ package eru_pkg;
   localparam int COMMIT_BOUND = D_DRAIN + 2;
   localparam int L_CHANGE_BOUND = PATTERNS + D_DRAIN + 2;
 
-  // Training load: one pattern per slot, written from the second slot on,
-  // and the swap in the cycle of the last write.
-  localparam int LOAD_SLOT = 12;
-  localparam int LOAD_FIRST_WRITE = 2 * LOAD_SLOT;
-  localparam int LOAD_SWAP = LOAD_FIRST_WRITE + LOAD_SLOT * (PATTERNS - 1);
-  localparam int LOAD_BOUND = LOAD_SWAP + D_DRAIN + 2;
+  // Divide into the result buffer: pattern q written at the end of cycle
+  // d + TRAIN_FIRST_WRITE + TRAIN_SLOT q, complete TRAIN_DIVIDE_LAT cycles
+  // after the start d.
+  localparam int TRAIN_SLOT = 12;
+  localparam int TRAIN_FIRST_WRITE = 2 * TRAIN_SLOT;
+  localparam int TRAIN_DIVIDE_LAT = TRAIN_FIRST_WRITE + TRAIN_SLOT * (PATTERNS - 1) + 1;
 
   // ===========================================================================
   // Burst mode
@@ -124,6 +124,8 @@ package eru_pkg;
 
   // Level references and the level fit, in table units (1/256)
   localparam int DEV_W = 9;  // mean absolute deviation, 0..511
+  localparam int TRAIN_MEAN_SUM_W = TRAIN_COUNT_W + REP_W - 1;  // 2^18 means of -256..255
+  localparam int TRAIN_DEV_SUM_W = TRAIN_COUNT_W + DEV_W - 1;  // 2^18 deviations of 0..511
   localparam int GAIN_W = 10;  // unsigned Q2.8
   localparam int GAIN_ONE = 256;
   localparam int GAIN_MIN = 128;
@@ -158,6 +160,15 @@ package eru_pkg;
   localparam int FIT_FIRST_WRITE = 16;
   localparam int FIT_SWAP = FIT_FIRST_WRITE + PATTERNS - 1;
   localparam int FIT_BOUND = FIT_SWAP + D_DRAIN + 2;
+
+  // Longest lock: a fit ended by a flag in its last write cycle, whose switch
+  // is served in the cycle after and drains. A host shadow write waits out
+  // at most this, less its serve cycle.
+  localparam int LOCK_BOUND = FIT_SWAP + 1 + COMMIT_BOUND;
+
+  // Training install: the result buffer written and swapped in the serve
+  // cycle, then the drain of a commit.
+  localparam int INSTALL_BOUND = D_DRAIN + 2;
 
   // Cycles from a word's output cycle to the effect of its tap
   localparam int TRAIN_LAT = 2;  // trainer outcome applied
@@ -361,7 +372,9 @@ package eru_pkg;
     mode_t               mode;
     l_t                  l;
     profile_tag_t        profile;      // profile tag of the bank
+    logic                fitted;       // fitted bit of the bank
     logic                flagged;      // i_adc_burst of the word
+    logic                last;         // the successor is LOS-flagged or flagged
     logic                burst_mode;   // BURST_CTRL.ENABLE at acceptance
     squelch_t            squelch;
     logic [SYMBOL_W-1:0] tap_pos;
@@ -481,12 +494,15 @@ package eru_pkg;
   typedef struct packed {
     logic         swap;         // shadow becomes active
     logic         prefetch;     // with swap: the prefetch bank is written first
+    logic         install;      // with swap: the training result is written first
     epoch_t       epoch;        // epoch of the new active bank
     mode_t        mode;         // mode of the new active bank
     l_t           l;            // memory length of the new active bank
     profile_tag_t profile;      // profile tag of the new active bank
     level_t       level;        // level references of the new active bank
     logic         refined;      // refined bit of the new active bank
+    logic         fitted;       // with swap: fitted bit of the new active bank;
+                                // without: 0 clears both banks' bits
     logic         copy;         // active bank copied into the shadow
     logic         shadow_meta;  // without a swap: the shadow takes mode, L, profile, level
   } table_ctrl_t;
@@ -499,12 +515,14 @@ package eru_pkg;
     profile_tag_t active_profile;
     level_t       active_level;
     logic         active_refined;  // changed by more than level fits since its switch
+    logic         active_fitted;   // fitted to the burst in progress
     epoch_t       shadow_epoch;
     mode_t        shadow_mode;
     l_t           shadow_l;
     profile_tag_t shadow_profile;
     level_t       shadow_level;
     logic         shadow_refined;
+    logic         shadow_fitted;
   } table_info_t;
 
   // Prefetch bank as the sequencer sees it
@@ -531,7 +549,6 @@ package eru_pkg;
     PHASE_IDLE    = 3'd0,
     PHASE_WRITE   = 3'd1,  // L or mode change writes
     PHASE_DRAIN   = 3'd2,
-    PHASE_LOAD    = 3'd3,
     PHASE_FIT     = 3'd4,
     PHASE_PROFILE = 3'd5,
     PHASE_CUT     = 3'd6   // copy after a fit ended by a flag
@@ -541,7 +558,7 @@ package eru_pkg;
   typedef enum logic [2:0] {
     KIND_COMMIT   = 3'd0,
     KIND_L_CHANGE = 3'd1,
-    KIND_LOAD     = 3'd2,
+    KIND_INSTALL  = 3'd2,
     KIND_TRACK    = 3'd3,
     KIND_SWITCH   = 3'd4,
     KIND_FIT      = 3'd5,
@@ -616,6 +633,16 @@ package eru_pkg;
     logic [TRAIN_COUNT_W-1:0] count;
     logic                     locked;
   } train_status_t;
+
+  // Result buffer of the trainer's divide, installed by the sequencer
+  typedef struct packed {
+    logic                valid;    // buffer complete
+    mode_t               mode;     // active mode at the divide's start
+    l_t                  l;        // active L at the divide's start
+    logic [PATTERNS-1:0] counted;  // C(q) > 0 and q < 2^P
+    table_t              entries;  // divided entries, 0 where not counted
+    level_t              level;    // tap-weighted means of the references
+  } train_result_t;
 
   // Captured tap word, as the trainer's PRBS31 checker takes it
   typedef struct packed {
@@ -785,6 +812,7 @@ package eru_pkg;
   localparam int BURST_STATUS_QUEUED = 16;
   localparam int BURST_STATUS_ANNOUNCED = 17;
   localparam int BURST_STATUS_LEVEL_FAIL = 18;
+  localparam int BURST_STATUS_FITTED = 19;
   localparam int BURST_STATUS_NEXT_LSB = 24;  // 6 bits
 
   // BURST_FIT fields
