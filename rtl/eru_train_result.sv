@@ -234,32 +234,29 @@ module eru_train_result
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loading_r         <= 1'b0;
-      width_r           <= l_t'(PATTERN_W);
-      slot_r            <= '0;
-      position_r        <= '0;
-      merge_read_r      <= 1'b0;
-      merge_first_r     <= 1'b0;
-      merge_add_r       <= 1'b0;
-      merge_add_first_r <= 1'b0;
-      merge_pattern_r   <= '0;
-      merge_sums_r      <= '0;
-      merge_count_r     <= '0;
-      write_r           <= 1'b0;
+      loading_r    <= 1'b0;
+      merge_read_r <= 1'b0;
+      merge_add_r  <= 1'b0;
+      write_r      <= 1'b0;
     end else begin
-      loading_r         <= loading_nxt;
-      width_r           <= width_nxt;
-      slot_r            <= slot_nxt;
-      position_r        <= position_nxt;
-      merge_read_r      <= merge_read_nxt;
-      merge_first_r     <= merge_first_nxt;
-      merge_add_r       <= merge_read_r;
-      merge_add_first_r <= merge_first_r;
-      merge_pattern_r   <= merge_pattern_nxt;
-      merge_sums_r      <= merge_sums_nxt;
-      merge_count_r     <= merge_count_nxt;
-      write_r           <= write_due;
+      loading_r    <= loading_nxt;
+      merge_read_r <= merge_read_nxt;
+      merge_add_r  <= merge_read_r;
+      write_r      <= write_due;
     end
+  end
+
+  // The merge datapath is read only while a divide runs, and a start sets
+  // its slot and position, so it takes no reset.
+  always_ff @(posedge i_clk) begin
+    width_r           <= width_nxt;
+    slot_r            <= slot_nxt;
+    position_r        <= position_nxt;
+    merge_first_r     <= merge_first_nxt;
+    merge_add_first_r <= merge_first_r;
+    merge_pattern_r   <= merge_pattern_nxt;
+    merge_sums_r      <= merge_sums_nxt;
+    merge_count_r     <= merge_count_nxt;
   end
 
   assign o_result = result_r;
