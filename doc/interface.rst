@@ -550,10 +550,11 @@ burst's measured m and a (Section 15.6).
 In the load state the trainer *divides* its sums into a *result buffer*, and
 no sequencer operation takes part. The divide starts in cycle d, the first
 cycle of the load state, which is o(N) + 3 for the word N that completes
-TRAIN_COUNT, and takes the active mode and L of cycle d. With the pattern
-width P of that mode and L, for pattern q below 2^P, S(q, phase) and C(q) are
-the sums and counts of the 2^(6-P) L_MAX patterns q 2^(6-P) to
-q 2^(6-P) + 2^(6-P) - 1, and the entry is
+TRAIN_COUNT, at the run's mode and the L of word N's tag. Word N's own L is
+taken because in burst mode the active bank may hold another profile by
+cycle d. With the pattern width P of that mode and L, for pattern q below
+2^P, S(q, phase) and C(q) are the sums and counts of the 2^(6-P) L_MAX
+patterns q 2^(6-P) to q 2^(6-P) + 2^(6-P) - 1, and the entry is
 
     entry = floor((8 S + C) / (2 C)),   saturated to -256..+255
 
@@ -567,8 +568,8 @@ references, rounded to nearest with halves rounded up,
 
 so m lies in -256..+255 and a in 0..511 and neither is saturated. The buffer
 is *complete* from cycle d + 781 (d + 205 in the reduced build) and holds the
-entries, the counted bits, the mode and L of cycle d and the references m and
-a. A burst switch never stops a divide, and a divide runs beside any
+entries, the counted bits, the mode and L of the divide and the references m
+and a. A burst switch never stops a divide, and a divide runs beside any
 sequencer operation.
 
 From cycle d + 781 the trainer presents the *install request* in every cycle
@@ -684,8 +685,8 @@ host shadow write or COMMIT while STAGING_LOST      PSLVERR, no effect
 commit and RETRAIN in one CTRL write                commit served as usual,
                                                     trainer starts that cycle
 L change during training                            served, the divide uses
-                                                    the L active in its first
-                                                    cycle
+                                                    the L of the word that
+                                                    completes TRAIN_COUNT
 buffer's mode or L no longer the active one         divided again from the
                                                     kept sums
 L change requested during a training install        pending until the

@@ -631,8 +631,8 @@ package eru_pkg;
   // Result buffer of the trainer's divide, installed by the sequencer
   typedef struct packed {
     logic                valid;    // buffer complete
-    mode_t               mode;     // active mode at the divide's start
-    l_t                  l;        // active L at the divide's start
+    mode_t               mode;     // mode of the divide
+    l_t                  l;        // L of the divide
     logic [PATTERNS-1:0] counted;  // C(q) > 0 and q < 2^P
     table_t              entries;  // divided entries, 0 where not counted
     level_t              level;    // tap-weighted means of the references

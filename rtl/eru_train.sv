@@ -116,6 +116,7 @@ module eru_train
   logic            [SYMBOL_W-1:0] tap_position_r;
   symbol_samples_t                tap_samples_r;
   level_t                         tap_level_r;
+  l_t                             tap_l_r;
 
   assign tap_valid_nxt = i_tap.valid && !restart
       && (state_r == TRAIN_LOCK || state_r == TRAIN_ACCUMULATE);
@@ -149,6 +150,7 @@ module eru_train
       tap_position_r <= i_tap.tag.tap_pos;
       tap_samples_r  <= i_tap.tag.tap_samples;
       tap_level_r    <= tap_level;
+      tap_l_r        <= i_tap.tag.l;
     end
   end
 
@@ -164,6 +166,7 @@ module eru_train
   logic            [PATTERNS-1:0] word_select_r;
   symbol_samples_t                word_samples_r;
   level_t                         word_level_r;
+  l_t                             word_l_r;
   pattern_t                       predicted_pattern;
 
   always_ff @(posedge i_clk) begin
@@ -181,6 +184,7 @@ module eru_train
       word_select_r  <= PATTERNS'(1) << predicted_pattern;
       word_samples_r <= tap_samples_r;
       word_level_r   <= tap_level_r;
+      word_l_r       <= tap_l_r;
     end
   end
 
@@ -341,9 +345,15 @@ module eru_train
   // Divide into the result buffer
   // ===========================================================================
 
-  // The divide starts in the first cycle of the load state, or again when
-  // the buffer no longer fits the active bank. Restarts and the install's
-  // end drop the buffer.
+  // The divide starts in the first cycle of the load state at the L of the
+  // word that reached TRAIN_COUNT, because in burst mode the active bank may
+  // already hold another profile then. It starts again at the active mode and
+  // L when the buffer no longer fits the active bank. Restarts and the
+  // install's end drop the buffer.
+  l_t divide_l_r;
+  mode_t divide_mode;
+  l_t divide_l;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       divide_due_r <= 1'b0;
@@ -352,13 +362,20 @@ module eru_train
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (count_full) divide_l_r <= word_l_r;
+  end
+
+  assign divide_mode = divide_due_r ? run_mode_r : i_table_info.active_mode;
+  assign divide_l    = divide_due_r ? divide_l_r : i_table_info.active_l;
+
   eru_train_result u_result (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_start   (divide_due_r || redivide),
       .i_stop    (restart || finish),
-      .i_mode    (i_table_info.active_mode),
-      .i_l       (i_table_info.active_l),
+      .i_mode    (divide_mode),
+      .i_l       (divide_l),
       .i_sums    (sums_r),
       .i_counts  (counts_r),
       .i_mean_sum(mean_sum_r),
@@ -469,6 +486,20 @@ module eru_train
   a_divide_at_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != TRAIN_LOAD ##1 state_r == TRAIN_LOAD |-> divide_due_r && !result.valid);
+
+  l_t tap_l_check_r;
+  l_t word_l_check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (tap_valid_nxt) tap_l_check_r <= i_tap.tag.l;
+    if (tap_valid_r) word_l_check_r <= tap_l_check_r;
+  end
+
+  a_divide_at_word_l :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_full && !restart |=> divide_mode == run_mode_r && divide_l == $past(
+      word_l_check_r
+  ));
 
   a_redivide_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

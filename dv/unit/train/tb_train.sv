@@ -391,6 +391,7 @@ module tb_train;
       presented.dev = int'(levels[tap.tag.bank].dev);
       presented.profile = tap.tag.profile;
       presented.mode = mode;
+      presented.l = int'(tap.tag.l);
       presented.bits = word.bits;
       presented.tap = symbol;
       presented.samples = word.samples;
@@ -1426,6 +1427,23 @@ module tb_train;
     grant_hold = 1'b0;
     finish_load("install after the divide away");
     if (!model.waited_away && model.installs_after_wait == 0) fail("install did not wait");
+
+    // the active bank already another profile's at another L when the
+    // divide starts: the divide takes the counted word's L, and the buffer
+    // is installed on the return without a new divide
+    grant_hold = 1'b1;
+    do_retrain();
+    wait_state(TRAIN_LOAD, 5000, "divide after the switch");
+    switch_profile(away);
+    active_l = l_t'(other_l(active_mode, home_l));
+    run(DIVIDE_CYCLES + source.pick(1, 40));
+    if (model.result.l != home_l) fail("divide took the active L instead of the word's");
+    kept = model.redivides;
+    switch_profile(home);
+    active_l   = l_t'(home_l);
+    grant_hold = 1'b0;
+    finish_load("install of a divide started after a switch");
+    if (model.redivides != kept) fail("divide repeated at the word's own L");
 
     // back at another L: divided again there, then installed
     grant_hold = 1'b1;

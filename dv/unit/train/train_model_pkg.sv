@@ -36,6 +36,7 @@ package train_model_pkg;
     bit               level_set;        // BURST_CTRL.LEVEL in cycle o(N)
     profile_tag_t     profile;
     mode_t            mode;
+    int               l;
     bit [SYMBOLS-1:0] bits;
     int               tap;
     int               samples[PHASES];
@@ -119,6 +120,7 @@ package train_model_pkg;
 
     // divide
     int divide_at;
+    int divide_l;
     result_t result;
 
     word_t words[$];
@@ -414,6 +416,7 @@ package train_model_pkg;
         state     = TRAIN_LOAD;
         served    = 1'b0;
         divide_at = w.cycle + APPLY_DELAY + DIVIDE_START;
+        divide_l  = w.l;
       end
       return 1'b0;
     endfunction
@@ -435,7 +438,8 @@ package train_model_pkg;
     endfunction
 
     // The merge of 2^(6-P) bins an entry at the pattern width P of the
-    // active mode and memory of the start cycle d.
+    // divide's mode and memory: the run's mode and the L of the word that
+    // reached TRAIN_COUNT at the first divide, the active ones at a new one.
     function void divide(int d, mode_t mode, int l);
       int width = width_of(mode, l);
       int fan = 1 << (L_MAX + 1 - width);
@@ -535,7 +539,7 @@ package train_model_pkg;
 
       if (state == TRAIN_LOAD) begin
         if (c == divide_at) begin
-          divide(c, mode, l);
+          divide(c, run_mode, divide_l);
           divide_at = -1;
         end else if (grant && !served) begin
           served = 1'b1;
