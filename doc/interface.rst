@@ -1592,8 +1592,8 @@ it releases word N, from the flags of word N+1, so a word released at the
 hold limit or flushed at disable is never a last word. A flagged word that
 is also a last word pauses the run and is not checked, like any last word.
 
-Every word of the run adds the references of its own bank to the level sums
-(Section 8.3). A run over several bursts therefore gathers each burst's taps
+Every word that the run accumulates adds the references of its own bank to
+the level sums (Section 8.3). A run over several bursts therefore gathers each burst's taps
 with that burst's measured level, and the training install leaves their
 tap-weighted means as the new bank's references, so the table and its
 references describe the same level. The level fit of later bursts corrects
