@@ -68,10 +68,12 @@ D_DRAIN         = 36 if REDUCED else 40
 COMMIT_BOUND    = D_DRAIN + 2
 L_CHANGE_WRITES = PATTERNS
 L_CHANGE_BOUND  = L_CHANGE_WRITES + D_DRAIN + 2
-LOAD_FIRST      = 24    # pattern q written in s + 24 + 12 q
-LOAD_STEP       = 12
-LOAD_SWAP       = LOAD_FIRST + LOAD_STEP * (PATTERNS - 1)
-LOAD_BOUND      = LOAD_SWAP + D_DRAIN + 2
+DIVIDE_FIRST    = 24    # buffer pattern q written at the end of d + 24 + 12 q
+DIVIDE_STEP     = 12
+DIVIDE_CYCLES   = DIVIDE_FIRST + DIVIDE_STEP * (PATTERNS - 1) + 1   # complete from d + 781
+INSTALL_SWAP    = 0     # the install writes and swaps in its serve cycle
+INSTALL_BOUND   = D_DRAIN + 2
+LEVEL_SUM_W     = 27
 HOLDOFF_MAX     = 64
 TRACK_DELAY     = 1     # tracker shadow write in o(N) + 1
 APPLY_DELAY     = 2     # trainer and monitor applied in o(N) + 2
@@ -100,6 +102,8 @@ FLAG_ARRIVAL        = 2     # flag of a word accepted in c arrives in c + 2
 LEVEL_DELAY         = 6     # measurement done in c_K + 6
 BURST_LEAD          = 26 if REDUCED else 98
 BURST_SPACING       = max(SAVE_LAT + PREFETCH_LAT + 1, D_DRAIN + 2)
+INSTALL_WORDS       = COMMIT_BOUND + FIT_BOUND + 1
+INSTALL_WORDS_UNFIT = COMMIT_BOUND + 1
 GAIN_ONE            = 256
 GAIN_MIN            = 128
 GAIN_MAX            = 512
@@ -228,6 +232,7 @@ BURST_STATUS_PREFETCH_DONE = 15
 BURST_STATUS_QUEUED        = 16
 BURST_STATUS_ANNOUNCED     = 17
 BURST_STATUS_LEVEL_FAIL    = 18
+BURST_STATUS_FITTED        = 19
 BURST_STATUS_NEXT          = 24
 
 BURST_FIT_MEAN = 16
@@ -789,14 +794,29 @@ def tap_metric(samples, entries, saturation=2 ** BM_W - 1):
 # =============================================================================
 
 
+@dataclasses.dataclass
+class TrainResult:
+    """Result buffer of a divide: entries (0 where not counted), the counted
+    bits, the mode and L of the divide's first cycle, the references and
+    the cycle from which the buffer is complete."""
+
+    mode: int
+    memory: int
+    counted: np.ndarray
+    entries: np.ndarray
+    level: tuple
+    complete: int = 0
+
+
 class Trainer:
-    """Trainer states, sums and counts. The load itself runs in the
-    sequencer."""
+    """Trainer states, sums, level sums and counts, and the result buffer
+    of its divide. The install runs in the sequencer."""
 
     def __init__(self):
         self.checker = Prbs31Checker()
         self.sums = np.zeros((PATTERNS, PHASES), dtype=np.int64)
         self.counts = np.zeros(PATTERNS, dtype=np.int64)
+        self.level_sums = [0, 0]
         self.state = TRAIN_IDLE
         self.failed = False
         self.done = False
@@ -804,10 +824,13 @@ class Trainer:
         self.lock_words = 0
         self.mode = MODE_NRZ
         self.profile = None
+        self.divide_due = None
+        self.result = None
 
     def _clear(self):
         self.sums[:] = 0
         self.counts[:] = 0
+        self.level_sums = [0, 0]
         self.count = 0
 
     def _lose_lock(self):
@@ -818,6 +841,8 @@ class Trainer:
     def restart(self, mode=MODE_NRZ, profile=None):
         self.mode = mode
         self.profile = profile
+        self.divide_due = None
+        self.result = None
         self._clear()
         self.failed = False
         self.done = False
@@ -829,9 +854,17 @@ class Trainer:
         return (self.state | int(self.failed) << TRAIN_STATUS_FAILED
                 | int(self.done) << TRAIN_STATUS_DONE | self.count << TRAIN_STATUS_COUNT)
 
-    def word(self, data, usable, position, samples, fields, pause=False):
+    def divide(self, memory, mode, cycle):
+        """Start a divide in cycle d at the active mode and L of that cycle."""
+        self.result = training_result(self.sums, self.counts, self.level_sums, self.count,
+                                      memory, mode)
+        self.result.complete = cycle + DIVIDE_CYCLES
+        self.divide_due = None
+
+    def word(self, data, usable, position, samples, fields, pause=False, level=(0, 0)):
         """Apply one word. Returns True when it times the lock out. A pause
-        unseeds the checker and keeps the sums and the lock-word count."""
+        unseeds the checker and keeps the sums and the lock-word count.
+        level is the word's bank references, added to the level sums."""
         check = (fields["check_words"], fields["err_max"], fields["min_ones"])
         if pause:
             if self.state in (TRAIN_LOCK, TRAIN_ACCUMULATE):
@@ -860,6 +893,8 @@ class Trainer:
             pattern = window_pattern(self.checker.predicted, self.checker.previous, position)
             self.sums[pattern] += samples
             self.counts[pattern] += 1
+            self.level_sums[0] += int(level[0])
+            self.level_sums[1] += int(level[1])
             self.count += 1
             if event == "fail":
                 self._lose_lock()
@@ -868,19 +903,41 @@ class Trainer:
         return False
 
 
-def training_table(sums, counts, active, memory, mode=MODE_NRZ):
-    """Entries written by a training load at memory L of the mode."""
+def rounded_mean(total, count):
+    """floor((2 S + C) / (2 C)), the tap-weighted mean rounded to nearest
+    with halves rounded up."""
+    return (2 * int(total) + count) // (2 * count) if count else 0
+
+
+def training_result(sums, counts, level_sums, count, memory, mode=MODE_NRZ):
+    """Result buffer of a divide at memory L of the mode."""
     width = pattern_width(mode, memory)
     used = 2 ** width
     group = 2 ** (PATTERN_BITS - width)
     total = np.asarray(sums, dtype=np.int64).reshape(used, group, PHASES).sum(axis=1)
-    count = np.asarray(counts, dtype=np.int64).reshape(used, group).sum(axis=1)[:, None]
-    entry = np.floor_divide(8 * total + count, 2 * np.maximum(count, 1))
+    taps = np.asarray(counts, dtype=np.int64).reshape(used, group).sum(axis=1)[:, None]
+    entry = np.floor_divide(8 * total + taps, 2 * np.maximum(taps, 1))
     entry = np.clip(entry, REP_MIN, REP_MAX)
-    result = np.array(active, dtype=np.int64)
-    seen = count[:, 0] > 0
-    result[:used][seen] = entry[seen]
-    return result
+    counted = np.zeros(PATTERNS, dtype=bool)
+    counted[:used] = taps[:, 0] > 0
+    entries = np.zeros((PATTERNS, PHASES), dtype=np.int64)
+    entries[:used][counted[:used]] = entry[counted[:used]]
+    level = (rounded_mean(level_sums[0], count), rounded_mean(level_sums[1], count))
+    return TrainResult(mode, memory, counted, entries, level)
+
+
+def install_table(result, active):
+    """Shadow entries of a training install: the buffer's counted patterns,
+    the active bank's own entries elsewhere."""
+    table = np.array(active, dtype=np.int64)
+    table[result.counted] = result.entries[result.counted]
+    return table
+
+
+def training_table(sums, counts, active, memory, mode=MODE_NRZ):
+    """Entries that a training install of these sums writes over the
+    active table at memory L of the mode."""
+    return install_table(training_result(sums, counts, (0, 0), 0, memory, mode), active)
 
 
 def trainer_lock_index(decisions, tags, check_words=4, err_max=128, min_ones=128, timeout=None):
@@ -939,24 +996,29 @@ class Monitor:
         self.registers = self.counters
         self.counters = dict.fromkeys(MONITOR_WIDTHS, 0)
 
-    def word(self, data, squelched, metric, saturation, fields, tap_used=True):
-        """Apply one output word. Returns True on a lock loss."""
+    def word(self, data, squelched, metric, saturation, fields, tap_used=True, unchecked=False):
+        """Apply one output word. Returns True on a lock loss. An unchecked
+        word, a burst's last word, unseeds the checker like a squelched one
+        and still gives its tap metric."""
         if squelched:
             self.checker.restart()
             self.add("squelched", 1)
             return False
 
         # PRBS check
-        was_locked = self.checker.locked
-        event, errors = self.checker.check(data, fields["check_words"], fields["err_max"],
-                                           fields["min_ones"])
         lost = False
-        if was_locked:
-            self.add("bits", SYMBOLS)
-            self.add("errors", errors)
-            if event == "fail":
-                self.add("losses", 1)
-                lost = True
+        if unchecked:
+            self.checker.restart()
+        else:
+            was_locked = self.checker.locked
+            event, errors = self.checker.check(data, fields["check_words"], fields["err_max"],
+                                               fields["min_ones"])
+            if was_locked:
+                self.add("bits", SYMBOLS)
+                self.add("errors", errors)
+                if event == "fail":
+                    self.add("losses", 1)
+                    lost = True
 
         # quality
         if not tap_used:
@@ -1015,6 +1077,7 @@ class Bank:
     mean: int = RESET_MEAN
     dev: int = RESET_DEV
     refined: bool = False
+    fitted: bool = False
 
     def copy(self):
         return dataclasses.replace(self, entries=self.entries.copy())
@@ -1055,6 +1118,8 @@ class Word:
     burst_mode: bool = False
     flagged: bool = False
     burst: "Burst | None" = None
+    last: bool = False
+    level_on: bool = False
 
     @property
     def mode(self):
@@ -1222,7 +1287,6 @@ class BurstMode:
         self.profile_info_latch = self.profile_info_read
         self.burst_fit = (GAIN_ONE, 0)
         self.fit_request = None
-        self.load_wanted = False
 
         self.current_burst = Burst()
         self.arrived_burst = None
@@ -1251,6 +1315,7 @@ class BurstMode:
         active = self.banks[self.active].profile
         value = 0 if active is None else active | 1 << BURST_STATUS_ACTIVE_HELD
         value |= int(self.banks[self.active].refined) << BURST_STATUS_REFINED
+        value |= int(self.banks[self.active].fitted) << BURST_STATUS_FITTED
         value |= int(self.level_fail) << BURST_STATUS_LEVEL_FAIL
         prefetch = self.prefetch
         if prefetch is not None:
@@ -1325,8 +1390,7 @@ class BurstMode:
             self.fit_request = burst.level
             self.pending["fit"] = True
 
-        # the trainer presents its load only while its run profile is active
-        self.pending["load"] = self.load_wanted and not self._load_gated()
+        self.pending["load"] = self._install_request()
 
     def _flag_arrival(self, burst):
         """A flag of a word accepted in burst mode. One that arrives in the
@@ -1413,8 +1477,6 @@ class BurstMode:
         if abandoned is not None:
             if abandoned.kind == "l_change":
                 events |= 1 << IRQ_CANCELLED
-            elif abandoned.kind == "load":
-                self.load_wanted = True
         if self.pending["l_change"]:
             self.pending["l_change"] = False
             events |= 1 << IRQ_CANCELLED
@@ -1468,6 +1530,7 @@ class BurstMode:
             loaded = operation.bank
             shadow.mode, shadow.memory = loaded.mode, loaded.memory
             shadow.profile, shadow.mean, shadow.dev = index, loaded.mean, loaded.dev
+            shadow.fitted = False
             self.staging = True
             self.pending["track"] = False
             return
@@ -1487,9 +1550,12 @@ class BurstMode:
     def _burst_end_of_cycle(self):
         cycle = self.cycle
         events = 0
+        # a switch clears the fitted bit over any swap of this cycle
         burst = self.switch_pending
         if burst is not None and burst.no_swap:
             self._switch_served(burst)
+            for bank in self.banks:
+                bank.fitted = False
         burst = self.flag_arrived
         if burst is not None and (burst.profile is None or burst.served != cycle):
             events |= 1 << IRQ_BURST_LATE
@@ -1563,6 +1629,29 @@ class BurstMode:
     def _load_gated(self):
         return bool(self.burst_enable) and self.banks[self.active].profile != self.trainer.profile
 
+    def _install_request(self):
+        """Divide start and install request of this cycle. The request is
+        presented while the buffer is complete and holds the active mode
+        and L, and a buffer of another mode or L is divided again from the
+        kept sums, both only while the active mode is the run's and, in
+        burst mode, the run profile is active."""
+        trainer = self.trainer
+        if trainer.state != TRAIN_LOAD or self.installing:
+            return False
+        active = self.banks[self.active]
+        if trainer.divide_due == self.cycle:
+            trainer.divide(active.memory, active.mode, self.cycle)
+            return False
+        result = trainer.result
+        if result is None or self.cycle < result.complete:
+            return False
+        if active.mode != trainer.mode or self._load_gated():
+            return False
+        if (result.mode, result.memory) != (active.mode, active.memory):
+            trainer.divide(active.memory, active.mode, self.cycle)
+            return False
+        return True
+
     def _trainer_suspends(self):
         return self.trainer.state != TRAIN_IDLE and not self._load_gated()
 
@@ -1616,6 +1705,7 @@ class Model(BurstMode):
         self.trainer = Trainer()
         self.trainer_cutoff = None
         self.retrain_kept = False
+        self.installing = False
         self.mode_restart_due = None
         self.tracker = Tracker(self.banks[1].entries)
         self.monitor = Monitor()
@@ -1906,6 +1996,7 @@ class Model(BurstMode):
         self.accepted_since_reset += 1
         if self.held is not None:
             self.held.successor = word
+            self.held.last = los or flagged
             self._release(self.held, self.cycle + RELEASE_DELAY, "normal")
         self.held = word
         self.words.append(word)
@@ -1973,12 +2064,15 @@ class Model(BurstMode):
                 else:
                     new_entries = reset_table(mode, memory)
             else:
-                memory = active.memory
-                swap = cycle + LOAD_SWAP
-                new_entries = training_table(self.trainer.sums, self.trainer.counts,
-                                             active.entries, memory, mode)
+                result = self.trainer.result
+                memory, mode = result.memory, result.mode
+                swap = cycle + INSTALL_SWAP
+                new_entries = install_table(result, active.entries)
+                self.installing = True
             operation = Operation(kind, cycle, swap, swap + D_DRAIN + 1, memory, new_entries,
                                   mode, active.mode)
+            if kind == "load":
+                operation.level = self.trainer.result.level
             if operation.mode_change:
                 # a pending host commit would set ACQUIRED on an untrained table
                 self.pending["commit"] = False
@@ -1991,8 +2085,6 @@ class Model(BurstMode):
             events |= 1 << IRQ_STAGING_LOST
         if kind in ("commit", "l_change", "load", "fit"):
             self.staging = False
-        if kind == "load":
-            self.load_wanted = False
         self.pending[kind] = self._second_request(kind)
         self.operation = operation
         self.locked = True
@@ -2022,11 +2114,9 @@ class Model(BurstMode):
         if kind == "l_change" and operation.serve < cycle <= operation.swap:
             pattern = cycle - operation.serve - 1
             self._shadow_write(pattern, operation.new_entries[pattern])
-        elif kind == "load":
-            offset = cycle - operation.serve - LOAD_FIRST
-            if 0 <= offset <= LOAD_SWAP - LOAD_FIRST and offset % LOAD_STEP == 0:
-                pattern = offset // LOAD_STEP
-                self._shadow_write(pattern, operation.new_entries[pattern])
+        elif kind == "load" and cycle == operation.serve:
+            # the whole shadow in the serve cycle, without the port
+            self.banks[1 - self.active].entries = operation.new_entries.copy()
         elif kind == "fit" or (kind == "abort" and cycle < operation.copy):
             # an ended fit still makes its write of the flag's arrival cycle
             pattern = cycle - operation.serve - FIT_FIRST_WRITE
@@ -2049,6 +2139,12 @@ class Model(BurstMode):
             new = self.banks[self.active]
             new.epoch = (old.epoch + 1) % EPOCHS
             new.refined = kind != "switch" and (kind != "fit" or old.refined)
+            if kind == "fit":
+                new.fitted = True
+            elif kind in ("switch",) or operation.mode_change:
+                new.fitted = False
+            elif kind in ("l_change", "load"):
+                new.fitted = old.fitted
             if kind == "switch":
                 incoming = operation.bank
                 new.entries = incoming.entries.copy()
@@ -2060,7 +2156,7 @@ class Model(BurstMode):
                 new.memory = operation.memory
                 new.mode = operation.mode
                 new.profile = old.profile
-                new.mean, new.dev = operation.level if kind == "fit" else (old.mean, old.dev)
+                new.mean, new.dev = operation.level if kind in ("fit", "load") else (old.mean, old.dev)
             if kind in ("commit", "load"):
                 self.acquired = True
             if operation.mode_change:
@@ -2080,9 +2176,10 @@ class Model(BurstMode):
             self.operation = None
             if kind in DONE_EVENT:
                 events |= 1 << DONE_EVENT[kind]
-            if kind in ("switch", "abort"):
+            if kind in ("switch", "abort", "load"):
                 self.tracker.copy = self.banks[self.active].entries.astype(np.int64) << TRACK_FRACTION
             if operation.kind == "load":
+                self.installing = False
                 self.trainer.state = TRAIN_IDLE
                 self.trainer.done = True
                 if self.retrain_kept:
@@ -2130,6 +2227,7 @@ class Model(BurstMode):
             word.samples = tuple(int(x) for x in word.symbols[word.position])
         word.pattern = window_pattern(word.raw, self.previous_raw, word.position)
         self.previous_raw = word.raw
+        word.level_on = bool(self.level_on)
 
         # A pattern that reaches back into a word released at the hold limit
         # holds decisions taken against a zeroed tail.
@@ -2162,10 +2260,9 @@ class Model(BurstMode):
         self.trainer_cutoff = self.cycle
         self.retrain_kept = False
         self.pending["load"] = False
-        self.load_wanted = False
 
     def _retrain(self):
-        if self.trainer.state == TRAIN_LOAD and not self.load_wanted:
+        if self.installing:
             self.retrain_kept = True
         else:
             self._restart_trainer()
@@ -2179,11 +2276,14 @@ class Model(BurstMode):
             causes = set(word.squelch_causes)
             usable = usable_for_training(causes) and word.mode == trainer.mode
             pause = word.burst_mode and ("profile" in causes or word.bank.profile != trainer.profile
-                                         or word.los)
-            if trainer.word(word.raw, usable, word.position, word.samples, self.fields, pause):
+                                         or word.los or word.last
+                                         or (word.level_on and not word.bank.fitted))
+            level = (word.bank.mean, word.bank.dev)
+            if trainer.word(word.raw, usable, word.position, word.samples, self.fields, pause,
+                            level):
                 events |= 1 << IRQ_TRAIN_FAIL
             if trainer.state == TRAIN_LOAD:
-                self.load_wanted = True
+                trainer.divide_due = self.cycle + 1
 
         if word.flagged:
             self.monitor.checker.restart()
@@ -2191,7 +2291,7 @@ class Model(BurstMode):
         saturation = 2 ** self.bm_w - 1
         metric = tap_metric(word.samples, word.bank.entries[pattern], saturation)
         if self.monitor.word(word.raw, bool(word.squelch_causes), metric, saturation, self.fields,
-                             word.tap_used):
+                             word.tap_used, word.burst_mode and word.last):
             events |= 1 << IRQ_MON_LOCK_LOSS
         return events
 
