@@ -47,16 +47,17 @@ def reset_states_case(folder):
     case.feed(4)
     reset_now(case, write=True)
 
-    case.note("reset in the load state before its serve")
+    case.note("reset in the load state during the divide")
     start_training(case)
     case.feed_until(lambda c: c.train_state() == m.TRAIN_LOAD, 600, "load request")
     reset_now(case, write=False)
 
-    case.note("reset in the load phase of the sequencer")
+    case.note("reset in the drain of a training install")
     start_training(case)
     case.feed_until(lambda c: c.train_state() == m.TRAIN_LOAD, 600, "load request")
-    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 1, 2 * m.LOAD_BOUND, "load serve")
-    case.feed(m.LOAD_SWAP // 2)
+    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 1,
+                    m.DIVIDE_CYCLES + 2 * m.INSTALL_BOUND, "install serve")
+    case.feed(m.INSTALL_BOUND // 2)
     reset_now(case, write=True)
 
     case.note("reset in the drain after a commit")

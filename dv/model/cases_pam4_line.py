@@ -349,7 +349,7 @@ def pam4_train_cold_case(folder, length_km, count, seed):
     # R(PAM4, 2) keys its levels on the newest symbol of the pattern, so the
     # raw decisions estimate the line symbol itself. The trainer sums by the
     # patterns it decides, so the loaded table keeps that alignment.
-    swap = serve + m.LOAD_SWAP
+    swap = serve + m.INSTALL_SWAP
     delay = check_alignment(case, [w for w in words if lock is not None and lock < w.cycle < swap],
                             RESET_DELAY, raw=True, limit=RAW_LIMIT)
     check_alignment(case, [w for w in words if w.cycle > swap + m.LATENCY], RESET_DELAY)
@@ -361,7 +361,7 @@ def pam4_train_cold_case(folder, length_km, count, seed):
         case.check(len(wrong) == 0, f"loaded table differs from the line's own sums at "
                    f"patterns {wrong[:8].tolist()}")
         case.summary.append(f"{unseen} patterns unseen")
-    g.check_live_from(case, words, serve + m.LOAD_SWAP + 2 + m.RELEASE_TO_OUT,
+    g.check_live_from(case, words, serve + m.INSTALL_SWAP + 2 + m.RELEASE_TO_OUT,
                       "ACQUIRED from the load's swap")
     return words, case
 

@@ -206,7 +206,7 @@ def request_change(case, traffic, mode, memory, **fields):
         case.pulse(track_enable=0)
     traffic.while_apb(case)
     traffic.cycles(case, 4)
-    traffic.until(case, idle_sequencer, 4 * m.LOAD_BOUND, "idle sequencer")
+    traffic.until(case, idle_sequencer, m.DIVIDE_CYCLES + 4 * m.INSTALL_BOUND, "idle sequencer")
     w = case.now + 2
     case.pulse_in(w, l_change=1, **fields)
     traffic.while_apb(case)
@@ -404,10 +404,11 @@ def train(case, traffic, what):
                   f"{what} load request")
     lock, count = case.lock_cycle, case.train_status().count
     traffic.until(case, lambda c: c.status_bit(m.STATUS_BUSY) == 1
-                  and c.status_bit(m.STATUS_PEND_LOAD) == 0, 2 * m.LOAD_BOUND, f"{what} load serve")
+                  and c.status_bit(m.STATUS_PEND_LOAD) == 0,
+                  m.DIVIDE_CYCLES + 2 * m.INSTALL_BOUND, f"{what} load serve")
     info = case.peek(m.ADDR_ACTIVE_INFO)
     active = case.active_table()
-    traffic.until(case, lambda c: c.status_bit(m.STATUS_BUSY) == 0, m.LOAD_BOUND + 8, f"{what} unlock")
+    traffic.until(case, lambda c: c.status_bit(m.STATUS_BUSY) == 0, m.INSTALL_BOUND + 8, f"{what} unlock")
     case.check(field(status(case), m.STATUS_ACQUIRED) == 1 and case.train_status().done == 1,
                f"{what} load did not set ACQUIRED and DONE")
     return dict(line=case.line, lock=lock, count=count, mode=field(info, INFO_MODE),
@@ -800,8 +801,8 @@ def mode_in_accumulate_case(folder):
 
 
 def mode_load_pending_case(folder):
-    """Load request waiting behind a host commit when a mode change is
-    served: the request is withdrawn and no load follows."""
+    """Install request waiting behind a host commit when a mode change is
+    served: the buffer is dropped and no install follows."""
     case = nrz_start("mode_load_pending", 4000)
     pam4 = pam4_line(800, 4001)
     traffic = Traffic(4002)
@@ -811,9 +812,9 @@ def mode_load_pending_case(folder):
     traffic.until(case, lambda c: g.tap_count(c) >= TRAIN_WORDS - 24, LOCK_WORDS, "accumulation")
     case.write(m.ADDR_IRQ_STATUS, m.IRQ_MASK)
     traffic.while_apb(case)
-    request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load request")
+    request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load state") + m.DIVIDE_CYCLES
 
-    case.note("host commit ten cycles before the load request, then a mode change")
+    case.note("host commit ten cycles before the install request, then a mode change")
     case.pulse_in(request - 10, commit=1)
     serve = request - 9 + m.COMMIT_BOUND
     waiting = probe(case, request + 2, m.ADDR_STATUS)

@@ -29,7 +29,7 @@ def change_at_idle(case, traffic, **fields):
     """L_CHANGE with the L_NEXT already written, served in the cycle after
     its access. Returns the serve cycle."""
     traffic.while_apb(case)
-    traffic.until(case, modes.idle_sequencer, 4 * m.LOAD_BOUND, "idle sequencer")
+    traffic.until(case, modes.idle_sequencer, m.DIVIDE_CYCLES + 4 * m.INSTALL_BOUND, "idle sequencer")
     w = case.now + 2
     case.pulse_in(w, l_change=1, **fields)
     traffic.while_apb(case)
@@ -319,15 +319,16 @@ def retrain_kept_load_mode_case(folder):
     traffic.while_apb(case)
     traffic.until(case, lambda c: c.train_state() == m.TRAIN_LOAD, 3 * modes.LOCK_WORDS, "load request")
     traffic.until(case, lambda c: c.status_bit(m.STATUS_BUSY) == 1
-                  and c.status_bit(m.STATUS_PEND_LOAD) == 0, 2 * m.LOAD_BOUND, "load serve")
+                  and c.status_bit(m.STATUS_PEND_LOAD) == 0,
+                  m.DIVIDE_CYCLES + 2 * m.INSTALL_BOUND, "load serve")
     load = case.now - 1
-    last_busy = load + m.LOAD_BOUND - 1
+    last_busy = load + m.INSTALL_BOUND - 1
     serve = last_busy + 1
 
     case.note(f"load served in cycle {load}, L_CHANGE to PAM4 and RETRAIN during it")
     case.pulse_in(load + 4, l_change=1)
-    case.pulse_in(load + 100, retrain=1)
-    kept = modes.probe(case, load + 103, m.ADDR_TRAIN_STATUS)
+    case.pulse_in(load + 20, retrain=1)
+    kept = modes.probe(case, load + 23, m.ADDR_TRAIN_STATUS)
     case.write_in(serve - 8, m.ADDR_IRQ_STATUS, m.IRQ_MASK)
     ended = modes.probe(case, serve - 4, m.ADDR_TRAIN_STATUS)
     restarted = modes.probe(case, serve + 2, m.ADDR_TRAIN_STATUS)
@@ -546,7 +547,10 @@ def race_case(folder, name, seed, cycles, memory):
     """Mode changes, L changes, training loads, host commits, host staging
     and tracker updates at random times in traffic with gaps, starting in
     PAM4 at the given L_p. PSLVERR of every write is taken from the model,
-    because a write can meet STAGING_LOST or not by a cycle."""
+    because a write can meet STAGING_LOST or not by a cycle. During a
+    divide the mode changes, L changes and RETRAINs come at a tenth of
+    their rate, because any of them drops or repeats the divide, which
+    would then never reach its install."""
     case = g.Case(name)
     words = cycles + 400
     lines = {NRZ: g.Line(words, g.SHORT, "mid", seed), PAM4: modes.pam4_line(words, seed + 1)}
@@ -578,6 +582,8 @@ def race_case(folder, name, seed, cycles, memory):
             traffic.step(case)
             continue
         draw = rng.random()
+        if draw < 0.21 and case.model.trainer.state == m.TRAIN_LOAD and rng.random() >= 0.1:
+            draw = 1.0
         if draw < 0.10:
             target = pairs[rng.integers(len(pairs))]
             if target[0] == mode:

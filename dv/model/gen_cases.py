@@ -1005,17 +1005,17 @@ def train_to_load(case, limit):
     return case.lock_cycle, case.train_status().count
 
 
-def serve_load(case, limit=2 * m.LOAD_BOUND):
-    """Line words until the load is served. Returns the serve cycle, the
-    active table and the active L, which are the ones the merge uses."""
-    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 1
-                    and c.status_bit(m.STATUS_PEND_LOAD) == 0, limit, "load serve")
+def serve_load(case, limit=m.DIVIDE_CYCLES + 2 * m.INSTALL_BOUND):
+    """Line words until the training install is served. Returns the serve
+    cycle, the active table and the active L, which are the ones the
+    install uses."""
+    case.feed_until(lambda c: c.model.installing, limit, "load serve")
     memory = case.peek(m.ADDR_ACTIVE_INFO) >> 4 & 7
     return case.now - 1, case.active_table(), memory
 
 
 def finish_load(case):
-    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 0, m.LOAD_BOUND + 8, "load unlock")
+    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 0, m.INSTALL_BOUND + 8, "load unlock")
     return case.active_table()
 
 
@@ -1122,7 +1122,7 @@ def train_cold_case(folder, length_km, count, seed):
     case.finish_line(4)
     words = case.finish(folder)
     check_load(case, words, (lock, taken, memory, active, loaded))
-    check_live_from(case, words, serve + m.LOAD_SWAP + 2 + m.RELEASE_TO_OUT,
+    check_live_from(case, words, serve + m.INSTALL_SWAP + 2 + m.RELEASE_TO_OUT,
                     "ACQUIRED from the load's swap")
     return words, case
 
@@ -1219,10 +1219,12 @@ def train_commit_retrain_case(folder):
 
 
 def train_l_change_case(folder, when, seed):
-    """L change to 3 during accumulation, in the cycle the load request is
-    raised or one cycle later, or during the load's divide."""
+    """L change to 3 during accumulation, in the first cycle of the load
+    state or one cycle later, or during the divide. Each change reaching
+    the sequencer from the load state on is served at once, so the buffer
+    of L = 5 is divided again at L = 3."""
     case = Case(f"train_l_change_{when}")
-    case.line = Line(1900, SHORT, "mid", seed)
+    case.line = Line(2700 if when == "divide" else 1900, SHORT, "mid", seed)
     case.watch = True
     bring_up(case, case.line.table(300))
     case.write(m.ADDR_TRAIN_COUNT, TRAIN_SHORT)
@@ -1243,32 +1245,33 @@ def train_l_change_case(folder, when, seed):
         case.read(m.ADDR_ACTIVE_INFO)
         case.read_training()
         case.feed_while_apb()
-        expected_memory = 3
     elif when in ("request", "after_request"):
         case.feed_until(lambda c: tap_count(c) >= TRAIN_SHORT - 16, TRAIN_SHORT, "accumulation")
-        request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load request")
+        request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load state")
         offset = 0 if when == "request" else 1
-        case.note(f"L change request {'in the cycle of' if offset == 0 else 'one cycle after'} "
-                  f"the load request of cycle {request}", request - 2 + offset)
+        case.note(f"L change request {'in' if offset == 0 else 'one cycle after'} "
+                  f"the first cycle of the load state, {request}", request - 2 + offset)
         case.pulse_in(request - 1 + offset, l_change=1)
         case.read_in(request + 2 + offset, m.ADDR_STATUS)
         case.feed_while_apb()
-        expected_memory = 3 if offset == 0 else 5
-    # load, and the divide case
-    lock, taken = train_to_load(case, 200)
-    serve, active, memory = serve_load(case)
+    expected_memory = 3
 
+    # divide, the divide case, install
+    lock, taken = train_to_load(case, 200)
     if when == "divide":
-        case.note("L change and RETRAIN requested between the load's serve and its swap",
-                  serve + 389)
-        case.pulse_in(serve + 390, l_change=1)
-        case.read_in(serve + 392, m.ADDR_STATUS)
-        case.pulse_in(serve + 600, retrain=1)
-        case.read_in(serve + 602, m.ADDR_TRAIN_STATUS)
+        divide = case.now
+        case.note("L change requested during the divide", divide + 389)
+        case.pulse_in(divide + 390, l_change=1)
+        case.read_in(divide + 392, m.ADDR_STATUS)
+        case.feed_while_apb()
+    serve, active, memory = serve_load(case, 2 * m.DIVIDE_CYCLES + 2 * m.INSTALL_BOUND)
+    if when == "divide":
+        case.note("RETRAIN during the install, kept to its last busy cycle", serve + 19)
+        case.pulse_in(serve + 20, retrain=1)
+        case.read_in(serve + 22, m.ADDR_TRAIN_STATUS)
         case.feed_while_apb()
         case.write(m.ADDR_TRAIN_COUNT, 262144)
         case.feed_while_apb()
-        expected_memory = 5
     loaded = finish_load(case)
     case.check(memory == expected_memory, f"load merged at L={memory}, expected {expected_memory}")
 
@@ -1291,8 +1294,9 @@ def train_l_change_case(folder, when, seed):
 
 
 def train_retrain_at_load_case(folder):
-    """RETRAIN while the load request waits behind a host commit, then a
-    RETRAIN that reaches the trainer in the load's serve cycle."""
+    """RETRAIN while the install request waits behind a host commit, then a
+    RETRAIN that reaches the trainer in the install's serve cycle. The
+    request is presented from the cycle the buffer is complete."""
     case = Case("train_retrain_at_load")
     case.line = Line(1800, LONG, "mid", 2180)
     case.watch = True
@@ -1306,11 +1310,11 @@ def train_retrain_at_load_case(folder):
 
     # request withdrawn
     case.feed_until(lambda c: tap_count(c) >= TRAIN_SHORT - 24, 600, "accumulation")
-    request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load request")
-    case.note("host commit served ten cycles before the load request", request - 11)
+    request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load state") + m.DIVIDE_CYCLES
+    case.note("host commit served ten cycles before the install request", request - 11)
     case.pulse_in(request - 10, commit=1)
     case.read_in(request + 2, m.ADDR_STATUS)
-    case.note("RETRAIN while the load request waits", request + 3)
+    case.note("RETRAIN while the install request waits", request + 3)
     case.pulse_in(request + 4, retrain=1)
     case.read_in(request + 6, m.ADDR_TRAIN_STATUS)
     case.read_in(request + 8, m.ADDR_STATUS)
@@ -1323,8 +1327,8 @@ def train_retrain_at_load_case(folder):
 
     # kept until the load's last busy cycle
     case.feed_until(lambda c: tap_count(c) >= TRAIN_SHORT - 24, 600, "accumulation")
-    request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load request")
-    case.note("RETRAIN reaching the trainer in the load's serve cycle", request - 2)
+    request = case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 64, "load state") + m.DIVIDE_CYCLES
+    case.note("RETRAIN reaching the trainer in the install's serve cycle", request - 2)
     case.pulse_in(request - 1, retrain=1)
     case.read_in(request + 2, m.ADDR_STATUS)
     case.read_in(request + 4, m.ADDR_TRAIN_STATUS)

@@ -484,23 +484,25 @@ def test_l_change_in_the_serve_cycle_of_a_waiting_l_change(arrival, second):
 
 
 def test_training_load_request_falls_at_its_serve():
-    # the trainer is put in its load state with the sequencer idle, so the
-    # request is presented in the next cycle and served there
+    # the trainer is put in its load state with a buffer that is complete
+    # in the next cycle and the sequencer idle, so the request is presented
+    # there and served in the same cycle
     d = ls.Driver((m.ADDR_STATUS, m.ADDR_IRQ_STATUS))
     d.reset()
     d.idle(2)
-    d.model.trainer.state = m.TRAIN_LOAD
-    d.model.load_wanted = True
+    trainer = d.model.trainer
+    trainer.state = m.TRAIN_LOAD
+    trainer.divide(m.L_MAX, m.MODE_NRZ, d.now + 1 - m.DIVIDE_CYCLES)
     s = d.now + 1
-    d.idle(m.LOAD_BOUND + 20)
+    d.idle(m.INSTALL_BOUND + 20)
     pending = 1 << m.STATUS_PEND_LOAD
     busy = 1 << m.STATUS_BUSY
     assert not d.at(m.ADDR_STATUS, s - 1) & pending
     assert d.at(m.ADDR_STATUS, s) & (pending | busy) == pending
     assert d.at(m.ADDR_STATUS, s + 1) & (pending | busy) == busy
-    assert d.at(m.ADDR_STATUS, s + m.LOAD_BOUND - 1) & busy
-    assert not any(d.at(m.ADDR_STATUS, c) & (pending | busy) for c in range(s + m.LOAD_BOUND, d.now))
-    assert d.at(m.ADDR_IRQ_STATUS, s + m.LOAD_BOUND) == 1 << m.IRQ_TRAIN_DONE
+    assert d.at(m.ADDR_STATUS, s + m.INSTALL_BOUND - 1) & busy
+    assert not any(d.at(m.ADDR_STATUS, c) & (pending | busy) for c in range(s + m.INSTALL_BOUND, d.now))
+    assert d.at(m.ADDR_IRQ_STATUS, s + m.INSTALL_BOUND) == 1 << m.IRQ_TRAIN_DONE
 
 
 def test_commit_epoch_boundary_in_traffic():

@@ -628,14 +628,15 @@ def test_retrain_written_with_the_mode_change():
 
 
 def test_mode_change_withdraws_a_waiting_load():
-    """The L change and the load request meet in one cycle. The L change is
-    served first, and the restart in s+1 withdraws the load."""
+    """The mode change and the install request meet in one cycle. The mode
+    change is served first, and the restart in s+1 drops the buffer."""
     line, codes = nrz_line_codes(120, 56)
     driver = nrz_training_driver()
     base = driver.now
     driver.write(out_cycle(base, 2) - 1, m.ADDR_CTRL, ls.ENABLE | ls.RETRAIN)
-    # seed word 3, lock word 5, load request from o(45) + 3
-    s = out_cycle(base, 5 + TRAIN_COUNT) + 3
+    # seed word 3, lock word 5, divide from o(45) + 3, install request
+    # from the buffer's completion
+    s = out_cycle(base, 5 + TRAIN_COUNT) + 3 + m.DIVIDE_CYCLES
     driver.write(s - 4, m.ADDR_L_NEXT, l_next(PAM4, 2))
     driver.write(s - 1, m.ADDR_CTRL, ls.ENABLE | ls.L_CHANGE)
     driver.stream(codes)
@@ -672,7 +673,7 @@ def test_pam4_training_load_merges_by_p():
     base = driver.now
     driver.write(out_cycle(base, 2) - 1, m.ADDR_CTRL, ls.ENABLE | ls.RETRAIN)
     driver.stream(codes)
-    words_out = driver.finish(until=out_cycle(base, words) + m.LOAD_BOUND)
+    words_out = driver.finish(until=out_cycle(base, words) + m.DIVIDE_CYCLES + m.INSTALL_BOUND)
     assert all(word.raw == ls.word_int(line[SYMBOLS * i:SYMBOLS * (i + 1)])
                for i, word in enumerate(words_out[1:-1], 1))
 

@@ -18,7 +18,8 @@ import sys
 sys.path.insert(0, {model!r})
 import eru_model as m
 print(m.SYMBOLS, m.SAMPLES, m.BLOCKS, m.L_MAX, m.HEAD, m.STEPS, m.PATTERNS, m.LATENCY,
-      m.HOLD_MAX, m.RELEASE_TO_OUT, m.D_DRAIN, m.COMMIT_BOUND, m.L_CHANGE_BOUND, m.LOAD_BOUND,
+      m.HOLD_MAX, m.RELEASE_TO_OUT, m.D_DRAIN, m.COMMIT_BOUND, m.L_CHANGE_BOUND, m.INSTALL_BOUND,
+      m.DIVIDE_CYCLES,
       hex(m.CONFIG_VALUE), m.FIELDS[m.ADDR_L_NEXT]["l"].reset)
 table = m.reset_table()
 print(" ".join(str(int(v)) for v in table[:, 0]))
@@ -36,10 +37,11 @@ def run_reduced(code, *args):
 def test_reduced_sizes_follow_the_sizes_section():
     sizes, table = run_reduced(SIZES.format(model=str(MODEL)))
     # 32 symbols, one block, L_MAX 3, HEAD 8, 12 steps, 16 patterns, LATENCY 37,
-    # HOLD_MAX 27, release to output 33, D_DRAIN 36, bounds 38, 54 and 242,
-    # and CONFIG with PAM4 and PROFILES = 4
+    # HOLD_MAX 27, release to output 33, D_DRAIN 36, bounds 38, 54 and 38, a
+    # divide complete 205 cycles from its start, and CONFIG with PAM4 and
+    # PROFILES = 4
     assert sizes.split() == ["32", "64", "1", "3", "8", "12", "16", "37", "27", "33", "36",
-                             "38", "54", "242", "0x9251320", "3"]
+                             "38", "54", "38", "205", "0x9251320", "3"]
     # reset table keyed by pattern bits 2 to 0
     expected = [-192 + 128 * bin(pattern & 7).count("1") for pattern in range(16)]
     assert [int(value) for value in table.split()] == expected

@@ -307,7 +307,7 @@ def test_training_load_schedule():
     retrain = driver.write(q - 1, m.ADDR_CTRL, ls.ENABLE | ls.RETRAIN)
     status_read = driver.read(q + 1, m.ADDR_TRAIN_STATUS)
     driver.stream(codes)
-    words = driver.finish(until=q + 60 + m.LOAD_BOUND)
+    words = driver.finish(until=q + 60 + m.DIVIDE_CYCLES + m.INSTALL_BOUND)
     assert retrain.error is False and driver.accepts[0] == base
     assert all(w.data == ls.word_int(line[SYMBOLS * i:SYMBOLS * (i + 1)])
                for i, w in enumerate(words[1:500], 1))
@@ -327,35 +327,37 @@ def test_training_load_schedule():
     for k in range(1, TRAIN_COUNT):
         assert train[out(lock_word + k) + 3] == 2 | k << 12
 
-    # load request and serve
-    s = out(last_word) + 3
-    assert train[s - 1] == 2 | (TRAIN_COUNT - 1) << 12
-    assert train[s] == 3 | TRAIN_COUNT << 12
+    # divide in the trainer, then the install request and its serve
+    d = out(last_word) + 3
+    s = d + m.DIVIDE_CYCLES
+    assert train[d - 1] == 2 | (TRAIN_COUNT - 1) << 12
+    assert train[d] == 3 | TRAIN_COUNT << 12
+    assert not any(status[c] >> 11 & 1 or status[c] >> 8 & 1 for c in range(d, s))
     assert status[s] >> 11 & 1 == 1 and status[s] >> 8 & 1 == 0
     assert status[s + 1] >> 11 & 1 == 0 and status[s + 1] >> 8 & 1 == 1
 
-    # pattern writes, swap, drain and done
+    # whole shadow written and swapped in s, drain and done
     expected = expected_load(line, samples, range(lock_word + 1, last_word + 1),
                              ls.newest_bit_table())
     old = ls.newest_bit_table()
     for pattern in range(64):
         shadow = driver.trace[m.ADDR_SHADOW_TABLE + 4 * pattern]
-        assert shadow[s + 24 + 12 * pattern] == ls.table_read(old[pattern])
-        assert shadow[s + 25 + 12 * pattern] == ls.table_read(expected[pattern])
+        assert shadow[s] == shadow[s + m.D_DRAIN + 1] == ls.table_read(old[pattern])
+        assert shadow[s + m.D_DRAIN + 2] == ls.table_read(expected[pattern])
     assert not np.array_equal(expected, old)
-    assert status[s + 780] & 0xF == 1 and status[s + 781] & 0xF == 2
-    assert status[s + 821] >> 8 & 1 == 1 and status[s + 822] >> 8 & 1 == 0
-    assert irq[s + 821] >> 2 & 1 == 0 and irq[s + 822] >> 2 & 1 == 1
-    assert train[s + 821] == 3 | TRAIN_COUNT << 12
-    assert train[s + 822] == 1 << 5 | TRAIN_COUNT << 12
-    assert status[s + 822] >> 18 & 1 == 0
+    assert status[s] & 0xF == 1 and status[s + 1] & 0xF == 2
+    assert status[s + 41] >> 8 & 1 == 1 and status[s + 42] >> 8 & 1 == 0
+    assert irq[s + 41] >> 2 & 1 == 0 and irq[s + 42] >> 2 & 1 == 1
+    assert train[s + 41] == 3 | TRAIN_COUNT << 12
+    assert train[s + 42] == 1 << 5 | TRAIN_COUNT << 12
+    assert status[s + 42] >> 18 & 1 == 0
     active = [driver.model.read_register(m.ADDR_ACTIVE_TABLE + 4 * p)[0] for p in range(64)]
     assert active == [ls.table_read(entry) for entry in expected]
     assert driver.model.irq()
 
     # the first word released two cycles after the swap carries epoch 2
     first_new = min(i for i, w in enumerate(words) if w.epoch == 2)
-    assert driver.accepts[first_new + 1] + 3 == s + 782
+    assert driver.accepts[first_new + 1] + 3 == s + 2
 
 
 def run_retrain(state):
@@ -367,15 +369,18 @@ def run_retrain(state):
     base = driver.now
     out = output_cycles(base)
     driver.write(out(2) - 1, m.ADDR_CTRL, ls.ENABLE | ls.RETRAIN)
-    # trainer restarted at o(2): seed word 3, lock word 5, load after word 45
-    s = out(5 + TRAIN_COUNT) + 3
+    # trainer restarted at o(2): seed word 3, lock word 5, divide after word 45
+    d = out(5 + TRAIN_COUNT) + 3
+    s = d + m.DIVIDE_CYCLES
     q = {"lock": out(4),
          "accumulate": out(20),
+         "divide": d + 100,
          "waiting": s + 3,
-         "served": s + 100,
+         "served": s + 20,
          "served_in_q": s}[state]
     if state == "waiting":
-        # an L change served just before the load keeps the sequencer busy
+        # an L change to the same L, served in the install request's first
+        # cycle, keeps the sequencer busy
         driver.write(s - 1, m.ADDR_CTRL, ls.ENABLE | ls.L_CHANGE)
     driver.write(q - 1, m.ADDR_CTRL, ls.ENABLE | ls.RETRAIN)
     driver.stream(codes)
@@ -400,6 +405,16 @@ def test_retrain_in_accumulate_state():
     assert train[out(21 + 2) + 3] == 2
 
 
+def test_retrain_stops_a_divide():
+    driver, q, s, out = run_retrain("divide")
+    train = driver.trace[m.ADDR_TRAIN_STATUS]
+    status = driver.trace[m.ADDR_STATUS]
+    assert train[q] & 3 == 3 and train[q + 1] == 1
+    # the buffer is dropped: no install request, no install
+    assert not any(status[c] >> 11 & 1 or status[c] >> 8 & 1 for c in range(q, s + 10))
+    assert driver.model.trainer.result is None or driver.model.trainer.result.complete > s
+
+
 def test_retrain_withdraws_a_waiting_load():
     driver, q, s, out = run_retrain("waiting")
     train = driver.trace[m.ADDR_TRAIN_STATUS]
@@ -420,13 +435,13 @@ def test_retrain_during_a_served_load(state):
     train = driver.trace[m.ADDR_TRAIN_STATUS]
     status = driver.trace[m.ADDR_STATUS]
     assert status[s + 1] >> 8 & 1 == 1
-    assert train[q + 1] & 3 == 3 and train[s + 821] & 3 == 3
-    assert status[s + 781] & 0xF == 2
-    # the load completes and the trainer restarts at its TRAIN_DONE
-    assert driver.trace[m.ADDR_IRQ_STATUS][s + 822] >> 2 & 1 == 1
-    assert train[s + 822] == 1
+    assert train[q + 1] & 3 == 3 and train[s + 41] & 3 == 3
+    assert status[s] & 0xF == 1 and status[s + 1] & 0xF == 2
+    # the install completes and the trainer restarts at its TRAIN_DONE
+    assert driver.trace[m.ADDR_IRQ_STATUS][s + 42] >> 2 & 1 == 1
+    assert train[s + 42] == 1
     # words output up to the TRAIN_DONE cycle are not used
-    first = next(i for i in range(2000) if out(i) > s + 821)
+    first = next(i for i in range(2000) if out(i) > s + 41)
     assert train[out(first + 2) + 2] == 1 and train[out(first + 2) + 3] == 2
 
 
@@ -473,7 +488,7 @@ def test_unusable_word_failed_group_and_predicted_bits():
     s = out(last) + 3
     expected = expected_load(line, samples, range(38, last + 1), ls.newest_bit_table())
     active = [driver.model.read_register(m.ADDR_ACTIVE_TABLE + 4 * p)[0] for p in range(64)]
-    assert driver.model.cycle > s + m.LOAD_BOUND
+    assert driver.model.cycle > s + m.DIVIDE_CYCLES + m.INSTALL_BOUND
     assert active == [ls.table_read(entry) for entry in expected]
 
 
@@ -486,15 +501,19 @@ def test_l_change_during_training_sets_the_load_memory():
     # L_NEXT no longer matches the active L when the load is served
     driver.write(out(8) + 20, m.ADDR_L_NEXT, 4)
     driver.stream(codes)
-    words = driver.finish(until=out(8) + 1 + m.L_CHANGE_BOUND + m.LOAD_BOUND + 5)
+    last = 3 + TRAIN_COUNT
+    d = out(last) + 3
+    s = d + 2 * m.DIVIDE_CYCLES
+    words = driver.finish(until=s + m.INSTALL_BOUND + 5)
     assert all(w.data == ls.word_int(line[SYMBOLS * i:SYMBOLS * (i + 1)])
                for i, w in enumerate(words[1:400], 1))
     train = driver.trace[m.ADDR_TRAIN_STATUS]
-    last = 3 + TRAIN_COUNT
-    # the load request waits for the end of the L change
-    s = out(8) + 1 + m.L_CHANGE_BOUND
     status = driver.trace[m.ADDR_STATUS]
-    assert s > out(last) + 3 and train[out(last) + 3] & 3 == 3
+    # the divide starts at L 5 before the L change's swap, and its buffer
+    # is divided again at L 3 in the cycle it is complete
+    assert out(8) + 1 + m.L_CHANGE_WRITES > d and train[d] & 3 == 3 and status[d] >> 4 & 7 == 5
+    assert not any(status[c] >> 11 & 1 for c in range(d, s))
+    assert driver.model.trainer.result.mode == m.MODE_NRZ
     assert status[s] >> 11 & 1 == 1 and status[s] >> 8 & 1 == 0 and status[s] >> 4 & 7 == 3
     assert status[s + 1] >> 8 & 1 == 1 and status[s + 1] >> 11 & 1 == 0
     active_l3 = m.l_change_table(ls.newest_bit_table(), 5, 3)
@@ -508,22 +527,23 @@ def test_l_change_waits_for_the_load():
     driver, line, samples, codes = trained_stream(950, 41)
     out = output_cycles(driver.now)
     driver.write(out(0) - 1, m.ADDR_CTRL, ls.ENABLE | ls.RETRAIN)
-    s = out(3 + TRAIN_COUNT) + 3
+    s = out(3 + TRAIN_COUNT) + 3 + m.DIVIDE_CYCLES
     driver.write(s + 10, m.ADDR_CTRL, ls.ENABLE | ls.L_CHANGE)
     driver.stream(codes)
-    driver.finish(until=s + m.LOAD_BOUND + m.L_CHANGE_BOUND)
+    driver.finish(until=s + m.INSTALL_BOUND + m.L_CHANGE_BOUND)
     status = driver.trace[m.ADDR_STATUS]
-    assert status[s + 11] >> 10 & 1 == 1 and status[s + 822] >> 10 & 1 == 1
-    assert status[s + 822] >> 8 & 1 == 0
-    assert status[s + 823] >> 10 & 1 == 0 and status[s + 823] >> 8 & 1 == 1
-    assert status[s + 822 + 64] & 0xF == 2 and status[s + 822 + 65] & 0xF == 3
+    assert status[s + 1] >> 8 & 1 == 1
+    assert status[s + 11] >> 10 & 1 == 1 and status[s + 42] >> 10 & 1 == 1
+    assert status[s + 42] >> 8 & 1 == 0
+    assert status[s + 43] >> 10 & 1 == 0 and status[s + 43] >> 8 & 1 == 1
+    assert status[s + 42 + 64] & 0xF == 2 and status[s + 42 + 65] & 0xF == 3
 
 
 def test_load_during_staging_sets_staging_lost():
     driver, line, samples, codes = trained_stream(950, 43)
     out = output_cycles(driver.now)
     driver.write(out(0) - 1, m.ADDR_CTRL, ls.ENABLE | ls.RETRAIN)
-    s = out(3 + TRAIN_COUNT) + 3
+    s = out(3 + TRAIN_COUNT) + 3 + m.DIVIDE_CYCLES
     driver.write(s - 20, m.ADDR_SHADOW_TABLE + 4 * 9, 0x00330033)
     driver.stream(codes)
     driver.finish()
@@ -533,7 +553,10 @@ def test_load_during_staging_sets_staging_lost():
     assert status[s] >> 13 & 1 == 1 and status[s] >> 14 & 1 == 0 and irq[s] >> 7 & 1 == 0
     assert status[s + 1] >> 13 & 1 == 0 and status[s + 1] >> 14 & 1 == 1
     assert irq[s + 1] >> 7 & 1 == 1
-    assert shadow[s + 24 + 12 * 9] == 0x00330033 and shadow[s + 25 + 12 * 9] != 0x00330033
+    # the install writes the whole shadow and swaps in s, so the staged
+    # entry is gone from s + 1
+    assert shadow[s] == 0x00330033 and shadow[s + 1] != 0x00330033
+    assert driver.model.banks[driver.model.active].entries[9].tolist() != [0x33, 0x33]
 
 
 def test_cold_start_acquires_at_the_swap():
@@ -548,13 +571,14 @@ def test_cold_start_acquires_at_the_swap():
     assert all(w.raw == ls.word_int(line[SYMBOLS * i:SYMBOLS * (i + 1)])
                for i, w in enumerate(words[1:-1], 1))
     status = driver.trace[m.ADDR_STATUS]
-    s = out(3 + TRAIN_COUNT) + 3
-    assert driver.trace[m.ADDR_TRAIN_STATUS][s] & 3 == 3
-    assert status[s + 1] >> 8 & 1 == 1
-    assert status[s + 780] >> 15 & 1 == 0 and status[s + 781] >> 15 & 1 == 1
+    d = out(3 + TRAIN_COUNT) + 3
+    s = d + m.DIVIDE_CYCLES
+    assert driver.trace[m.ADDR_TRAIN_STATUS][d] & 3 == 3
+    assert status[s] >> 8 & 1 == 0 and status[s + 1] >> 8 & 1 == 1
+    assert status[s] >> 15 & 1 == 0 and status[s + 1] >> 15 & 1 == 1
     # the first word stamped after the swap is the first unsquelched one
     acquired = [i for i, w in enumerate(words) if "acquire" not in w.causes]
-    assert driver.accepts[acquired[0] + 1] + 3 - 1 == s + 781
+    assert driver.accepts[acquired[0] + 1] + 3 - 1 == s + 1
     assert words[acquired[0]].epoch == 1 and words[acquired[0] - 1].epoch == 0
     assert words[acquired[0] - 1].causes == ("acquire",) and words[acquired[0]].causes == ()
     # the trained table equals the reset table wherever a pattern was seen
