@@ -556,30 +556,65 @@ def flag_in_fit_case(folder):
     return close_case(case, folder)
 
 
-def flag_in_load_case(folder):
-    case = BurstCase("burst_flag_in_load", line(700, 5700, level="clean"))
+def flag_in_load_case(folder, name="burst_flag_in_load", mode=m.MODE_NRZ, seed=5700):
+    """A training run of A whose divide meets the flag of B, then a short
+    burst of A in which the complete buffer's install request waits behind
+    the switch's drain and is outranked by the next switch, and a burst of
+    A in which the install is served after its switch's drain."""
+    memory = m.L_MAX if mode == m.MODE_NRZ else m.PAM4_L_MAX
+    if mode == m.MODE_NRZ:
+        source = line(1500, seed, level="clean")
+    else:
+        import cases_pam4_modes as modes
+        source = modes.pam4_line(1500, seed, level="clean")
+    case = BurstCase(name, source)
     case.write(m.ADDR_TRAIN_COUNT, 8)
-    two_profiles(case, seed=9)
-    first_burst(case, A, 50)
-    case.note("training run of A up to its load")
+    start(case, [dict(profile=A, mode=mode, memory=memory), dict(profile=B, mode=mode, memory=memory)])
+    first_burst(case, A, 20)
+    case.note("training run of A up to its divide")
     case.pulse(retrain=1)
     case.settle()
+    case.feed_until(lambda c: c.train_state() == m.TRAIN_LOAD, 300, "divide")
+    complete = case.now + m.DIVIDE_CYCLES
     case.announce(B)
-    case.feed_until(lambda c: c.train_state() == m.TRAIN_LOAD, 300, "load request")
-    case.feed_until(lambda c: c.status_bit(m.STATUS_BUSY) == 1, 100, "load serve")
-    case.steps(30)
-    case.note("flag of B during the load's writes")
+    case.steps(m.PREFETCH_LAT + 4)
+    case.note("flag of B during the divide, which goes on")
     other = case.flag()
     case.probe((m.ADDR_STATUS, m.ADDR_TRAIN_STATUS))
+    case.steps(complete - case.now - 24)
+    case.read(m.ADDR_STATUS)
+    case.announce(A)
+    case.steps(m.PREFETCH_LAT + 4)
+
+    case.note("A for 30 words: the install request waits behind the switch's drain")
+    short = case.flag()
+    case.announce(B)
+    case.steps(10)
+    case.probe((m.ADDR_STATUS, m.ADDR_TRAIN_STATUS))
+    case.steps(19)
+    case.note("flag of B in the drain, served before the install when the sequencer is idle")
+    late = case.flag()
     case.steps(m.COMMIT_BOUND + 10)
     case.probe((m.ADDR_STATUS, m.ADDR_TRAIN_STATUS))
     case.announce(A)
     case.steps(m.PREFETCH_LAT + 4)
-    case.note("A again: the load is requested again")
-    case.flag()
+    case.note("A again: the install is served after its switch's drain")
+    again = case.flag()
     case.steps(m.COMMIT_BOUND + 10)
-    case.probe((m.ADDR_STATUS, m.ADDR_TRAIN_STATUS))
-    case.expect_switch(other, other + m.FLAG_ARRIVAL, "over the load")
+    case.probe((m.ADDR_STATUS, m.ADDR_TRAIN_STATUS, m.ADDR_IRQ_STATUS, m.ADDR_BURST_STATUS))
+    case.announce(B)
+    case.steps(m.PREFETCH_LAT + 4)
+    case.note("switch to B saves A valid")
+    case.flag()
+    case.steps(m.SAVE_LAT + 4)
+    case.info(A)
+
+    case.expect_switch(other, other + m.FLAG_ARRIVAL, "over the divide")
+    case.expect_switch(short, short + m.FLAG_ARRIVAL, "short A")
+    case.expect_switch(late, short + m.FLAG_ARRIVAL + m.COMMIT_BOUND, "B in the drain")
+    case.expect_switch(again, again + m.FLAG_ARRIVAL, "A again")
+    case.check(case.model.profiles[A].valid and case.model.profiles[A].table is not None,
+               "A not saved valid after its install")
     return close_case(case, folder)
 
 
@@ -806,7 +841,8 @@ def train_interleaved_case(folder):
     case.steps(4)
     case.note("last burst of N up to the load's unlock")
     case.flag()
-    case.feed_until(lambda c: c.train_status().done == 1, 2 * m.LOAD_BOUND, "load done")
+    case.feed_until(lambda c: c.train_status().done == 1,
+                    m.DIVIDE_CYCLES + 2 * m.INSTALL_BOUND, "load done")
     case.probe((m.ADDR_STATUS, m.ADDR_TRAIN_STATUS, m.ADDR_IRQ_STATUS))
     for pattern in (0, 21, 42, 63):
         case.read(m.ADDR_ACTIVE_TABLE + 4 * pattern)
@@ -1226,7 +1262,9 @@ BUILDERS = [four_transmitters_case, save_reload_case, level_fit_case, fit_gain_e
             least_spacing_case, flag_in_drain_case, commit_l_change_pending_case,
             lambda f: flag_in_change_case(f, "burst_flag_in_l_change", m.MODE_NRZ, 3),
             lambda f: flag_in_change_case(f, "burst_flag_in_mode_change", m.MODE_PAM4, 2),
-            flag_in_fit_case, flag_in_load_case, flag_in_profile_op_case,
+            flag_in_fit_case, flag_in_load_case,
+            lambda f: flag_in_load_case(f, "burst_flag_in_load_pam4", m.MODE_PAM4, 5750),
+            flag_in_profile_op_case,
             staging_across_switch_case, profile_op_races_case, enable_clear_case,
             stamp_hold_limit_case, los_stuck_case, reset_mid_burst_case,
             train_interleaved_case,

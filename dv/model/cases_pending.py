@@ -8,8 +8,8 @@ import gen_cases as g
 TRAIN_WORDS   = 32
 TRAIN_LOCK    = 2 | 64 << 8 | 64 << 16    # two-word check group
 INTERVAL      = 16
-COMMIT_AHEAD  = 10                        # host commit access before the load request
-RETRAIN_AFTER = 12                        # load request to RETRAIN arrival, at least
+COMMIT_AHEAD  = 10                        # host commit access before the install request
+RETRAIN_AFTER = 12                        # install request to RETRAIN arrival, at least
 
 
 # =============================================================================
@@ -71,7 +71,7 @@ def output_cycles(case, since):
 
 
 # =============================================================================
-# Training load request
+# Training install request
 # =============================================================================
 
 
@@ -84,32 +84,39 @@ def start_training(probe):
 
 
 def load_request(probe):
-    """First cycle in which TRAIN_STATUS reads the load state."""
-    return probe.case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 4 * TRAIN_WORDS + 80,
-                           "load request")
+    """First cycle of the install request: the buffer is complete
+    DIVIDE_CYCLES after the first cycle in which TRAIN_STATUS reads the
+    load state."""
+    divide = probe.case.find(lambda c: c.train_state() == m.TRAIN_LOAD, 4 * TRAIN_WORDS + 80,
+                             "load state")
+    return divide + m.DIVIDE_CYCLES
 
 
 def check_load_request(probe, request):
     case = probe.case
-    before = probe.log[request - 1][1]
-    after = probe.log[request][1]
-    completing = request - 3 in output_cycles(case, request - 4)
+    divide = request - m.DIVIDE_CYCLES
+    before = probe.log[divide - 1][1]
+    after = probe.log[divide][1]
+    completing = divide - 3 in output_cycles(case, divide - 4)
     case.check(before & 3 == m.TRAIN_ACCUMULATE
                and before >> m.TRAIN_STATUS_COUNT & 0x7FFFF == TRAIN_WORDS - 1
                and after & 3 == m.TRAIN_LOAD and completing,
-               f"load request of cycle {request} is not o(N) + 3 of the word that "
+               f"divide of cycle {divide} does not start in o(N) + 3 of the word that "
                f"completes TRAIN_COUNT")
+    case.check(not any(bit(probe.log[cycle][0], m.STATUS_PEND_LOAD)
+                       for cycle in range(divide, request)),
+               f"install request before the buffer is complete in cycle {request}")
 
 
 def withdrawn_round(probe, parity):
-    """Load request raised while a host commit holds the sequencer, then
+    """Install request raised while a host commit holds the sequencer, then
     withdrawn by RETRAIN. The reads keep the parity of the RETRAIN write's
     access cycle, so the two rounds together cover every cycle from four
     before the request to three before the RETRAIN arrives."""
     case = probe.case
     request = load_request(probe)
     arrival = request + RETRAIN_AFTER + 1 - parity
-    case.note(f"host commit, then a load request in cycle {request} withdrawn by RETRAIN "
+    case.note(f"host commit, then an install request in cycle {request} withdrawn by RETRAIN "
               f"in cycle {arrival}", request - COMMIT_AHEAD - 1)
     case.pulse_in(request - COMMIT_AHEAD, commit=1)
     for cycle in range(request - 4 + parity, arrival - 1, 2):
@@ -126,11 +133,11 @@ def withdrawn_round(probe, parity):
 
 
 def served_round(probe, parity):
-    """Load request raised with the sequencer idle and served in the cycle
-    it arrives."""
+    """Install request raised with the sequencer idle and served in the
+    cycle it arrives."""
     case = probe.case
     request = load_request(probe)
-    case.note(f"load request in cycle {request}, served in that cycle", request - 5)
+    case.note(f"install request in cycle {request}, served in that cycle", request - 5)
     for cycle in range(request - 4 + parity, request + 5, 2):
         probe.read(cycle, int(cycle == request), int(cycle > request))
     probe.feed_to(request + 5)
@@ -139,7 +146,7 @@ def served_round(probe, parity):
 
 def pending_load_case(folder):
     case = g.Case("pending_load")
-    case.line = g.Line(600, g.SHORT, "mid", 2500)
+    case.line = g.Line(600 + 4 * m.DIVIDE_CYCLES, g.SHORT, "mid", 2500)
     probe = Probe(case, m.STATUS_PEND_LOAD)
     case.reset()
     case.note("training from the reset table, TRAIN_COUNT 32, two-word check groups")
@@ -149,9 +156,7 @@ def pending_load_case(folder):
     withdrawn_round(probe, 1)
     served_round(probe, 0)
 
-    # A reset ends the load, so that the next one is served without the
-    # 822 busy cycles of this one.
-    case.note("reset in the load")
+    case.note("reset in the install's drain")
     case.reset()
     start_training(probe)
     served_round(probe, 1)

@@ -1224,7 +1224,7 @@ def train_l_change_case(folder, when, seed):
     the sequencer from the load state on is served at once, so the buffer
     of L = 5 is divided again at L = 3."""
     case = Case(f"train_l_change_{when}")
-    case.line = Line(2700 if when == "divide" else 1900, SHORT, "mid", seed)
+    case.line = Line(1900 if when == "accumulate" else 2700, SHORT, "mid", seed)
     case.watch = True
     bring_up(case, case.line.table(300))
     case.write(m.ADDR_TRAIN_COUNT, TRAIN_SHORT)
@@ -1298,7 +1298,7 @@ def train_retrain_at_load_case(folder):
     RETRAIN that reaches the trainer in the install's serve cycle. The
     request is presented from the cycle the buffer is complete."""
     case = Case("train_retrain_at_load")
-    case.line = Line(1800, LONG, "mid", 2180)
+    case.line = Line(3400, LONG, "mid", 2180)
     case.watch = True
     bring_up(case, case.line.table(300))
     case.write(m.ADDR_TRAIN_COUNT, TRAIN_SHORT)

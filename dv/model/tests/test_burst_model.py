@@ -1382,9 +1382,10 @@ def test_words_of_another_profile_pause_the_run():
     assert len(used) == m.LATENCY - 1
     assert not any(d.irq(c) & 1 << m.IRQ_TRAIN_FAIL for c in range(q, d.now))
     assert d.model.trainer.state == m.TRAIN_LOCK
-    # the last word leaves at the hold limit, so it is absent as well, and
-    # it still pauses the run
-    assert d.model.trainer.lock_words == len(used)
+    # the word before the second flag is its burst's last word and pauses,
+    # and the last word of all leaves at the hold limit, so it is absent
+    # as well, and it still pauses the run
+    assert d.model.trainer.lock_words == len(used) - 1
 
 
 def test_words_of_another_profile_in_another_mode_pause_the_run():
@@ -1409,7 +1410,8 @@ def test_words_of_another_profile_in_another_mode_pause_the_run():
     used = [c for c in d.accepts if c < second and c + m.LATENCY > q]
     assert not any(d.irq(c) & 1 << m.IRQ_TRAIN_FAIL for c in range(q, d.now))
     assert d.model.trainer.state == m.TRAIN_LOCK
-    assert d.model.trainer.lock_words == len(used)
+    # the word before the second flag is its burst's last word
+    assert d.model.trainer.lock_words == len(used) - 1
 
 
 def test_words_of_the_run_profile_count_towards_the_timeout():
@@ -1425,12 +1427,24 @@ def test_words_of_the_run_profile_count_towards_the_timeout():
     assert any(d.irq(c) & 1 << m.IRQ_TRAIN_FAIL for c in range(q, d.now))
 
 
+def complete_buffer(model, profile, complete):
+    """The trainer in its load state for the given run profile, with one
+    tap in pattern 0 and a buffer complete from the given cycle."""
+    trainer = model.trainer
+    trainer.state = m.TRAIN_LOAD
+    trainer.profile = profile
+    trainer.sums[0] = (64, 64)
+    trainer.counts[0] = 1
+    trainer.count = 1
+    trainer.level_sums = [5, 90]
+    active = model.banks[model.active]
+    trainer.divide(active.memory, active.mode, complete - m.DIVIDE_CYCLES)
+
+
 def test_load_request_presented_only_while_the_run_profile_is_active():
     d = started()
     d.idle(2)
-    d.model.trainer.state = m.TRAIN_LOAD
-    d.model.trainer.profile = 2
-    d.model.load_wanted = True
+    complete_buffer(d.model, 2, d.now)
     d.idle(4)
     clear = d.write(d.now + 2, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
     d.idle(6)
@@ -1455,27 +1469,34 @@ def test_trainer_suspends_the_tracker_only_on_its_own_profile():
     assert d.model._trainer_suspends()
 
 
-def test_switch_withdraws_a_served_training_load():
+def test_switch_outranks_an_install_request_of_its_arrival_cycle():
     d = started()
     d.announce(3)
-    d.idle(m.BURST_LEAD - 20)
-    d.model.trainer.state = m.TRAIN_LOAD
-    d.model.trainer.profile = None
-    d.model.trainer.sums[0] = (64, 64)
-    d.model.trainer.counts[0] = 1
-    d.model.load_wanted = True
-    d.idle(20)
+    d.idle(m.BURST_LEAD)
+    arrival = d.now + m.FLAG_ARRIVAL
+    complete_buffer(d.model, None, arrival)
     flag = d.stream(10, flat(20), flags=(0,))
     d.idle(60)
     pend_load = 1 << m.STATUS_PEND_LOAD
-    arrival = flag + m.FLAG_ARRIVAL
-    serve = next(c for c in range(flag - 20, arrival) if d.status(c) & pend_load)
-    assert d.status(serve + 1) & BUSY and not d.status(serve + 1) & pend_load
+    assert not d.status(arrival - 1) & pend_load and d.status(arrival) & pend_load
+    assert flag + m.FLAG_ARRIVAL == arrival and not d.irq(arrival + 1) & LATE
     assert d.epoch(arrival + 1) == 1 and d.burst_status(arrival + 1) & 0x3F == 3
-    # requested again from s + 1, but profile 3 is not the run's, so it waits
-    assert d.model.load_wanted and d.model.trainer.state == m.TRAIN_LOAD
-    assert not any(d.status(c) & pend_load for c in range(arrival + 1, arrival + 60))
-    assert d.model.trainer.sums[0].tolist() == [64, 64]
+    # the buffer waits for its run profile, which is not active
+    assert not any(d.status(c) & pend_load for c in range(arrival + 1, d.now))
+    assert d.model.trainer.state == m.TRAIN_LOAD and d.model.trainer.result is not None
+
+    # with burst mode off the request is presented, and the install keeps
+    # the active bank's profile tag and takes the buffer's references
+    clear = d.write(d.now + 2, m.ADDR_BURST_CTRL, 16 << m.BURST_CTRL_LEVEL_WORDS)
+    d.idle(m.INSTALL_BOUND + 4)
+    w = clear.complete_cycle
+    assert not d.status(w) & pend_load and d.status(w + 1) & pend_load
+    assert d.status(w + 2) & BUSY and d.epoch(w + 2) == 2
+    bank = d.model.banks[d.model.active]
+    assert bank.profile == 3 and (bank.mean, bank.dev) == (5, 90) and bank.refined
+    assert bank.entries[0].tolist() == [255, 255]
+    assert d.irq(w + 1 + m.INSTALL_BOUND) & 1 << m.IRQ_TRAIN_DONE
+    assert not d.irq(w + m.INSTALL_BOUND) & 1 << m.IRQ_TRAIN_DONE
 
 
 def test_switch_copy_reloads_the_tracker():
@@ -1612,7 +1633,8 @@ def test_save_off_leaves_the_profile_alone():
 @FULL
 def test_training_a_new_transmitter_over_interleaved_bursts():
     sources = [channel.Transmitter(length_km=12.0), channel.Transmitter(length_km=15.0, gain_db=-2.0)]
-    # A, B, A (its load meets the next flag), B, A (long enough to load), B, A
+    # A (its divide meets the next flag), B, A, B, A (long enough to be
+    # installed in), B, A
     schedule = [(0, 100), (1, 70), (0, 100), (1, 70), (0, 1000), (1, 70), (0, 40)]
     stream = channel.burst_stream(sources, schedule, guard_words=4, seed=21,
                                   word_symbols=m.SYMBOLS)
@@ -1646,16 +1668,18 @@ def test_training_a_new_transmitter_over_interleaved_bursts():
     pending = [c for c in range(last) if status[c] & 1 << m.STATUS_PEND_LOAD]
     assert pending and all(active[c] & 0x3F == 1 for c in pending)
 
-    # the first load meets the flag of the second B burst and is withdrawn
-    start_a2 = first + stream.starts[2]
-    start_b2 = first + stream.starts[3] + m.FLAG_ARRIVAL
-    served = [c for c in range(start_a2, start_b2) if status[c] & 1 << m.STATUS_PEND_LOAD
-              and not status[c + 1] & 1 << m.STATUS_PEND_LOAD]
-    assert served and status[start_b2 - 1] & BUSY
-    assert train[start_b2 + 1] & 3 == m.TRAIN_LOAD
+    # the divide goes on across the flags of later bursts, and the request
+    # waits for a burst of A
+    flags = [first + start for start in stream.starts]
+    divide = next(c for c in range(last) if train[c] & 3 == m.TRAIN_LOAD)
+    assert any(divide < flag < divide + m.DIVIDE_CYCLES for flag in flags[1::2])
+    serve = next(c for c in range(last) if status[c] & 1 << m.STATUS_PEND_LOAD
+                 and status[c + 1] & BUSY)
+    assert serve >= divide + m.DIVIDE_CYCLES
+    assert not any(status[c] & 1 << m.STATUS_PEND_LOAD for c in range(divide, serve))
+    assert all(status[c] & BUSY for c in range(serve + 1, serve + m.INSTALL_BOUND))
 
-    # COUNT is kept from the first load request, through the gated wait, the
-    # withdrawal and the second serve
+    # COUNT is kept from the divide, through the gated wait, to the install
     counts = [value >> m.TRAIN_STATUS_COUNT & 0x7FFFF for value in train]
     loading = [c for c in range(last) if train[c] & 3 == m.TRAIN_LOAD]
     assert loading and all(counts[c] == 60 for c in range(loading[0], last))
