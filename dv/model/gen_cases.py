@@ -36,7 +36,8 @@ TRAIN_SYMBOLS = 2 ** 15
 # the level fit on the preamble add 5,000, because a burst that is fitted must
 # outlast the 163 cycles for which its fit holds the sequencer.
 CYCLE_BUDGET = 105000
-CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending")
+CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending",
+                "cases_burst_train")
 # The reduced cases also run on the synthesized netlist, where a cycle costs
 # far more than in Verilator, so they keep a budget of their own.
 REDUCED_MODULES = ("cases_pam4_reduced", "cases_burst_reduced")
