@@ -20,27 +20,23 @@ import eru_model as m  # noqa: E402
 
 SEEDS         = 20
 LEVEL_WORDS   = 16
+PREAMBLE_WORDS = LEVEL_WORDS + 1
 TRAIN_COUNT   = 2048
 TIMEOUT_MAX   = 65535
-NEW_WORDS     = 1024
+NEW_WORDS     = (1024, 256)
 OTHER_WORDS   = (160, 480)
 GUARD_WORDS   = (4, 16)
 FIRST_GUARD   = m.BURST_LEAD + 4
-ROUNDS        = 4
 GAIN_DB       = 3.0
 OFFSET        = 8.0
 RETRAIN_WORD  = 2
 TAIL_WORDS    = 160
+CHECK_WORDS   = 4
 
 NEW, KNOWN    = 5, (12, 23, 41)
 MODES         = {"nrz": (m.MODE_NRZ, 5, 3), "pam4": (m.MODE_PAM4, 2, 1)}
 MODE_NAMES    = {"nrz": "NRZ", "pam4": "PAM4"}
-
-# A lock takes the seed word and CHECK_WORDS check words when the table in
-# use decides well enough. Before its level fit a burst may be decoded with
-# a table far from its level, so the later bound lets every burst of the new
-# transmitter lock only on the first word after its fit.
-LOCK_WORDS    = 1 + 4
+SNR_LEVEL     = "mid"
 
 # =============================================================================
 # Bounds from the specification
@@ -58,32 +54,31 @@ def fit_word(level_words=LEVEL_WORDS):
     return serve + m.FIT_SWAP + 2 - (m.RELEASE_DELAY + 1)
 
 
-def valid_cycle(flags, schedule, lock_words, train_count):
+def valid_cycle(flags, schedule, train_count, check_words=CHECK_WORDS):
     """End cycle of the save that first makes the new transmitter's profile
-    valid, from the flags' accept cycles, with every burst of it locking
-    after lock_words words."""
-    fit_unlock = m.FLAG_ARRIVAL + m.COMMIT_BOUND + m.FIT_BOUND
+    valid, by the specification's steps: in each burst of it words up to
+    the fit and its last word pause, the lock takes the seed on the first
+    fitted word and CHECK_WORDS more, the buffer is complete DIVIDE_CYCLES
+    after the divide starts in o(X) + 3, and the install is served from
+    the fit's unlock of a burst of the profile whose next flag arrives
+    later. The save of the next swapping switch ends SAVE_LAT cycles
+    after its serve."""
+    first_fitted = fit_word()
+    fit_unlock = m.COMMIT_BOUND + m.FIT_BOUND
     count = 0
-    load_ready = None
-    acquired = False
+    complete = None
     for index, (which, length) in enumerate(schedule):
-        flag = flags[index]
-        if acquired:
-            return flag + m.FLAG_ARRIVAL + m.SAVE_LAT
-        if which != 0:
+        if which != 0 or index + 1 >= len(flags):
             continue
-        if load_ready is None:
-            usable = max(0, length - lock_words)
+        if complete is None:
+            usable = max(0, length - (first_fitted + 2 + check_words))
             if count + usable >= train_count:
-                last = flag + lock_words + train_count - count - 1
-                load_ready = last + m.RELEASE_DELAY + 1 + m.RELEASE_TO_OUT + m.APPLY_DELAY + 1
+                last = flags[index] + first_fitted + check_words + train_count - count
+                complete = last + m.LATENCY + 3 + m.DIVIDE_CYCLES
             count += usable
-        if load_ready is None:
-            continue
-        serve = max(load_ready, flag + fit_unlock)
-        following = flags[index + 1] if index + 1 < len(flags) else None
-        if following is not None and serve + m.LOAD_SWAP < following + m.FLAG_ARRIVAL:
-            acquired = True
+        following = flags[index + 1] + m.FLAG_ARRIVAL
+        if complete is not None and max(complete, flags[index] + m.FLAG_ARRIVAL + fit_unlock) < following:
+            return following + m.SAVE_LAT
     return None
 
 
@@ -97,33 +92,39 @@ def transmitters(mode_name, rng):
 
     def one(length_memory):
         length_km = float(rng.choice(channel.FIBER_LENGTHS_KM))
-        return channel.Transmitter(length_km, mode_name, length_memory,
-                                   float(rng.uniform(-GAIN_DB, GAIN_DB)),
-                                   float(rng.uniform(-OFFSET, OFFSET)),
-                                   channel.NOISE_SNR_DB[length_km]["mid"])
+        return channel.Transmitter(length_km, mode_name, length_memory, 0.0, 0.0,
+                                   channel.NOISE_SNR_DB[length_km][SNR_LEVEL])
     return [one(memory), one(memory), one(memory), one(short)]
 
 
-def build_schedule(rng):
+def build_schedule(rng, new_words, train_count):
+    """Bursts of the new transmitter, each followed by one of a known one in
+    turn, at levels drawn within the fit's range, for enough rounds to
+    reach a valid profile three times over, so that a run whose sums a
+    failed group clears still reaches it. A run stops TAIL_WORDS after the
+    profile becomes valid."""
+    rounds = 3 * (2 + int(np.ceil(train_count / max(1, new_words - fit_word() - 2 - CHECK_WORDS))))
     schedule = []
-    for _ in range(ROUNDS):
-        schedule.append((0, NEW_WORDS))
-        for which in (1, 2, 3):
-            schedule.append((which, int(rng.integers(OTHER_WORDS[0], OTHER_WORDS[1] + 1))))
-    schedule.append((1, int(rng.integers(OTHER_WORDS[0], OTHER_WORDS[1] + 1))))
+    for round_index in range(rounds):
+        for which, length in ((0, new_words),
+                              (1 + round_index % 3, int(rng.integers(OTHER_WORDS[0], OTHER_WORDS[1] + 1)))):
+            schedule.append(channel.Burst(which, length, float(rng.uniform(-GAIN_DB, GAIN_DB)),
+                                          float(rng.uniform(-OFFSET, OFFSET))))
     guards = [FIRST_GUARD] + [int(rng.integers(GUARD_WORDS[0], GUARD_WORDS[1] + 1))
                               for _ in schedule[1:]]
     return schedule, guards
 
 
 def run_seed(task):
-    mode_name, seed, train_count = task
+    mode_name, seed, train_count, new_words = task
     started = time.time()
     model_mode = MODES[mode_name][0]
     rng = np.random.default_rng(seed)
     sources = transmitters(mode_name, rng)
-    schedule, guards = build_schedule(rng)
-    stream = channel.burst_stream(sources, schedule, guard_words=guards, seed=seed)
+    schedule, guards = build_schedule(rng, new_words, train_count)
+    stream = channel.burst_stream(sources, schedule, guard_words=guards, seed=seed,
+                                  preamble_words=PREAMBLE_WORDS, preamble=True,
+                                  nominal_db=channel.NOMINAL_DB)
     profile_of = [NEW] + list(KNOWN)
 
     # known transmitters stored valid with their reset tables, the new one
@@ -150,6 +151,7 @@ def run_seed(task):
     new_start = stream.starts[0]
     model = case.model
     valid = None
+    fitted = None
     flags = []
     clears = 0
     count = 0
@@ -161,6 +163,8 @@ def run_seed(task):
         count = model.trainer.count
         if index == new_start + RETRAIN_WORD:
             case.pulse(retrain=1)
+        if fitted is None and model.trainer.state == m.TRAIN_IDLE and model.trainer.done:
+            fitted = case.now - 1
         if valid is None and model.profiles[NEW].valid:
             valid = case.now - 1
         if valid is not None and case.now - 1 >= valid + TAIL_WORDS:
@@ -177,7 +181,7 @@ def run_seed(task):
     late = 0
     observed = [flag for flag in flags if flag + fit_word() < last]
     for index, flag in enumerate(observed):
-        length = schedule[index][1]
+        length = schedule[index].words
         flagged = output.get(flag)
         if flagged is None or "profile" in flagged.causes:
             late += 1
@@ -191,17 +195,14 @@ def run_seed(task):
                 break
 
     status = model.trainer.status()
-    return dict(seed=seed, fits=fits, late=late, flags=len(observed), clears=clears,
-                valid=None if valid is None else valid + 1 - flags[0],
-                best=bound_words(starts, schedule, LOCK_WORDS, train_count),
-                bound=bound_words(starts, schedule, LOCK_WORDS + fit_word(), train_count),
+    plan = [(burst.transmitter, burst.words) for burst in schedule]
+    bound = valid_cycle(starts, plan, train_count)
+    return dict(seed=seed, new_words=new_words, fits=fits, late=late, flags=len(observed),
+                clears=clears, valid=None if valid is None else valid + 1 - flags[0],
+                installed=None if fitted is None else fitted + 1 - flags[0],
+                bound=None if bound is None else bound + 1 - starts[0],
                 failed=bool(status >> m.TRAIN_STATUS_FAILED & 1),
                 seconds=time.time() - started)
-
-
-def bound_words(flags, schedule, lock_words, train_count):
-    cycle = valid_cycle(flags, schedule, lock_words, train_count)
-    return None if cycle is None else cycle + 1 - flags[0]
 
 
 # =============================================================================
@@ -225,32 +226,35 @@ def main(argv=None):
     parser.add_argument("--first-seed", type=int, default=71)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--train-count", type=int, default=TRAIN_COUNT)
+    parser.add_argument("--new-words", type=int, nargs="+", default=list(NEW_WORDS))
     args = parser.parse_args(argv)
     name = MODE_NAMES[args.mode]
     model_mode, memory, short = MODES[args.mode]
 
     started = time.time()
     print(f"{name} burst mode: a new transmitter at L {memory} among three known ones "
-          f"(L {memory}, {memory}, {short}), bursts of {NEW_WORDS} words for the new one and "
-          f"{OTHER_WORDS[0]} to {OTHER_WORDS[1]} for the others, guards of {GUARD_WORDS[0]} to "
-          f"{GUARD_WORDS[1]} words, gains within +-{GAIN_DB:g} dB and offsets within "
-          f"+-{OFFSET:g} codes, mid noise, LEVEL_WORDS {LEVEL_WORDS}, TRAIN_COUNT {args.train_count}, "
-          f"{args.seeds} seeds")
-    tasks = [(args.mode, args.first_seed + seed, args.train_count) for seed in range(args.seeds)]
+          f"(L {memory}, {memory}, {short}), one burst of a known one after each of the new one, "
+          f"{OTHER_WORDS[0]} to {OTHER_WORDS[1]} words, guards of {GUARD_WORDS[0]} to "
+          f"{GUARD_WORDS[1]} words, every burst at a gain within +-{GAIN_DB:g} dB and an offset "
+          f"within +-{OFFSET:g} codes of the nominal level, with its preamble, {SNR_LEVEL} noise, "
+          f"LEVEL_WORDS {LEVEL_WORDS}, TRAIN_COUNT {args.train_count}, {args.seeds} seeds for each "
+          f"length of the new one's bursts")
+    tasks = [(args.mode, args.first_seed + seed, args.train_count, words)
+             for words in args.new_words for seed in range(args.seeds)]
     if args.jobs > 1:
         with multiprocessing.Pool(args.jobs) as pool:
             results = pool.map(run_seed, tasks)
     else:
         results = [run_seed(task) for task in tasks]
 
-    print(f"{'seed':>5} {'bursts':>6} {'late':>4} {'fit words min/max':>17} "
-          f"{'valid profile':>13} {'bound':>6} {'no wait':>7} {'clears':>6} {'s':>4}")
+    print(f"{'words':>5} {'seed':>5} {'bursts':>6} {'late':>4} {'fit words min/max':>17} "
+          f"{'installed':>9} {'valid profile':>13} {'bound':>6} {'clears':>6} {'s':>4}")
     for result in results:
         fits = result["fits"]
         text = f"{min(fits)}/{max(fits)}" if fits else "none"
-        print(f"{result['seed']:5d} {result['flags']:6d} {result['late']:4d} {text:>17} "
-              f"{str(result['valid']):>13} {str(result['bound']):>6} {str(result['best']):>7} "
-              f"{result['clears']:6d} {result['seconds']:4.0f}")
+        print(f"{result['new_words']:5d} {result['seed']:5d} {result['flags']:6d} {result['late']:4d} "
+              f"{text:>17} {str(result['installed']):>9} {str(result['valid']):>13} "
+              f"{str(result['bound']):>6} {result['clears']:6d} {result['seconds']:4.0f}")
 
     fits = [words for result in results for words in result["fits"]]
     expected = fit_word()
@@ -261,14 +265,21 @@ def main(argv=None):
           f"{len(fits)} bursts: {spread(fits)}, specification {expected}: "
           f"{'FAIL' if fit_fail else 'pass'}")
 
-    valid = [result["valid"] for result in results]
-    valid_fail = any(result["valid"] is None or result["bound"] is None
-                     or result["valid"] > result["bound"] or result["failed"]
-                     for result in results)
-    bounds = [result["bound"] for result in results]
-    print(f"words from the new transmitter's first flag to its first valid profile, "
-          f"median / worst: {spread(valid)}, bound median / worst {spread(bounds)}: "
-          f"{'FAIL' if valid_fail else 'pass'}")
+    valid_fail = False
+    for words in args.new_words:
+        group = [result for result in results if result["new_words"] == words]
+        missed = [result["seed"] for result in group
+                  if result["valid"] is None or result["bound"] is None
+                  or result["valid"] > result["bound"] or result["failed"]]
+        valid_fail |= bool(missed)
+        clears = [result["clears"] for result in group]
+        print(f"bursts of {words} words: words from the new transmitter's first flag to its "
+              f"first valid profile, median / worst: {spread([r['valid'] for r in group])}, "
+              f"bound median / worst {spread([r['bound'] for r in group])}, "
+              f"{len(group) - len(missed)} of {len(group)} seeds within their bound: "
+              f"{'FAIL' if missed else 'pass'}")
+        print(f"bursts of {words} words: sums cleared {sum(clears)} times over {len(group)} seeds, "
+              f"in {sum(1 for value in clears if value)} seeds, at most {max(clears)} in one")
     print(f"run {time.time() - started:.0f} s")
     return 1 if fit_fail or valid_fail else 0
 

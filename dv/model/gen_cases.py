@@ -34,8 +34,11 @@ TRAIN_SYMBOLS = 2 ** 15
 # mode-change cases add 20,000 each, because every mode change is followed by
 # a training load of 822 cycles even at a short TRAIN_COUNT. The burst cases of
 # the level fit on the preamble add 5,000, because a burst that is fitted must
-# outlast the 163 cycles for which its fit holds the sequencer.
-CYCLE_BUDGET = 105000
+# outlast the 163 cycles for which its fit holds the sequencer. The training
+# cases add 25,000, because every training run now divides for 781 cycles
+# before its install, a run that meets an L change divides twice, and a burst
+# of a new transmitter pauses the run for 121 words before its fit.
+CYCLE_BUDGET = 130000
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending",
                 "cases_burst_train")
 # The reduced cases also run on the synthesized netlist, where a cycle costs
