@@ -5,6 +5,8 @@
 import pathlib
 import sys
 
+import pytest
+
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
 import acquisition  # noqa: E402
@@ -82,3 +84,25 @@ def test_one_wrong_seed_bit_passes_the_default_check_group_and_fails_the_next():
     # false lock on word 10, its first locked group fails, then a true lock
     runs = double_lock.trainer_runs(decided[10:], (4, 128, 128), 1, 20)
     assert runs == [(5, 14, 2)]
+
+
+@pytest.mark.skipif(m.REDUCED, reason="the study runs at the shipped sizes")
+def test_burst_acquisition_bound_follows_the_specification_steps():
+    import burst_acquire
+    schedule = [(0, 1024), (1, 300), (0, 1024), (1, 300), (0, 1024), (1, 300), (0, 1024), (1, 300)]
+    flags = [0, 1030, 1340, 2370, 2680, 3710, 4020, 5050]
+    # 897 taps a burst from word 126 to word 1022, so the third burst's
+    # word 121 + 4 + 254 completes 2048 in cycle 3059, the buffer is
+    # complete in 3059 + 41 + 3 + 781, after that burst's next flag, and the
+    # fourth burst installs it when its fit unlocks in 4022 + 163 and saves
+    # at the next switch, 5052 + 32
+    assert burst_acquire.fit_word() == 121
+    assert burst_acquire.valid_cycle(flags, schedule, 2048) == 5052 + m.SAVE_LAT
+    assert burst_acquire.valid_cycle(flags[:6], schedule[:6], 2048) is None
+    # a burst whose next flag comes less than INSTALL_WORDS after its own
+    # cannot hold the install
+    short = schedule[:6] + [(0, m.INSTALL_WORDS - 5), (1, 300), (0, 400), (1, 300)]
+    flags_short = flags[:6] + [4020, 4020 + m.INSTALL_WORDS - 1, 4500, 4910]
+    assert burst_acquire.valid_cycle(flags_short, short, 2048) == 4912 + m.SAVE_LAT
+    exact = flags[:6] + [4020, 4020 + m.INSTALL_WORDS, 4500, 4910]
+    assert burst_acquire.valid_cycle(exact, short, 2048) == 4020 + m.INSTALL_WORDS + 2 + m.SAVE_LAT
