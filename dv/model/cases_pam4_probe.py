@@ -550,7 +550,8 @@ def race_case(folder, name, seed, cycles, memory):
     because a write can meet STAGING_LOST or not by a cycle. During a
     divide the mode changes, L changes and RETRAINs come at a tenth of
     their rate, because any of them drops or repeats the divide, which
-    would then never reach its install."""
+    would then never reach its install, and the race runs 4,700 cycles so
+    that it still holds ten L changes."""
     case = g.Case(name)
     words = cycles + 400
     lines = {NRZ: g.Line(words, g.SHORT, "mid", seed), PAM4: modes.pam4_line(words, seed + 1)}
@@ -662,4 +663,4 @@ BUILDERS = [l_next_in_serve_case, l_next_after_serve_case, track_pending_at_mode
             pam4_phase1_case]
 BUILDERS += [lambda folder, position=position: modes.pam4_hold_tap_case(folder, position, memory=1)
              for position in (1, 2)]
-BUILDERS += [lambda folder: race_case(folder, "probe_race_pam4", 5210, 4000, 2)]
+BUILDERS += [lambda folder: race_case(folder, "probe_race_pam4", 5210, 4700, 2)]
