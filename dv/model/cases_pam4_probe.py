@@ -550,8 +550,8 @@ def race_case(folder, name, seed, cycles, memory):
     because a write can meet STAGING_LOST or not by a cycle. During a
     divide the mode changes, L changes and RETRAINs come at a tenth of
     their rate, because any of them drops or repeats the divide, which
-    would then never reach its install, and the race runs 4,700 cycles so
-    that it still holds ten L changes."""
+    would then never reach its install. The full-size race runs 4,700
+    cycles, so that it still holds ten L changes."""
     case = g.Case(name)
     words = cycles + 400
     lines = {NRZ: g.Line(words, g.SHORT, "mid", seed), PAM4: modes.pam4_line(words, seed + 1)}
