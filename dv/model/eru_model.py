@@ -1265,11 +1265,14 @@ class BurstMode:
 
     State for checks. profiles[i] is a Profile (valid, mode, memory, mean,
     dev and table, None until a save writes it), banks[i].profile, .mean,
-    .dev and .refined are the bank tags, references and refined bits,
+    .dev, .refined and .fitted are the bank tags, references, refined and
+    fitted bits, Word.last is the window's last-word mark,
     prefetch is the prefetch bank or None, and level_fail is
     BURST_STATUS.LEVEL_FAIL. reset_reference, level_measure, level_gain and
     level_fit_table give the arithmetic of the references and the level
-    fit."""
+    fit. trainer.result is the result buffer (TrainResult), and
+    training_result, rounded_mean and install_table give the arithmetic of
+    the divide and the install."""
 
     # -------------------------------------------------------------------------
     # Reset and registers
@@ -2141,7 +2144,7 @@ class Model(BurstMode):
             new.refined = kind != "switch" and (kind != "fit" or old.refined)
             if kind == "fit":
                 new.fitted = True
-            elif kind in ("switch",) or operation.mode_change:
+            elif kind == "switch" or operation.mode_change:
                 new.fitted = False
             elif kind in ("l_change", "load"):
                 new.fitted = old.fitted
