@@ -61,8 +61,9 @@ def valid_cycle(flags, schedule, train_count, check_words=CHECK_WORDS):
     fitted word and CHECK_WORDS more, the buffer is complete DIVIDE_CYCLES
     after the divide starts in o(X) + 3, and the install is served from
     the fit's unlock of a burst of the profile whose next flag arrives
-    later. The save of the next swapping switch ends SAVE_LAT cycles
-    after its serve."""
+    later. The next swapping switch is served at that flag's arrival, or at
+    the install's unlock when the flag arrives in its drain, and its save
+    ends SAVE_LAT cycles after its serve."""
     first_fitted = fit_word()
     fit_unlock = m.COMMIT_BOUND + m.FIT_BOUND
     count = 0
@@ -77,8 +78,9 @@ def valid_cycle(flags, schedule, train_count, check_words=CHECK_WORDS):
                 complete = last + m.LATENCY + 3 + m.DIVIDE_CYCLES
             count += usable
         following = flags[index + 1] + m.FLAG_ARRIVAL
-        if complete is not None and max(complete, flags[index] + m.FLAG_ARRIVAL + fit_unlock) < following:
-            return following + m.SAVE_LAT
+        serve = None if complete is None else max(complete, flags[index] + m.FLAG_ARRIVAL + fit_unlock)
+        if serve is not None and serve < following:
+            return max(following, serve + m.INSTALL_BOUND) + m.SAVE_LAT
     return None
 
 
@@ -150,6 +152,17 @@ def run_seed(task):
         case.announce(profile_of[source], first + max(index, 0))
     new_start = stream.starts[0]
     model = case.model
+    events = {"reject": 0}
+    check = model.trainer.checker.check
+
+    def counted_check(*args):
+        event, errors = check(*args)
+        if event == "reject":
+            events["reject"] += 1
+        return event, errors
+
+    model.trainer.checker.check = counted_check
+    installs = []
     valid = None
     fitted = None
     flags = []
@@ -161,6 +174,9 @@ def run_seed(task):
             flags.append(case.now - 1)
         clears += int(model.trainer.count < count and model.trainer.state != m.TRAIN_IDLE)
         count = model.trainer.count
+        operation = model.operation
+        if operation is not None and operation.kind == "load" and operation.serve == case.now - 1:
+            installs.append(operation.serve)
         if index == new_start + RETRAIN_WORD:
             case.pulse(retrain=1)
         if fitted is None and model.trainer.state == m.TRAIN_IDLE and model.trainer.done:
@@ -179,12 +195,18 @@ def run_seed(task):
     output = {word.accept_cycle: word for word in model.finish()}
     fits = []
     late = 0
+    behind_install = 0
     observed = [flag for flag in flags if flag + fit_word() < last]
     for index, flag in enumerate(observed):
         length = schedule[index].words
         flagged = output.get(flag)
         if flagged is None or "profile" in flagged.causes:
-            late += 1
+            # a flag that arrives in an install's drain is late by rule
+            arrival = flag + m.FLAG_ARRIVAL
+            if any(serve < arrival < serve + m.INSTALL_BOUND for serve in installs):
+                behind_install += 1
+            else:
+                late += 1
             continue
         for offset in range(1, length):
             word = output.get(flag + offset)
@@ -198,7 +220,7 @@ def run_seed(task):
     plan = [(burst.transmitter, burst.words) for burst in schedule]
     bound = valid_cycle(starts, plan, train_count)
     return dict(seed=seed, new_words=new_words, fits=fits, late=late, flags=len(observed),
-                clears=clears, valid=None if valid is None else valid + 1 - flags[0],
+                behind_install=behind_install, clears=clears, rejects=events["reject"], valid=None if valid is None else valid + 1 - flags[0],
                 installed=None if fitted is None else fitted + 1 - flags[0],
                 bound=None if bound is None else bound + 1 - starts[0],
                 failed=bool(status >> m.TRAIN_STATUS_FAILED & 1),
@@ -247,23 +269,25 @@ def main(argv=None):
     else:
         results = [run_seed(task) for task in tasks]
 
-    print(f"{'words':>5} {'seed':>5} {'bursts':>6} {'late':>4} {'fit words min/max':>17} "
-          f"{'installed':>9} {'valid profile':>13} {'bound':>6} {'clears':>6} {'s':>4}")
+    print(f"{'words':>5} {'seed':>5} {'bursts':>6} {'late':>4} {'drain':>5} {'fit words min/max':>17} "
+          f"{'installed':>9} {'valid profile':>13} {'bound':>6} {'clears':>6} {'rejects':>7} {'s':>4}")
     for result in results:
         fits = result["fits"]
         text = f"{min(fits)}/{max(fits)}" if fits else "none"
         print(f"{result['new_words']:5d} {result['seed']:5d} {result['flags']:6d} {result['late']:4d} "
-              f"{text:>17} {str(result['installed']):>9} {str(result['valid']):>13} "
-              f"{str(result['bound']):>6} {result['clears']:6d} {result['seconds']:4.0f}")
+              f"{result['behind_install']:5d} {text:>17} {str(result['installed']):>9} "
+              f"{str(result['valid']):>13} {str(result['bound']):>6} {result['clears']:6d} "
+              f"{result['rejects']:7d} {result['seconds']:4.0f}")
 
     fits = [words for result in results for words in result["fits"]]
     expected = fit_word()
+    behind = sum(result["behind_install"] for result in results)
     fit_fail = (not fits or max(fits) > expected or any(result["late"] for result in results)
-                or sum(len(result["fits"]) for result in results)
+                or sum(len(result["fits"]) for result in results) + behind
                 < sum(result["flags"] for result in results))
     print(f"words from the flag to the fitted table, median / worst over "
-          f"{len(fits)} bursts: {spread(fits)}, specification {expected}: "
-          f"{'FAIL' if fit_fail else 'pass'}")
+          f"{len(fits)} bursts switched in time: {spread(fits)}, specification {expected}, "
+          f"{behind} late by an install's drain: {'FAIL' if fit_fail else 'pass'}")
 
     valid_fail = False
     for words in args.new_words:
@@ -273,6 +297,8 @@ def main(argv=None):
                   or result["valid"] > result["bound"] or result["failed"]]
         valid_fail |= bool(missed)
         clears = [result["clears"] for result in group]
+        clean = [result for result in group if not result["clears"]]
+        rejected = [result for result in clean if result["rejects"]]
         print(f"bursts of {words} words: words from the new transmitter's first flag to its "
               f"first valid profile, median / worst: {spread([r['valid'] for r in group])}, "
               f"bound median / worst {spread([r['bound'] for r in group])}, "
@@ -280,6 +306,10 @@ def main(argv=None):
               f"{'FAIL' if missed else 'pass'}")
         print(f"bursts of {words} words: sums cleared {sum(clears)} times over {len(group)} seeds, "
               f"in {sum(1 for value in clears if value)} seeds, at most {max(clears)} in one")
+        print(f"bursts of {words} words: of the {len(clean)} seeds never cleared, "
+              f"{sum(1 for result in clean if result['valid'] is not None and result['bound'] is not None and result['valid'] <= result['bound'])} "
+              f"within their bound, {len(rejected)} with a rejected seed word "
+              f"(median {statistics.median([r['rejects'] for r in rejected]) if rejected else 0:g})")
     print(f"run {time.time() - started:.0f} s")
     return 1 if fit_fail or valid_fail else 0
 

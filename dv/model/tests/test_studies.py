@@ -104,5 +104,9 @@ def test_burst_acquisition_bound_follows_the_specification_steps():
     short = schedule[:6] + [(0, m.INSTALL_WORDS - 5), (1, 300), (0, 400), (1, 300)]
     flags_short = flags[:6] + [4020, 4020 + m.INSTALL_WORDS - 1, 4500, 4910]
     assert burst_acquire.valid_cycle(flags_short, short, 2048) == 4912 + m.SAVE_LAT
+    # at exactly INSTALL_WORDS the install is served the cycle before the
+    # next flag arrives, which is then late and served at the unlock
     exact = flags[:6] + [4020, 4020 + m.INSTALL_WORDS, 4500, 4910]
-    assert burst_acquire.valid_cycle(exact, short, 2048) == 4020 + m.INSTALL_WORDS + 2 + m.SAVE_LAT
+    serve = 4020 + m.FLAG_ARRIVAL + m.COMMIT_BOUND + m.FIT_BOUND
+    assert serve == 4020 + m.INSTALL_WORDS + 1
+    assert burst_acquire.valid_cycle(exact, short, 2048) == serve + m.INSTALL_BOUND + m.SAVE_LAT
