@@ -825,6 +825,7 @@ class Trainer:
         self.mode = MODE_NRZ
         self.profile = None
         self.divide_due = None
+        self.divide_memory = L_MAX
         self.result = None
 
     def _clear(self):
@@ -855,7 +856,9 @@ class Trainer:
                 | int(self.done) << TRAIN_STATUS_DONE | self.count << TRAIN_STATUS_COUNT)
 
     def divide(self, memory, mode, cycle):
-        """Start a divide in cycle d at the active mode and L of that cycle."""
+        """Start a divide in cycle d at the given mode and L: the run's mode
+        and the L of the word that completes TRAIN_COUNT for the first, the
+        active ones of cycle d for a divide again."""
         self.result = training_result(self.sums, self.counts, self.level_sums, self.count,
                                       memory, mode)
         self.result.complete = cycle + DIVIDE_CYCLES
@@ -1643,7 +1646,7 @@ class BurstMode:
             return False
         active = self.banks[self.active]
         if trainer.divide_due == self.cycle:
-            trainer.divide(active.memory, active.mode, self.cycle)
+            trainer.divide(trainer.divide_memory, trainer.mode, self.cycle)
             return False
         result = trainer.result
         if result is None or self.cycle < result.complete:
@@ -2286,7 +2289,10 @@ class Model(BurstMode):
                             level):
                 events |= 1 << IRQ_TRAIN_FAIL
             if trainer.state == TRAIN_LOAD:
+                # the first divide takes the word's own L, because in burst
+                # mode another profile may be active by its start
                 trainer.divide_due = self.cycle + 1
+                trainer.divide_memory = word.bank.memory
 
         if word.flagged:
             self.monitor.checker.restart()

@@ -97,6 +97,18 @@ def test_divide_starts_in_the_first_cycle_of_the_load_state_and_completes_later(
     assert d.status(start + m.DIVIDE_CYCLES + 1) & BUSY
 
 
+def test_first_divide_takes_the_l_of_the_word_that_completes_the_count():
+    d = started()
+    d.idle(2)
+    trainer = d.model.trainer
+    trainer.state = m.TRAIN_LOAD
+    trainer.divide_due = d.now + 1
+    trainer.divide_memory = 3
+    d.idle(2)
+    assert d.model.banks[d.model.active].memory == m.L_MAX
+    assert (trainer.result.mode, trainer.result.memory) == (m.MODE_NRZ, 3)
+
+
 def test_buffer_of_another_l_is_divided_again_at_the_active_l():
     d = BurstDriver()
     d.reset()
