@@ -436,6 +436,34 @@ the target that measured it.
      - ``make burst-ber``, which fits a profile stored after tracking at one
        edge of the range to a burst at the opposite edge, both ways, in both
        modes
+   * - B10
+     - A burst ends at symbol 64 of its last word, which carries no LOS flag.
+       Its dark half is decided as zeros, about 32 errors against PRBS31,
+       which fail the trainer's check group and clear the sums of earlier
+       bursts, or add a dark tap sample to the sums. The monitor counts the
+       same errors.
+     - high
+     - The window marks the last word of a burst (the word before a
+       LOS-flagged or burst-flagged word), and in burst mode that word
+       pauses the trainer and is not checked by the monitor (Section 15.8).
+     - top-level cases ``burst_train_word_ends_nrz`` and
+       ``burst_train_word_ends_pam4``, the edge, trainer and monitor unit
+       tests of the mark, and the bursts that start and end inside words in
+       ``make acquire`` and ``make burst-ber``
+   * - B11
+     - A run gathers taps from two bursts at +8 codes and completes its load
+       in a third at -8 codes, whose fit set the references. The table sits
+       at +8 codes, its references at -8, and every later fit of the saved
+       profile is 16 codes off.
+     - high
+     - The trainer adds the level references of each accumulated word's bank
+       beside its sums, and the training install leaves their tap-weighted
+       means, rounded to nearest, as the new bank's references
+       (Section 8.3).
+     - top-level cases ``burst_train_new_nrz`` and ``burst_train_new_pam4``
+       (bursts of one transmitter at two levels, saved and fitted in the next
+       burst), the trainer unit test of the level sums, and the burst study
+       of ``make acquire``
    * - B12
      - The gain is truncated, so each fit scales the table about 0.2 % below
        what its new references claim. With every burst fitted and saved and
@@ -450,6 +478,22 @@ the target that measured it.
        ``burst_fit_not_saved`` and ``burst_track_saved`` (``make test``),
        and the chains of ``make burst-ber``, one transmitter over 1,000
        consecutive saved bursts with tracking off and on
+   * - B13
+     - A new transmitter's bursts are 600 words. Each burst's fit ends near
+       word 163, the load is served then and needs about 780 more cycles to
+       swap, and the next flag abandons it. This repeats in every burst, the
+       profile never becomes valid, and nothing reports it.
+     - medium
+     - The merge and divide run in the trainer into a result buffer that no
+       switch abandons, and the install writes the shadow and swaps in one
+       sequencer cycle, requested only while the run's profile is active.
+       The specification gives the least burst length and the bounds
+       (Sections 8.3, 7.2 and 15.11).
+     - top-level cases ``burst_flag_in_load`` and ``burst_flag_in_load_pam4``
+       (an install waiting at a switch and completed in the next burst of
+       its profile) and ``train_install_races_nrz`` and ``_pam4``, the bound
+       proof with the install's bound at both builds (``make formal``), and
+       the 256-word bursts of ``make acquire``
    * - B14
      - ENABLE is cleared by a write in the cycle a flagged word is accepted.
        The specification samples ENABLE at acceptance, so the flag acts,
