@@ -1226,9 +1226,11 @@ def train_l_change_case(folder, when, seed):
     """L change to 3 during accumulation, in the first cycle of the load
     state or one cycle later, or during the divide. Each change reaching
     the sequencer from the load state on is served at once, so the buffer
-    of L = 5 is divided again at L = 3."""
+    of L = 5 is divided again at L = 3. The change during accumulation
+    swaps after the word that completes TRAIN_COUNT is decoded, so its
+    first divide is at L = 5 as well."""
     case = Case(f"train_l_change_{when}")
-    case.line = Line(1900 if when == "accumulate" else 2700, SHORT, "mid", seed)
+    case.line = Line(2700, SHORT, "mid", seed)
     case.watch = True
     bring_up(case, case.line.table(300))
     case.write(m.ADDR_TRAIN_COUNT, TRAIN_SHORT)
