@@ -330,7 +330,7 @@ def default_test(file):
         return "unit_bmu"
     if name in ("eru_trellis", "eru_acs4", "eru_merge"):
         return "unit_trellis"
-    if name in ("eru_reconf", "eru_reconf_transform", "eru_regs"):
+    if name in ("eru_reconf", "eru_reconf_burst", "eru_reconf_transform", "eru_regs"):
         return "unit_reconf"
     if name in ("eru_profile", "eru_ram"):
         return "unit_profile"
