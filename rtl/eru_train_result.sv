@@ -327,7 +327,7 @@ module eru_train_result
 
   a_counted_has_taps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_result.valid |-> (o_result.counted & ~count_mask()) == '0);
+      o_result.valid |-> (o_result.counted & ~counts_present) == '0);
 
   a_stable_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -352,6 +352,11 @@ module eru_train_result
     end
     return mask;
   endfunction
+
+  // A function call in a property reads the values after the clock edge in
+  // some simulators, so the mask is a signal that the property samples.
+  logic [PATTERNS-1:0] counts_present;
+  assign counts_present = count_mask();
 `endif
 
 endmodule
