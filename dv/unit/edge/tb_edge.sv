@@ -438,6 +438,7 @@ module tb_edge;
 
   function automatic table_info_t info_at(int t);
     table_info_t info;
+    info                  = '0;
     mode_log[t]           = mode_at(t);
     info.bank             = bank_at(t);
     info.active_epoch     = epoch_at(t);
@@ -449,7 +450,13 @@ module tb_edge;
     info.shadow_epoch     = epoch_t'(3 * t);
     info.shadow_mode      = mode_t'(t % 2);
     info.shadow_l         = l_t'(L_MAX - t % 4);
+    info.active_fitted    = fitted_at(t);
+    info.shadow_fitted    = !fitted_at(t);
     return info;
+  endfunction
+
+  function automatic logic fitted_at(int t);
+    return (t % 7) >= 3;
   endfunction
 
   function automatic bit acquired_at(int t);
@@ -736,6 +743,9 @@ module tb_edge;
       check(seen_tag[k].bank == bank_at(release_cycle - 1) && seen_tag[k].epoch == epoch_at(
             release_cycle - 1) && seen_tag[k].mode == mode && seen_tag[k].l == l_at(
             release_cycle - 1, mode), $sformatf("word %0d table stamp", n));
+      check(seen_tag[k].fitted == fitted_at(release_cycle - 1), $sformatf(
+            "word %0d fitted %b, expected %b", n, seen_tag[k].fitted, fitted_at(release_cycle - 1)
+            ));
       check(
           seen_tag[k].flagged == word_flagged[n] && seen_tag[k].burst_mode == burst_word &&
               seen_tag[k].profile == active_profile,
@@ -938,6 +948,7 @@ module tb_edge;
   function automatic word_tag_t make_egress_tag();
     word_tag_t word_tag;
     int tap_symbol;
+    word_tag                 = '0;
     word_tag.valid           = 1'b1;
     word_tag.bank            = 1'($urandom_range(0, 1));
     word_tag.epoch           = epoch_t'($urandom_range(0, 15));
@@ -953,6 +964,8 @@ module tb_edge;
     word_tag.flagged         = $urandom_range(0, 3) == 0;
     word_tag.burst_mode      = $urandom_range(0, 1) == 0;
     word_tag.profile         = profile_tag_t'($urandom);
+    word_tag.fitted          = $urandom_range(0, 1) == 0;
+    word_tag.last            = $urandom_range(0, 7) == 0;
     word_tag.tap_pos         = SYMBOL_W'($urandom_range(0, SYMBOLS - 1));
     if (word_tag.mode == MODE_PAM4) begin
       word_tag.l = l_t'($urandom_range(PAM4_L_MIN, PAM4_L_MAX));
