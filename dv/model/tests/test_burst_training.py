@@ -160,7 +160,9 @@ def test_install_writes_and_swaps_in_its_serve_cycle():
     assert (bank.mean, bank.dev, bank.profile, bank.refined) == (5, 90, None, True)
     assert d.irq(s + m.INSTALL_BOUND) & 1 << m.IRQ_TRAIN_DONE
     assert not d.irq(s + m.INSTALL_BOUND - 1) & 1 << m.IRQ_TRAIN_DONE
-    assert (model.tracker.copy == bank.entries.astype(np.int64) << m.TRACK_FRACTION).all()
+    # the copies are set from the new bank, with the half step of burst mode
+    expected = (bank.entries.astype(np.int64) << m.TRACK_FRACTION) + model._track_fraction()
+    assert (model.tracker.copy == expected).all()
     assert model.trainer.state == m.TRAIN_IDLE and model.trainer.done
 
 
