@@ -266,6 +266,24 @@ module eru_train_result
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // patterns whose merged count is nonzero at the result's width
+  function automatic logic [PATTERNS-1:0] count_mask();
+    logic [PATTERNS-1:0] mask;
+    mask = '0;
+    for (int q = 0; q < PATTERNS; q++) begin
+      for (int member = 0; member < PATTERNS; member++) begin
+        if ((member >> (PATTERN_W - int'(width_r))) == q && i_counts[member] != '0) mask[q] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // A function call in a property reads the values after the clock edge in
+  // some simulators, so the mask is a signal that the property samples.
+  logic [PATTERNS-1:0] counts_present;
+  assign counts_present = count_mask();
+
   localparam int AGE_W = $clog2(TRAIN_DIVIDE_LAT + 1);
 
   logic [AGE_W-1:0] age_r;
@@ -340,23 +358,6 @@ module eru_train_result
 
   a_start_while_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !loading_r && !write_r);
-
-  // patterns whose merged count is nonzero at the result's width
-  function automatic logic [PATTERNS-1:0] count_mask();
-    logic [PATTERNS-1:0] mask;
-    mask = '0;
-    for (int q = 0; q < PATTERNS; q++) begin
-      for (int member = 0; member < PATTERNS; member++) begin
-        if ((member >> (PATTERN_W - int'(width_r))) == q && i_counts[member] != '0) mask[q] = 1'b1;
-      end
-    end
-    return mask;
-  endfunction
-
-  // A function call in a property reads the values after the clock edge in
-  // some simulators, so the mask is a signal that the property samples.
-  logic [PATTERNS-1:0] counts_present;
-  assign counts_present = count_mask();
 `endif
 
 endmodule
