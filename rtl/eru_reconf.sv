@@ -818,6 +818,11 @@ module eru_reconf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_restart |-> $past(
       serve_mode_change
   ));
+
+  a_reset_state :
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> phase_r == PHASE_IDLE && count_r == '0 && !pend_commit_r && !pend_l_change_r
+      && !pend_track_r && !staging_r && !acquired_r);
 `endif
 
 endmodule

@@ -222,6 +222,10 @@ module eru_reconf_burst
   a_profile_cmd_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       serve_profile |-> want_profile && o_profile_cmd.op != PROFILE_NONE);
+
+  a_reset_state :
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> !switch_pend_r && !switched_r && !level_wait_r && !fit_pend_r && !profile_pend_r);
 `endif
 
 endmodule
