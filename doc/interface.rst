@@ -508,7 +508,9 @@ words that follow the seed word are the *check group*. For each, the errors
 (predicted bit differs from the decided bit) and the ones (decided bits equal
 to 1) are summed. After the last word of the group the checker locks when the
 errors sum to at most ERR_MAX and the ones to at least MIN_ONES. Otherwise it
-returns to unseeded, and the next usable word may be a new seed word.
+returns to unseeded, and the next usable word may be a new seed word. In
+burst mode the trainer's checker needs a second passing group before it
+locks (Section 15.8).
 
 A locked checker goes on predicting and checks every following word in
 consecutive groups of CHECK_WORDS words. A group whose errors sum to more than
@@ -1624,6 +1626,26 @@ paused word adds nothing to the lock-word count, so it does not count towards
 TRAIN_TIMEOUT. A failed group, and an unusable word of the other kinds, still
 clear the sums.
 
+The trainer's checker confirms a lock taken in burst mode with a second
+check group. When the check group that follows its seed word passes and the
+group's last word was accepted in burst mode, the checker does not lock. It
+stays seeded, starts a second group of CHECK_WORDS words with its errors and
+ones summed afresh, and locks when that group passes under the same limits.
+A second group that fails returns the checker to unseeded in the lock state,
+as any failed check there does, so the sums, level sums, counts and
+TRAIN_STATUS.COUNT are kept. A pause or an unusable word during either group
+unseeds the checker, and the next seed word starts again with a first group.
+The second group's words add to the lock-word count like every other word of
+the lock state. When the first group's last word was accepted in continuous
+mode, the checker locks on that group as in Section 8.2, and a second group
+locks whatever the mode of its words. The monitor's checker locks on one
+group in both modes.
+
+Every burst needs a new lock, and a seed word with one bit error often
+passes a check group while the errors of its prediction grow over the next
+words. Without the second group such a lock would fail its first locked
+group and clear the sums of every earlier burst.
+
 A new transmitter decodes with a reset table at the wrong level until its
 burst is fitted, and a lock taken on those words would fail a group and
 clear what earlier bursts gathered. With LEVEL at 1 the run therefore uses
@@ -1816,9 +1838,10 @@ and those of Section 8, with a lock that takes the least words:
    words 0 to 120 are decoded before the fit and pause the run, and so does
    the burst's last word, the one before its LOS-flagged guard (Section
    15.8).
-2. The checker seeds on word 121 and locks on word 121 + CHECK_WORDS, so a
-   burst of b words up to its guard adds max(0, b - 123 - CHECK_WORDS) to
-   COUNT, from word 122 + CHECK_WORDS to word b - 2.
+2. The checker seeds on word 121 and locks on word 121 + 2 CHECK_WORDS,
+   after its second check group, so a burst of b words up to its guard adds
+   max(0, b - 123 - 2 CHECK_WORDS) to COUNT, from word 122 + 2 CHECK_WORDS
+   to word b - 2.
 3. The word X that brings COUNT to TRAIN_COUNT, accepted in cycle c(X), is
    output in cycle o(X) = c(X) + 41. The divide starts in cycle
    d = o(X) + 3 and the result buffer is complete from cycle d + 781
