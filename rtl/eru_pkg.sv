@@ -647,9 +647,10 @@ package eru_pkg;
   // Captured tap word, as the trainer's PRBS31 checker takes it
   typedef struct packed {
     logic                valid;
-    logic                usable;    // the run may learn from it
-    logic [SYMBOLS-1:0]  bits;      // raw decisions
-    logic [SYMBOL_W-1:0] position;  // tap position in the word
+    logic                usable;      // the run may learn from it
+    logic                burst_mode;  // accepted in burst mode
+    logic [SYMBOLS-1:0]  bits;        // raw decisions
+    logic [SYMBOL_W-1:0] position;    // tap position in the word
   } train_tap_t;
 
   // What the trainer does with the word that the checker has predicted

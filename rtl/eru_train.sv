@@ -112,6 +112,7 @@ module eru_train
   level_t                         tap_level;
   logic                           tap_pause_r;
   logic                           tap_usable_r;
+  logic                           tap_burst_r;
   logic            [ SYMBOLS-1:0] tap_bits_r;
   logic            [SYMBOL_W-1:0] tap_position_r;
   symbol_samples_t                tap_samples_r;
@@ -146,6 +147,7 @@ module eru_train
     if (tap_valid_nxt) begin
       tap_pause_r    <= tap_pause;
       tap_usable_r   <= tap_usable;
+      tap_burst_r    <= i_tap.tag.burst_mode;
       tap_bits_r     <= i_tap.decisions;
       tap_position_r <= i_tap.tag.tap_pos;
       tap_samples_r  <= i_tap.tag.tap_samples;
@@ -274,19 +276,20 @@ module eru_train
   train_tap_t  tap_word;
   train_step_t step;
 
-  assign tap_word.valid    = tap_valid_r;
-  assign tap_word.usable   = tap_usable_r;
-  assign tap_word.bits     = tap_bits_r;
-  assign tap_word.position = tap_position_r;
+  assign tap_word.valid      = tap_valid_r;
+  assign tap_word.usable     = tap_usable_r;
+  assign tap_word.burst_mode = tap_burst_r;
+  assign tap_word.bits       = tap_bits_r;
+  assign tap_word.position   = tap_position_r;
 
-  assign step.restart      = restart;
-  assign step.locking      = locking;
-  assign step.accumulate   = accumulate;
-  assign step.paused       = paused;
-  assign step.drop         = drop;
-  assign step.load         = count_full;
-  assign step.usable       = word_usable_r;
-  assign step.state_next   = state_nxt;
+  assign step.restart        = restart;
+  assign step.locking        = locking;
+  assign step.accumulate     = accumulate;
+  assign step.paused         = paused;
+  assign step.drop           = drop;
+  assign step.load           = count_full;
+  assign step.usable         = word_usable_r;
+  assign step.state_next     = state_nxt;
 
   eru_train_lock u_lock (
       .i_clk    (i_clk),

@@ -36,6 +36,8 @@ module eru_train_lock
 
   logic                    seeded_r;
   logic                    seeded_nxt;
+  logic                    confirm_r;
+  logic                    confirm_nxt;
   logic [     CHECK_W-1:0] group_words_r;
   logic [     CHECK_W-1:0] group_words_nxt;
   logic [     GROUP_W-1:0] group_errors_r;
@@ -50,6 +52,7 @@ module eru_train_lock
   // ===========================================================================
 
   logic                    word_seedable_r;
+  logic                    word_burst_r;
   logic [WORD_COUNT_W-1:0] word_errors_r;
   logic [WORD_COUNT_W-1:0] word_ones_r;
   logic [      PRBS_W-1:0] word_history_r;
@@ -116,6 +119,7 @@ module eru_train_lock
   always_ff @(posedge i_clk) begin
     if (i_tap.valid) begin
       word_seedable_r     <= tap_seedable;
+      word_burst_r        <= i_tap.burst_mode;
       word_errors_r       <= errors;
       word_ones_r         <= ones;
       word_history_r      <= predicted_history;
@@ -133,6 +137,8 @@ module eru_train_lock
   logic               group_end;
   logic               errors_ok;
   logic               ones_ok;
+  logic               group_passed;
+  logic               confirm_start;
   logic               lock;
   logic [TIMEOUT_W:0] lock_words_next;
   logic               timeout;
@@ -146,7 +152,13 @@ module eru_train_lock
   assign ones_ok = {{(MIN_ONES_W + 1 - GROUP_W) {1'b0}}, group_ones_next}
       >= {1'b0, i_cfg.train_min_ones};
 
-  assign lock = i_step.locking && seeded_r && i_step.usable && group_end && errors_ok && ones_ok;
+  // A first group that passes on a burst-mode word starts a second group
+  // instead of locking, because a seed word with one bit error often passes
+  // one group before its prediction errors grow.
+  assign group_passed = i_step.locking && seeded_r && i_step.usable && group_end && errors_ok
+      && ones_ok;
+  assign confirm_start = group_passed && word_burst_r && !confirm_r;
+  assign lock = group_passed && !confirm_start;
   assign lock_words_next = {1'b0, lock_words_r} + 1'b1;
   assign timeout = i_step.locking && !i_step.paused && !lock
       && lock_words_next >= {1'b0, i_cfg.train_timeout};
@@ -157,6 +169,7 @@ module eru_train_lock
 
   always_comb begin
     seeded_nxt       = seeded_r;
+    confirm_nxt      = confirm_r;
     group_words_nxt  = group_words_r;
     group_errors_nxt = group_errors_r;
     group_ones_nxt   = group_ones_r;
@@ -173,7 +186,8 @@ module eru_train_lock
         group_errors_nxt = '0;
         group_ones_nxt   = '0;
       end else if (group_end) begin
-        seeded_nxt       = lock;
+        seeded_nxt       = group_passed;
+        confirm_nxt      = confirm_start;
         group_words_nxt  = '0;
         group_errors_nxt = '0;
         group_ones_nxt   = '0;
@@ -213,6 +227,9 @@ module eru_train_lock
     end
 
     if (i_step.restart) lock_words_nxt = '0;
+
+    // second group only while seeded
+    if (!seeded_nxt) confirm_nxt = 1'b0;
   end
 
   // ===========================================================================
@@ -222,12 +239,14 @@ module eru_train_lock
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seeded_r       <= 1'b0;
+      confirm_r      <= 1'b0;
       group_words_r  <= '0;
       group_errors_r <= '0;
       group_ones_r   <= '0;
       lock_words_r   <= '0;
     end else begin
       seeded_r       <= seeded_nxt;
+      confirm_r      <= confirm_nxt;
       group_words_r  <= group_words_nxt;
       group_errors_r <= group_errors_nxt;
       group_ones_r   <= group_ones_nxt;
@@ -278,6 +297,44 @@ module eru_train_lock
   a_pause_unseeds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_step.paused && !i_step.restart |-> i_step.state_next == TRAIN_LOCK && !seeded_nxt);
+
+  // second check group
+  logic passed_since_seed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_since_seed_r <= 1'b0;
+    end else begin
+      passed_since_seed_r <= seeded_nxt && (passed_since_seed_r || group_passed);
+    end
+  end
+
+  a_burst_lock_confirmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lock && word_burst_r |-> confirm_r && passed_since_seed_r);
+
+  a_confirm_seeded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (confirm_r |-> seeded_r && passed_since_seed_r)
+      and (confirm_nxt |-> seeded_nxt && i_step.state_next == TRAIN_LOCK));
+
+  a_continuous_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_passed && !word_burst_r |-> lock && !confirm_nxt);
+
+  a_second_group_locks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_passed && confirm_r |-> lock);
+
+  a_second_group_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      confirm_start && !timeout && !i_step.restart
+      |=> confirm_r && seeded_r && group_words_r == '0 && group_errors_r == '0
+      && group_ones_r == '0);
+
+  a_second_group_fails :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step.locking && confirm_r && i_step.usable && group_end && !(errors_ok && ones_ok)
+      |-> !seeded_nxt && !confirm_nxt && i_step.state_next != TRAIN_ACCUMULATE);
 `endif
 
 endmodule
