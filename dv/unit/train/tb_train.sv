@@ -341,6 +341,7 @@ module tb_train;
       mode_t mode = word.other_mode ? mode_t'(!line_mode) : line_mode;
       int    symbol = words_since_reset % ((mode == MODE_PAM4) ? SYMBOLS / 2 : SYMBOLS);
       int    newest = (mode == MODE_PAM4) ? 2 * symbol + 1 : symbol;
+      bit    burst = burst_words && !word.continuous;
       tap.valid               = 1'b1;
       tap.tag.valid           = 1'b1;
       tap.tag.bank            = word.shadow_bank ? !active_bank : active_bank;
@@ -350,23 +351,23 @@ module tb_train;
       tap.tag.squelch         = word.squelch;
       tap.tag.squelch.holdoff = source.chance(20);
       tap.tag.squelch.acquire = source.chance(20);
-      tap.tag.burst_mode      = burst_words;
-      tap.tag.flagged         = burst_words && source.chance(5);
+      tap.tag.burst_mode      = burst;
+      tap.tag.flagged         = burst && source.chance(5);
       tap.tag.profile         = active_profile;
       tap.tag.fitted          = burst_level || source.chance(50);
-      tap.tag.last            = !burst_words && source.chance(5);
+      tap.tag.last            = !burst && source.chance(5);
       // Outside burst mode a guard word is an LOS word like any other, and
       // the last word and the fitted bit do not matter.
       case (word.pause)
-        PAUSE_SQUELCHED:     tap.tag.squelch.profile = burst_words;
-        PAUSE_OTHER_PROFILE: if (burst_words) tap.tag.profile = other_profile(active_profile);
+        PAUSE_SQUELCHED:     tap.tag.squelch.profile = burst;
+        PAUSE_OTHER_PROFILE: if (burst) tap.tag.profile = other_profile(active_profile);
         PAUSE_GUARD: begin
           tap.tag.squelch.los     = 1'b1;
-          tap.tag.squelch.profile = burst_words && source.chance(20);
+          tap.tag.squelch.profile = burst && source.chance(20);
         end
         PAUSE_LAST: begin
           tap.tag.last    = 1'b1;
-          tap.tag.flagged = burst_words && source.chance(30);
+          tap.tag.flagged = burst && source.chance(30);
         end
         PAUSE_UNFITTED:      tap.tag.fitted = 1'b0;
         default:             ;
@@ -752,14 +753,21 @@ module tb_train;
     finish_load("lock after zero seeds");
   endtask
 
-  // A seed and one check group of the line, with given errors per word
-  task automatic queue_group(int errors[]);
-    queued.push_back(source.clean_word());
+  // A check group of the line, with given errors per word
+  task automatic queue_check(int errors[]);
     foreach (errors[i]) begin
       stimulus_t word = source.clean_word();
       word.bits = source.flip(word.bits, errors[i]);
       queued.push_back(word);
     end
+  endtask
+
+  // A seed and the check groups that lock on it: one, and a second in burst
+  // mode
+  task automatic queue_group(int errors[]);
+    queued.push_back(source.clean_word());
+    queue_check(errors);
+    if (burst_words) queue_check(errors);
   endtask
 
   task automatic expect_lock(bit locked, string what);
@@ -1347,6 +1355,228 @@ module tb_train;
     burst_level  = 1'b0;
   endtask
 
+  task automatic expect_second_group(string what);
+    drain_queue();
+    if (model.state != TRAIN_LOCK || !model.seeded || !model.second_group || model.group_words != 0
+        || status.state !== TRAIN_LOCK) begin
+      fail($sformatf(
+           "%s: state %0d seeded %0d second group %0d, expected a second group",
+           what,
+           model.state,
+           model.seeded,
+           model.second_group
+           ));
+    end
+  endtask
+
+  // Errors of the two check groups that follow a seed word, as the model
+  // predicts them
+  function automatic void seed_errors(stimulus_t seed_word, stimulus_t words[$], output int first,
+                                      output int second);
+    train_model probe = new();
+    word_t      word;
+    int         errors;
+    int         ones;
+    int         pattern;
+    first = 0;
+    second = 0;
+    word.mode = MODE_NRZ;
+    word.tap = 0;
+    probe.take_seed(seed_word.bits);
+    foreach (words[i]) begin
+      word.bits = words[i].bits;
+      probe.check_word(word, errors, ones, pattern);
+      if (i < CHECK_DEFAULT) first += errors;
+      else second += errors;
+    end
+  endfunction
+
+  // Lock-word limits at the first group's last word, inside the second group
+  // and at its last word
+  localparam int TIMEOUT_POINTS[3] = '{CHECK_DEFAULT + 1, 2 * CHECK_DEFAULT, 2 * CHECK_DEFAULT + 1};
+
+  // A burst-mode lock takes a second passing group after the first, and
+  // anything that unseeds the checker forgets the first group's pass
+  task automatic burst_second_group();
+    int        clean     [] = new[CHECK_DEFAULT];
+    int        dirty     [] = new[CHECK_DEFAULT];
+    int        kept;
+    int        refused;
+    int        first;
+    int        second;
+    stimulus_t seed_word;
+    stimulus_t words     [$                      ];
+    foreach (clean[i]) begin
+      clean[i] = 0;
+      dirty[i] = ERRORS_HIGH;
+    end
+    default_knobs();
+    burst_enable   = 1'b1;
+    burst_words    = 1'b1;
+    burst_level    = 1'b1;
+    source.stream  = 1'b0;
+    settings.count = 4 * SYMBOLS;
+    switch_profile(held_profile());
+
+    // first group, then the second that locks
+    do_retrain();
+    queued.push_back(source.clean_word());
+    queue_check(clean);
+    expect_second_group("first group in burst mode");
+    queue_check(clean);
+    expect_lock(1'b1, "second group in burst mode");
+
+    // a failed second group keeps the paused run's sums and COUNT
+    repeat (source.pick(2, 6)) queued.push_back(source.clean_word());
+    drain_queue();
+    kept = model.count;
+    queued.push_back(pause_word(pause_t'(source.pick(1, 5))));
+    expect_paused(kept, "pause before a second group");
+    refused = model.second_groups_refused;
+    queued.push_back(source.clean_word());
+    queue_check(clean);
+    expect_second_group("first group after a pause");
+    queue_check(dirty);
+    expect_paused(kept, "failed second group");
+    if (model.second_groups_refused != refused + 1) fail("second group not refused");
+
+    // and the run resumes on a second group that passes
+    queue_group(clean);
+    expect_lock(1'b1, "lock after a failed second group");
+    queued.push_back(source.clean_word());
+    drain_queue();
+    if (model.count != kept + 1) fail("run did not resume its count after a second group");
+
+    // a pause between the groups and partway through the second: the next seed
+    // starts again with a first group
+    for (int partway = 0; partway < 2; partway++) begin
+      queued.push_back(pause_word(pause_t'(source.pick(1, 5))));
+      drain_queue();
+      kept = model.count;
+      queued.push_back(source.clean_word());
+      queue_check(clean);
+      repeat (partway * source.pick(1, CHECK_DEFAULT - 1)) queued.push_back(source.clean_word());
+      queued.push_back(pause_word(pause_t'(source.pick(1, 5))));
+      expect_paused(kept, "pause after a first group");
+      queued.push_back(source.clean_word());
+      queue_check(clean);
+      expect_second_group("first group after a forgotten one");
+      queue_check(clean);
+      expect_lock(1'b1, "second group after a forgotten one");
+    end
+
+    // an unusable word between the groups
+    queued.push_back(pause_word(pause_t'(source.pick(1, 5))));
+    queued.push_back(source.clean_word());
+    queue_check(clean);
+    begin
+      stimulus_t word = source.clean_word();
+      word.squelch.stuck = 1'b1;
+      queued.push_back(word);
+    end
+    drain_queue();
+    if (model.state != TRAIN_LOCK || model.seeded) fail("unusable word kept the first group");
+    queued.push_back(source.clean_word());
+    queue_check(clean);
+    expect_second_group("first group after an unusable word");
+    queue_check(clean);
+    expect_lock(1'b1, "second group after an unusable word");
+
+    // the second group locks on words accepted with burst mode off
+    do_retrain();
+    queued.push_back(source.clean_word());
+    queue_check(clean);
+    expect_second_group("first group before continuous words");
+    foreach (clean[i]) begin
+      stimulus_t word = source.clean_word();
+      word.continuous = 1'b1;
+      queued.push_back(word);
+    end
+    expect_lock(1'b1, "second group of continuous words");
+
+    // a first group whose last word was accepted with burst mode off locks
+    do_retrain();
+    queued.push_back(source.clean_word());
+    foreach (clean[i]) begin
+      stimulus_t word = source.clean_word();
+      word.continuous = i == CHECK_DEFAULT - 1;
+      queued.push_back(word);
+    end
+    expect_lock(1'b1, "first group ending on a continuous word");
+
+    // the second group's words count towards TRAIN_TIMEOUT: a limit on the
+    // first group's last word or one word short of the second group's end
+    // times out, and the word that locks wins over the limit
+    foreach (TIMEOUT_POINTS[point]) begin
+      settings.timeout = TIMEOUT_POINTS[point];
+      do_retrain();
+      queue_group(clean);
+      drain_queue();
+      if (point < 2 && (model.state != TRAIN_IDLE || !model.failed)) begin
+        fail($sformatf("TRAIN_TIMEOUT %0d not reached in a second group", settings.timeout));
+      end
+      if (point == 2 && model.state != TRAIN_ACCUMULATE) begin
+        fail("lock on the last word before TRAIN_TIMEOUT lost");
+      end
+    end
+    settings.timeout = 4096;
+
+    // A seed word with one bit error: its first group passes and the errors
+    // of its prediction grow past ERR_MAX in the next group. In burst mode
+    // the second group refuses it with the sums kept. In continuous mode it
+    // locks, and its first locked group fails and clears the sums.
+    for (int burst = 1; burst >= 0; burst--) begin
+      int flipped = -1;
+      int locks;
+      int drops;
+      burst_words = burst != 0;
+      do_retrain();
+      if (burst != 0) begin
+        queue_group(clean);
+        repeat (3) queued.push_back(source.clean_word());
+        queued.push_back(pause_word(PAUSE_LAST));
+        drain_queue();
+      end
+      kept = model.count;
+      locks = model.locks;
+      drops = model.drops[DROP_FAILED_GROUP];
+      seed_word = source.clean_word();
+      words.delete();
+      repeat (2 * CHECK_DEFAULT) words.push_back(source.clean_word());
+      for (int k = PRBS_W - 1; k >= 0 && flipped < 0; k--) begin
+        stimulus_t trial = seed_word;
+        trial.bits[k] = !trial.bits[k];
+        seed_errors(trial, words, first, second);
+        if (first < second && first <= 255 && trial.bits[PRBS_W-1:0] != '0) flipped = k;
+      end
+      if (flipped < 0) fail("no seed bit error that grows");
+      seed_word.bits[flipped] = !seed_word.bits[flipped];
+      seed_errors(seed_word, words, first, second);
+      settings.err_max = first;
+      refused = model.second_groups_refused;
+      queued.push_back(seed_word);
+      foreach (words[i]) queued.push_back(words[i]);
+      drain_queue();
+      if (burst != 0 && (model.state != TRAIN_LOCK || model.seeded || model.count != kept
+          || kept == 0 || model.locks != locks || model.second_groups_refused != refused + 1)) begin
+        fail($sformatf(
+             "seed with a bit error in burst mode: state %0d count %0d, expected %0d",
+             model.state,
+             model.count,
+             kept
+             ));
+      end
+      if (burst == 0 && (model.state != TRAIN_LOCK || model.count != 0 || model.locks != locks + 1
+          || model.drops[DROP_FAILED_GROUP] != drops + 1)) begin
+        fail("seed with a bit error outside burst mode: no lock and failed group");
+      end
+      settings.err_max = ERR_DEFAULT;
+    end
+    burst_enable = 1'b0;
+    burst_words  = 1'b0;
+    burst_level  = 1'b0;
+  endtask
+
   // The load request waits while another profile is active. The run
   // profile is the active one at the restart.
   task automatic burst_requests();
@@ -1685,6 +1915,7 @@ module tb_train;
     other_mode_words();
     mode_restarts(MODE_PAM4, PAM4_L_MIN);
     burst_pauses();
+    burst_second_group();
     burst_requests();
     burst_installs();
     continuous_redivide();
@@ -1742,6 +1973,13 @@ module tb_train;
     require(model.pauses_at_timeout > 0, "pause at the lock-word limit");
     require(model.pauses_over_other_causes > 0, "pause of a word with other causes");
     require(model.resumed_runs > 0, "run resumed after a pause");
+    require(model.second_group_locks > 0, "lock on a second group");
+    require(model.second_group_locks_continuous > 0, "second group of continuous words");
+    require(model.first_group_locks_continuous > 0, "first group ending on a continuous word");
+    require(model.second_groups_refused_kept > 0, "failed second group with the sums kept");
+    require(model.pauses_in_second_group > 0, "pause in a second group");
+    require(model.unusable_in_second_group > 0, "unusable word in a second group");
+    require(model.timeouts_in_second_group > 0, "TRAIN_TIMEOUT in a second group");
     require(model.clears_in_burst_mode > 0, "unusable word clears in burst mode");
     require(requests_held > 0, "load request held while another profile is active");
     require(model.installs_after_wait > 0, "install after its profile came back");

@@ -107,9 +107,11 @@ package train_model_pkg;
 
     // checker
     bit seeded;
+    bit second_group;  // the first group passed on a burst-mode word
     int group_words;
     int group_errors;
     int group_ones;
+    int group_burst_words;
     bit [PRBS_W-1:0] history;
 
     // per-pattern sums at L_MAX and level sums
@@ -158,6 +160,15 @@ package train_model_pkg;
     int pauses_at_timeout;
     int pauses_over_other_causes;
     int resumed_runs;
+    int second_groups;
+    int second_group_locks;
+    int second_group_locks_continuous;
+    int second_groups_refused;
+    int second_groups_refused_kept;
+    int pauses_in_second_group;
+    int unusable_in_second_group;
+    int timeouts_in_second_group;
+    int first_group_locks_continuous;
     int clears_in_burst_mode;
     int unfitted_without_level;
     int last_in_continuous;
@@ -210,9 +221,15 @@ package train_model_pkg;
 
     function void unseed();
       seeded       = 1'b0;
-      group_words  = 0;
-      group_errors = 0;
-      group_ones   = 0;
+      second_group = 1'b0;
+      clear_group();
+    endfunction
+
+    function void clear_group();
+      group_words       = 0;
+      group_errors      = 0;
+      group_ones        = 0;
+      group_burst_words = 0;
     endfunction
 
     function void restart(int c, mode_t target_mode, profile_tag_t active_profile);
@@ -311,6 +328,7 @@ package train_model_pkg;
         if (state == TRAIN_LOCK) begin
           pauses_in_lock[pause]++;
           if (seeded) pauses_in_group++;
+          if (second_group) pauses_in_second_group++;
           if (lock_words == settings.timeout - 1) pauses_at_timeout++;
         end else begin
           pauses_in_accumulate[pause]++;
@@ -327,16 +345,15 @@ package train_model_pkg;
         if (!usable) begin
           count_causes(w.squelch, unusable_in_lock);
           if (seeded) unusable_in_group++;
+          if (second_group) unusable_in_second_group++;
           if (other_mode) other_mode_in_lock++;
           if (other_mode && seeded) other_mode_in_group++;
           unseed();
         end else if (!seeded) begin
           if (w.bits[PRBS_W-1:0] != '0) begin
             take_seed(w.bits);
-            seeded       = 1'b1;
-            group_words  = 0;
-            group_errors = 0;
-            group_ones   = 0;
+            seeded = 1'b1;
+            clear_group();
           end else begin
             refusals[REFUSE_ZERO_SEED]++;
           end
@@ -345,6 +362,7 @@ package train_model_pkg;
           group_words++;
           group_errors += errors;
           group_ones += ones;
+          if (w.burst_mode) group_burst_words++;
           if (group_words >= settings.check_words) begin
             bit errors_ok = group_errors <= settings.err_max;
             bit ones_ok = group_ones >= settings.min_ones;
@@ -352,14 +370,24 @@ package train_model_pkg;
             if (group_errors == settings.err_max + 1 && ones_ok) errors_at_limit_fail++;
             if (group_ones == settings.min_ones && errors_ok) ones_at_limit_pass++;
             if (group_ones == settings.min_ones - 1 && errors_ok) ones_at_limit_fail++;
-            if (errors_ok && ones_ok) begin
+            // A burst-mode lock waits for a second passing group, whatever
+            // the mode of that group's words.
+            if (errors_ok && ones_ok && w.burst_mode && !second_group) begin
+              second_groups++;
+              second_group = 1'b1;
+              clear_group();
+            end else if (errors_ok && ones_ok) begin
+              if (second_group) second_group_locks++;
+              if (second_group && !w.burst_mode) second_group_locks_continuous++;
+              if (!second_group && group_burst_words > 0) first_group_locks_continuous++;
               locked_now   = 1'b1;
-              group_words  = 0;
-              group_errors = 0;
-              group_ones   = 0;
+              second_group = 1'b0;
+              clear_group();
             end else begin
               if (!errors_ok) refusals[REFUSE_ERRORS]++;
               else refusals[REFUSE_ONES]++;
+              if (second_group) second_groups_refused++;
+              if (second_group && count > 0) second_groups_refused_kept++;
               unseed();
             end
           end
@@ -372,6 +400,7 @@ package train_model_pkg;
           lock_words = 0;
         end else if (lock_words >= settings.timeout) begin
           timeouts++;
+          if (second_group) timeouts_in_second_group++;
           state = TRAIN_IDLE;
           failed = 1'b1;
           lock_words = 0;

@@ -31,6 +31,7 @@ package train_stimulus_pkg;
     bit               other_mode;
     pause_t           pause;
     bit               shadow_bank;      // decoded with the bank before the last swap
+    bit continuous;                     // accepted with burst mode off in a burst-mode run
     int               samples[PHASES];
   } stimulus_t;
 
@@ -163,6 +164,7 @@ package train_stimulus_pkg;
       word.other_mode  = 1'b0;
       word.pause       = PAUSE_NONE;
       word.shadow_bank = 1'b0;
+      word.continuous  = 1'b0;
       level            = $countones(word.bits[SYMBOLS/2+:3]);
       for (int phase = 0; phase < PHASES; phase++) word.samples[phase] = sample_for(level + phase);
       return word;
