@@ -230,8 +230,14 @@ the target that measured it.
        acquisitions and costs a median of 9 to 63 and at most 112 words. A
        check group of eight words, a lower ERR_MAX or a check of the seed
        word's own later bits either costs more words than it saves or
-       rejects good locks at 15 km with dirty noise.
-     - double-lock study (``make acquire``)
+       rejects good locks at 15 km with dirty noise. In burst mode, where
+       every burst needs a new lock and a failed group would clear the sums
+       of earlier bursts, the trainer's checker confirms a lock with a second
+       check group, which such a seed fails in the lock state with the sums
+       kept.
+     - double-lock study (``make acquire``); in burst mode the trainer
+       testbench's second-group scenario and the burst acquisition study
+       (``make test``, ``make acquire``)
    * - P1
      - PAM4 at L_p = 2 runs the trellis of L = 4, whose NRZ rules count 32
        patterns. A training load then merges bins 2 and 3 into entry 1 and

@@ -508,9 +508,9 @@ words that follow the seed word are the *check group*. For each, the errors
 (predicted bit differs from the decided bit) and the ones (decided bits equal
 to 1) are summed. After the last word of the group the checker locks when the
 errors sum to at most ERR_MAX and the ones to at least MIN_ONES. Otherwise it
-returns to unseeded, and the next usable word may be a new seed word. In
-burst mode the trainer's checker needs a second passing group before it
-locks (Section 15.8).
+returns to unseeded, and the next usable word may be a new seed word. When
+the group's last word was accepted in burst mode, the trainer's checker
+needs a second passing group before it locks (Section 15.8).
 
 A locked checker goes on predicting and checks every following word in
 consecutive groups of CHECK_WORDS words. A group whose errors sum to more than
