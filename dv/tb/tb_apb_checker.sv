@@ -34,6 +34,7 @@ module tb_apb_checker
   logic armed_r;
   logic rst_q_r;
   int   wait_cycles_r;
+  logic burst_seen_r;
 
   initial armed_r = 1'b0;
 
@@ -51,6 +52,24 @@ module tb_apb_checker
     if (!armed_r || in_reset || !access || i_pready) wait_cycles_r <= 0;
     else wait_cycles_r <= wait_cycles_r + 1;
   end
+
+  // Burst mode since reset
+  always_ff @(posedge i_clk) begin
+    if (!armed_r || in_reset) burst_seen_r <= 1'b0;
+    else if (complete && i_pwrite && !i_pslverr && i_paddr == ADDR_BURST_CTRL && i_pwdata[0])
+      burst_seen_r <= 1'b1;
+  end
+
+  // The specification counts a write's wait from the serve of the operation
+  // that locks the shadow to the unlock. The write cannot be in its access
+  // phase in that serve cycle, so it completes at the latest in access cycle
+  // APB_WAIT_LIMIT, after one cycle fewer with PREADY low. With burst mode
+  // never enabled since reset, the L change bound applies instead.
+  int access_cycles;
+  int wait_limit;
+
+  assign access_cycles = wait_cycles_r + 1;
+  assign wait_limit = burst_seen_r ? APB_WAIT_LIMIT : int'(L_CHANGE_CYCLES);
 
   // ===========================================================================
   // Outputs during reset
@@ -81,8 +100,15 @@ module tb_apb_checker
   else $fatal(1, "access to %h waited", i_paddr);
 
   a_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!armed_r) wait_cycles_r <= APB_WAIT_LIMIT)
-  else $fatal(1, "access to %h waited more than %0d cycles", i_paddr, APB_WAIT_LIMIT);
+  assert property (@(posedge i_clk) disable iff (!armed_r) access |-> access_cycles <= wait_limit)
+  else
+    $fatal(
+        1,
+        "access to %h still open in access cycle %0d, limit %0d",
+        i_paddr,
+        access_cycles,
+        wait_limit
+    );
 
   // ===========================================================================
   // Master rules
