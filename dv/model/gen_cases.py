@@ -37,10 +37,12 @@ TRAIN_SYMBOLS = 2 ** 15
 # outlast the 163 cycles for which its fit holds the sequencer. The training
 # cases add 25,000, because every training run now divides for 781 cycles
 # before its install, a run that meets an L change divides twice, and a burst
-# of a new transmitter pauses the run for 121 words before its fit.
-CYCLE_BUDGET = 130000
+# of a new transmitter pauses the run for 121 words before its fit. The
+# install after a clear of BURST_CTRL.ENABLE adds 1,500, because its buffer
+# waits out the divide in a burst of another profile.
+CYCLE_BUDGET = 131500
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending",
-                "cases_burst_train")
+                "cases_burst_train", "cases_burst_enable_install")
 # The reduced cases also run on the synthesized netlist, where a cycle costs
 # far more than in Verilator, so they keep a budget of their own.
 REDUCED_MODULES = ("cases_pam4_reduced", "cases_burst_reduced")
