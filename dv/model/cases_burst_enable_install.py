@@ -1,5 +1,5 @@
 # =============================================================================
-# cases_burst_enable_install.py : training install after a burst mode clear
+# cases_burst_enable_install.py : burst mode clear and the longest shadow wait
 # =============================================================================
 
 import numpy as np
@@ -140,4 +140,62 @@ def enable_clear_install_case(folder):
     return cb.close_case(case, folder)
 
 
-BUILDERS = [enable_clear_install_case]
+# =============================================================================
+# Longest shadow write wait
+# =============================================================================
+
+# The write is set up in the fit's serve cycle t and waits from t + 1 to the
+# switch's unlock in t + 80 + COMMIT_BOUND.
+WAIT_LONGEST   = m.FIT_SWAP + 1 + m.COMMIT_BOUND
+
+
+def fit_switch_wait(announce_lead):
+    """A shadow write set up in the serve cycle t of A's level fit, the flag
+    of B arriving in the fit's swap cycle t + FIT_SWAP, and B's announcement
+    announce_lead cycles before that arrival. Returns the case, the write,
+    t, whether the fit was served in t, and the flag of B."""
+    case = cb.BurstCase("burst_wait_fit_switch")
+    cb.two_profiles(case, ctrl=cb.burst_ctrl(level=True, words=4), words=300, seed=21)
+    flag_known = cb.first_burst(case, cb.A, 4)
+    serve = flag_known + m.FLAG_ARRIVAL + m.COMMIT_BOUND
+    arrival = serve + m.FIT_SWAP
+    case.steps(serve - case.now)
+    case.note("shadow write set up in the fit's serve cycle")
+    case.write_in(serve + 1, m.ADDR_SHADOW_TABLE + 4 * 5, m.table_write_data((40, -40)))
+    write = case.scheduled[serve]
+    case.step()
+    operation = case.model.operation
+    fitted = operation is not None and operation.kind == "fit" and operation.serve == serve
+    case.steps(arrival - announce_lead - case.now)
+    case.announce(cb.B)
+    case.steps(arrival - m.FLAG_ARRIVAL - case.now)
+    case.note("flag of B arriving in the fit's swap cycle")
+    flag_other = case.flag()
+    case.steps(m.COMMIT_BOUND + 4)
+    case.probe((m.ADDR_STATUS, m.ADDR_SHADOW_INFO, m.ADDR_SHADOW_TABLE + 4 * 5))
+    case.settle()
+    return case, write, serve, fitted, flag_other
+
+
+def fit_switch_wait_case(folder):
+    """Among the announcement leads, the one whose prefetch completes one
+    cycle after the flag's arrival, so the fit is ended in its swap cycle
+    and the switch is served in the cycle after."""
+    for lead in range(m.PREFETCH_LAT - 2, m.PREFETCH_LAT + 6):
+        case, write, serve, fitted, flag_other = fit_switch_wait(lead)
+        if case.switch_cycle(flag_other) == flag_other + m.FLAG_ARRIVAL + 1:
+            break
+    else:
+        raise RuntimeError("no announcement lead serves the switch one cycle after its flag")
+    case.check(fitted, f"A's fit not served in cycle {serve}")
+    case.expect_switch(flag_other, flag_other + m.FLAG_ARRIVAL + 1, "one cycle after the fit's swap")
+    waited = write.complete_cycle - write.setup_cycle
+    case.check(waited == WAIT_LONGEST and not write.error,
+               f"shadow write completed in access cycle {waited}, expected {WAIT_LONGEST}")
+    case.check(case.peek(m.ADDR_SHADOW_TABLE + 4 * 5) == m.table_word((40, -40)),
+               "shadow write overwritten by the switch's copy")
+    case.summary.append(f"announcement lead {lead}, write completed in access cycle {waited}")
+    return cb.close_case(case, folder)
+
+
+BUILDERS = [enable_clear_install_case, fit_switch_wait_case]

@@ -38,8 +38,9 @@ TRAIN_SYMBOLS = 2 ** 15
 # cases add 25,000, because every training run now divides for 781 cycles
 # before its install, a run that meets an L change divides twice, and a burst
 # of a new transmitter pauses the run for 121 words before its fit. The
-# install after a clear of BURST_CTRL.ENABLE adds 1,500, because its buffer
-# waits out the divide in a burst of another profile.
+# install after a clear of BURST_CTRL.ENABLE and the longest shadow write wait
+# add 1,500, because that buffer waits out its divide in a burst of another
+# profile.
 CYCLE_BUDGET = 131500
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending",
                 "cases_burst_train", "cases_burst_enable_install")
