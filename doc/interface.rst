@@ -1548,7 +1548,9 @@ A flag that arrives in a cycle in which a served fit has not passed its swap
 cycle ends the fit. When the flag's switch is served in that cycle, the
 switch takes the shadow as above. Otherwise the sequencer copies the active
 bank into the shadow at the end of the following cycle and unlocks, so BUSY
-reads 0 two cycles after the flag's arrival. At that copy the tracker
+reads 0 two cycles after the flag's arrival. A switch served in that
+following cycle takes the place of the copy, and its own drain and copy
+follow. At that copy the tracker
 reloads every copy from the active bank, as at a switch's copy, because the
 fit's writes have set some of them. A fit write presented in the flag's
 arrival cycle still reaches the shadow unless a switch is served there. An

@@ -661,9 +661,14 @@ module eru_reconf
       |-> o_table_write.valid && o_table_write.src == SRC_SEQUENCER
       && o_table_write.pattern == '0);
 
+  // A switch served in the cycle after the flag replaces the cut's copy.
   a_fit_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fit_end && !serve_switch |-> !swap ##1 copy ##1 !locked);
+      fit_end && !serve_switch |-> !swap ##1 (copy || serve_switch));
+
+  a_cut_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cutting && copy |=> !locked);
 
   a_profile_load_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
