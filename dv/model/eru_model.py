@@ -701,6 +701,7 @@ SEED_MASK  = (1 << PRBS_ORDER) - 1
 CHECK_UNSEEDED = 0
 CHECK_SEEDED   = 1
 CHECK_LOCKED   = 2
+CHECK_CONFIRM  = 3
 
 
 def prbs31_extend(bits, known, total):
@@ -719,7 +720,7 @@ def prbs31_next_word(previous):
 
 
 class Prbs31Checker:
-    """Seed, check group and locked groups of one checker."""
+    """Seed, check groups and locked groups of one checker."""
 
     def __init__(self):
         self.restart()
@@ -739,9 +740,11 @@ class Prbs31Checker:
     def locked(self):
         return self.state == CHECK_LOCKED
 
-    def check(self, data, check_words, err_max, min_ones):
+    def check(self, data, check_words, err_max, min_ones, confirm=False):
         """Take one usable word. Returns (event, errors of the word), with
-        event None, "seed", "lock", "reject" or "fail"."""
+        event None, "seed", "confirm", "lock", "reject", "unconfirmed" or
+        "fail". confirm asks for a second group when the first passes on
+        this word, as the trainer does for a word accepted in burst mode."""
         if self.state == CHECK_UNSEEDED:
             seed = data & SEED_MASK
             if not seed:
@@ -763,10 +766,16 @@ class Prbs31Checker:
 
         # group complete
         event = None
-        if self.state == CHECK_SEEDED:
-            passed = self.group_errors <= err_max and self.group_ones >= min_ones
+        passed = self.group_errors <= err_max and self.group_ones >= min_ones
+        if self.state == CHECK_SEEDED and passed and confirm:
+            self.state = CHECK_CONFIRM
+            event = "confirm"
+        elif self.state == CHECK_SEEDED:
             self.state = CHECK_LOCKED if passed else CHECK_UNSEEDED
             event = "lock" if passed else "reject"
+        elif self.state == CHECK_CONFIRM:
+            self.state = CHECK_LOCKED if passed else CHECK_UNSEEDED
+            event = "lock" if passed else "unconfirmed"
         elif self.group_errors > err_max:
             self.state = CHECK_UNSEEDED
             event = "fail"
@@ -865,10 +874,13 @@ class Trainer:
         self.result.complete = cycle + DIVIDE_CYCLES
         self.divide_due = None
 
-    def word(self, data, usable, position, samples, fields, pause=False, level=(0, 0)):
+    def word(self, data, usable, position, samples, fields, pause=False, level=(0, 0),
+             burst=False):
         """Apply one word. Returns True when it times the lock out. A pause
         unseeds the checker and keeps the sums and the lock-word count.
-        level is the word's bank references, added to the level sums."""
+        level is the word's bank references, added to the level sums. burst
+        tells that the word was accepted in burst mode, where a passing
+        first group is confirmed by a second before the lock."""
         check = (fields["check_words"], fields["err_max"], fields["min_ones"])
         if pause:
             if self.state in (TRAIN_LOCK, TRAIN_ACCUMULATE):
@@ -879,7 +891,7 @@ class Trainer:
             self.lock_words += 1
             event = None
             if usable:
-                event, _ = self.checker.check(data, *check)
+                event, _ = self.checker.check(data, *check, confirm=burst)
             else:
                 self.checker.restart()
             if event == "lock":
@@ -2301,7 +2313,7 @@ class Model(BurstMode):
                                          or (word.level_on and not word.bank.fitted))
             level = (word.bank.mean, word.bank.dev)
             if trainer.word(word.raw, usable, word.position, word.samples, self.fields, pause,
-                            level):
+                            level, word.burst_mode):
                 events |= 1 << IRQ_TRAIN_FAIL
             if trainer.state == TRAIN_LOAD:
                 # the first divide takes the word's own L, because in burst
