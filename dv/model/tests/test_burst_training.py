@@ -12,6 +12,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
 import eru_model as m  # noqa: E402
+import line_stimulus as ls  # noqa: E402
 from line_stimulus import ENABLE, COMMIT, L_CHANGE  # noqa: E402
 from test_burst_model import (BURST_ON, LEVEL_ON, BUSY, RETRAIN, BurstDriver, flat, split,  # noqa: E402
                               started, command, complete_buffer)
@@ -75,6 +76,213 @@ def test_result_buffer_counts_patterns_below_two_to_the_p():
     installed = m.install_table(result, active)
     assert installed[2].tolist() == [80, -80]
     assert np.array_equal(np.delete(installed, 2, axis=0), np.delete(active, 2, axis=0))
+
+
+# =============================================================================
+# Second check group of a lock taken in burst mode
+# =============================================================================
+
+
+def prbs_words(count, seed):
+    bits = ls.prbs31_line(count * m.SYMBOLS, seed)
+    return [ls.word_int(bits[m.SYMBOLS * i:m.SYMBOLS * (i + 1)]) for i in range(count)]
+
+
+def lock_run(words, burst, fields=TRAIN_FIELDS, trainer=None, pauses=(), unusable=()):
+    """Trainer events word by word: (checker event, trainer state)."""
+    if trainer is None:
+        trainer = m.Trainer()
+        trainer.restart(profile=1)
+    check = trainer.checker.check
+    seen = []
+
+    def spy(*args, **kwargs):
+        event, errors = check(*args, **kwargs)
+        seen[-1] = event
+        return event, errors
+
+    trainer.checker.check = spy
+    trace = []
+    for index, word in enumerate(words):
+        seen.append(None)
+        mode = burst[index] if isinstance(burst, (list, tuple)) else burst
+        trainer.word(word, index not in unusable, 0, (1, 1), fields, pause=index in pauses,
+                     level=(3, 90), burst=mode)
+        trace.append((seen[-1], trainer.state))
+    trainer.checker.check = check
+    return trainer, trace
+
+
+def events(trace):
+    return [(index, event) for index, (event, _) in enumerate(trace) if event is not None]
+
+
+def test_burst_lock_takes_a_second_group_and_continuous_one_group():
+    words = prbs_words(12, 31)
+    trainer, trace = lock_run(words, True)
+    assert events(trace)[:3] == [(0, "seed"), (4, "confirm"), (8, "lock")]
+    assert [state for _, state in trace[:8]] == [m.TRAIN_LOCK] * 8
+    assert trace[8][1] == m.TRAIN_ACCUMULATE and trainer.lock_words == 0
+    assert trainer.count == 3
+
+    trainer, trace = lock_run(words, False)
+    assert events(trace)[:2] == [(0, "seed"), (4, "lock")]
+    assert trace[4][1] == m.TRAIN_ACCUMULATE and trainer.count == 7
+
+
+def test_mode_of_the_first_group_last_word_decides_the_second_group():
+    words = prbs_words(12, 33)
+    # last word of the first group in continuous mode: one group
+    _, trace = lock_run(words, [True] * 4 + [False] + [True] * 7)
+    assert events(trace)[:2] == [(0, "seed"), (4, "lock")]
+    # last word in burst mode, second group in continuous mode: it locks
+    _, trace = lock_run(words, [False] * 4 + [True] + [False] * 7)
+    assert events(trace)[:3] == [(0, "seed"), (4, "confirm"), (8, "lock")]
+
+
+def test_second_group_sums_its_own_errors():
+    words = prbs_words(12, 35)
+    fields = dict(TRAIN_FIELDS, err_max=10)
+    # 6 errors in each group pass, so the second does not carry the first's
+    flipped = list(words)
+    for index in (2, 6):
+        flipped[index] = words[index] ^ 0x3F
+    _, trace = lock_run(flipped, True, fields)
+    assert events(trace)[:3] == [(0, "seed"), (4, "confirm"), (8, "lock")]
+    # 11 errors in the second group alone fail it
+    flipped[7] ^= 0x1F << 40
+    trainer, trace = lock_run(flipped, True, fields)
+    assert events(trace)[:4] == [(0, "seed"), (4, "confirm"), (8, "unconfirmed"), (9, "seed")]
+    assert trace[8][1] == m.TRAIN_LOCK
+
+
+def test_second_group_needs_min_ones():
+    words = prbs_words(12, 37)
+    ones = [sum(bin(word).count("1") for word in words[start:start + 4]) for start in (1, 5)]
+    fields = dict(TRAIN_FIELDS, min_ones=ones[1] + 1)
+    assert ones[0] > ones[1]
+    _, trace = lock_run(words, True, fields)
+    assert events(trace)[:3] == [(0, "seed"), (4, "confirm"), (8, "unconfirmed")]
+
+
+def kept_sums_trainer():
+    """A run paused after it had accumulated, with its sums kept."""
+    trainer = m.Trainer()
+    trainer.restart(profile=1)
+    trainer.sums[9] = (120, -80)
+    trainer.counts[9] = 4
+    trainer.level_sums = [12, 360]
+    trainer.count = 4
+    return trainer
+
+
+def test_seed_with_one_bit_error_passes_the_first_group_and_fails_the_second():
+    words = prbs_words(30, 9)
+    words[0] ^= 1 << 17
+    trainer = kept_sums_trainer()
+    trainer, trace = lock_run(words[:17], True, trainer=trainer)
+    assert events(trace) == [(0, "seed"), (4, "confirm"), (8, "unconfirmed"), (9, "seed"),
+                             (13, "confirm")]
+    # the failed second group unseeds in the lock state and keeps the sums
+    assert all(state == m.TRAIN_LOCK for _, state in trace)
+    assert trainer.count == 4 and trainer.counts[9] == 4 and trainer.sums[9].tolist() == [120, -80]
+    assert trainer.level_sums == [12, 360] and trainer.lock_words == 17
+    assert not trainer.failed
+    _, trace = lock_run(words[17:21], True, trainer=trainer)
+    assert events(trace) == [(0, "lock")]
+    assert trainer.state == m.TRAIN_ACCUMULATE and trainer.count == 7
+    assert trainer.level_sums == [12 + 3 * 3, 360 + 3 * 90]
+
+
+def test_same_seed_error_locks_falsely_in_continuous_mode_and_clears():
+    words = prbs_words(30, 9)
+    words[0] ^= 1 << 17
+    trainer = kept_sums_trainer()
+    trainer, trace = lock_run(words[:10], False, trainer=trainer)
+    assert events(trace) == [(0, "seed"), (4, "lock"), (8, "fail"), (9, "seed")]
+    assert trainer.count == 0 and not trainer.counts.any() and trainer.level_sums == [0, 0]
+
+
+@pytest.mark.parametrize("between", ["pause", "unusable"])
+@pytest.mark.parametrize("cut", [2, 5, 7])
+def test_pause_or_unusable_word_in_either_group_restarts_with_a_first_group(between, cut):
+    # word 2 lies in the first group, word 5 is the first after the confirm
+    # and word 7 lies inside the second group
+    words = prbs_words(40, 39)
+    trainer = kept_sums_trainer()
+    pauses, unusable = ((cut,), ()) if between == "pause" else ((), (cut,))
+    restart = cut + 1
+    _, before = lock_run(words[:restart + 8], True, trainer=trainer, pauses=pauses,
+                         unusable=unusable)
+    assert [item for item in events(before) if item[0] >= restart] \
+        == [(restart, "seed"), (restart + 4, "confirm")]
+    assert all(state == m.TRAIN_LOCK for _, state in before)
+    assert trainer.count == 4 and trainer.counts[9] == 4
+    assert trainer.lock_words == restart + 8 - (between == "pause")
+    _, after = lock_run(words[restart + 8:], True, trainer=trainer)
+    assert events(after)[0] == (0, "lock")
+    assert trainer.count == 4 + len(words) - (restart + 9)
+
+
+@pytest.mark.parametrize("timeout, state", [(9, m.TRAIN_ACCUMULATE), (8, m.TRAIN_IDLE)])
+def test_second_group_words_count_towards_the_timeout(timeout, state):
+    words = prbs_words(10, 41)
+    trainer, trace = lock_run(words[:9], True, dict(TRAIN_FIELDS, train_timeout=timeout))
+    assert trainer.state == state
+    assert trainer.failed == (state == m.TRAIN_IDLE)
+
+
+def test_monitor_checker_locks_on_one_group_in_burst_mode():
+    words = prbs_words(8, 43)
+    monitor = m.Monitor()
+    fields = dict(TRAIN_FIELDS, mon_window=64)
+    locked = []
+    for word in words:
+        monitor.word(word, False, 0, 1023, fields)
+        locked.append(monitor.checker.locked)
+    assert locked == [False] * 4 + [True] * 4
+
+
+def burst_lock_events(burst_ctrl):
+    """Trainer and monitor checker events, by the cycle in which each word
+    is applied, of a line decoded exactly with the reset table: a flagged
+    burst of profile 3 in burst mode, or the same words with burst mode
+    off. A COMMIT with the RETRAIN sets ACQUIRED, so that the monitor
+    checks the words after its swap."""
+    d = started(burst_ctrl)
+    d.announce(3)
+    d.idle(m.BURST_LEAD)
+    bits = ls.prbs31_line(100 * m.SYMBOLS, 45)
+    codes = list(ls.samples_to_codes(ls.matched_samples(bits)))
+    seen = {"trainer": [], "monitor": []}
+    model = d.model
+    for name, checker in (("trainer", model.trainer.checker), ("monitor", model.monitor.checker)):
+        def spy(*args, check=checker.check, name=name, **kwargs):
+            event, errors = check(*args, **kwargs)
+            if event is not None:
+                seen[name].append((model.cycle, event))
+            return event, errors
+        checker.check = spy
+    d.stream(6, codes[:6], flags=(0,))
+    d.write(d.now + 2, m.ADDR_CTRL, ENABLE | RETRAIN | COMMIT)
+    d.stream(94, codes[6:], flags=())
+    d.idle(80)
+    return seen, d
+
+
+@pytest.mark.parametrize("burst_ctrl", [BURST_ON, 0])
+def test_model_confirms_a_lock_only_for_words_accepted_in_burst_mode(burst_ctrl):
+    seen, d = burst_lock_events(burst_ctrl)
+    trained = [event for _, event in seen["trainer"]]
+    expected = ["seed", "confirm", "lock"] if burst_ctrl else ["seed", "lock"]
+    assert trained == expected
+    cycles = [cycle for cycle, _ in seen["trainer"]]
+    assert cycles[-1] - cycles[0] == (2 if burst_ctrl else 1) * TRAIN_FIELDS["check_words"]
+    locked = [c for c in range(d.now) if d.status(c) >> m.STATUS_TRAIN_LOCKED & 1]
+    assert locked and locked[0] == cycles[-1] + 1
+    monitored = [event for _, event in seen["monitor"]]
+    assert monitored[:2] == ["seed", "lock"] and "confirm" not in monitored
+    assert seen["monitor"][1][0] - seen["monitor"][0][0] == TRAIN_FIELDS["check_words"]
 
 
 # =============================================================================
