@@ -32,6 +32,7 @@ OFFSET        = 8.0
 RETRAIN_WORD  = 2
 TAIL_WORDS    = 160
 CHECK_WORDS   = 4
+LOCK_GROUPS   = 2
 
 NEW, KNOWN    = 5, (12, 23, 41)
 MODES         = {"nrz": (m.MODE_NRZ, 5, 3), "pam4": (m.MODE_PAM4, 2, 1)}
@@ -58,13 +59,15 @@ def valid_cycle(flags, schedule, train_count, check_words=CHECK_WORDS):
     """End cycle of the save that first makes the new transmitter's profile
     valid, by the specification's steps: in each burst of it words up to
     the fit and its last word pause, the lock takes the seed on the first
-    fitted word and CHECK_WORDS more, the buffer is complete DIVIDE_CYCLES
+    fitted word and the two check groups of a burst-mode lock after it,
+    LOCK_GROUPS times CHECK_WORDS words, the buffer is complete DIVIDE_CYCLES
     after the divide starts in o(X) + 3, and the install is served from
     the fit's unlock of a burst of the profile whose next flag arrives
     later. The next swapping switch is served at that flag's arrival, or at
     the install's unlock when the flag arrives in its drain, and its save
     ends SAVE_LAT cycles after its serve."""
     first_fitted = fit_word()
+    lock_words = LOCK_GROUPS * check_words
     fit_unlock = m.COMMIT_BOUND + m.FIT_BOUND
     count = 0
     complete = None
@@ -72,9 +75,9 @@ def valid_cycle(flags, schedule, train_count, check_words=CHECK_WORDS):
         if which != 0 or index + 1 >= len(flags):
             continue
         if complete is None:
-            usable = max(0, length - (first_fitted + 2 + check_words))
+            usable = max(0, length - (first_fitted + 2 + lock_words))
             if count + usable >= train_count:
-                last = flags[index] + first_fitted + check_words + train_count - count
+                last = flags[index] + first_fitted + lock_words + train_count - count
                 complete = last + m.LATENCY + 3 + m.DIVIDE_CYCLES
             count += usable
         following = flags[index + 1] + m.FLAG_ARRIVAL
@@ -105,7 +108,8 @@ def build_schedule(rng, new_words, train_count):
     reach a valid profile three times over, so that a run whose sums a
     failed group clears still reaches it. A run stops TAIL_WORDS after the
     profile becomes valid."""
-    rounds = 3 * (2 + int(np.ceil(train_count / max(1, new_words - fit_word() - 2 - CHECK_WORDS))))
+    taps = new_words - fit_word() - 2 - LOCK_GROUPS * CHECK_WORDS
+    rounds = 3 * (2 + int(np.ceil(train_count / max(1, taps))))
     schedule = []
     for round_index in range(rounds):
         for which, length in ((0, new_words),
@@ -152,13 +156,13 @@ def run_seed(task):
         case.announce(profile_of[source], first + max(index, 0))
     new_start = stream.starts[0]
     model = case.model
-    events = {"reject": 0}
+    events = {"reject": 0, "unconfirmed": 0}
     check = model.trainer.checker.check
 
-    def counted_check(*args):
-        event, errors = check(*args)
-        if event == "reject":
-            events["reject"] += 1
+    def counted_check(*args, **kwargs):
+        event, errors = check(*args, **kwargs)
+        if event in events:
+            events[event] += 1
         return event, errors
 
     model.trainer.checker.check = counted_check
@@ -220,7 +224,9 @@ def run_seed(task):
     plan = [(burst.transmitter, burst.words) for burst in schedule]
     bound = valid_cycle(starts, plan, train_count)
     return dict(seed=seed, new_words=new_words, fits=fits, late=late, flags=len(observed),
-                behind_install=behind_install, clears=clears, rejects=events["reject"], valid=None if valid is None else valid + 1 - flags[0],
+                behind_install=behind_install, clears=clears,
+                rejects=events["reject"] + events["unconfirmed"], unconfirmed=events["unconfirmed"],
+                valid=None if valid is None else valid + 1 - flags[0],
                 installed=None if fitted is None else fitted + 1 - flags[0],
                 bound=None if bound is None else bound + 1 - starts[0],
                 failed=bool(status >> m.TRAIN_STATUS_FAILED & 1),
@@ -270,14 +276,14 @@ def main(argv=None):
         results = [run_seed(task) for task in tasks]
 
     print(f"{'words':>5} {'seed':>5} {'bursts':>6} {'late':>4} {'drain':>5} {'fit words min/max':>17} "
-          f"{'installed':>9} {'valid profile':>13} {'bound':>6} {'clears':>6} {'rejects':>7} {'s':>4}")
+          f"{'installed':>9} {'valid profile':>13} {'bound':>6} {'clears':>6} {'rejects':>7} {'second':>6} {'s':>4}")
     for result in results:
         fits = result["fits"]
         text = f"{min(fits)}/{max(fits)}" if fits else "none"
         print(f"{result['new_words']:5d} {result['seed']:5d} {result['flags']:6d} {result['late']:4d} "
               f"{result['behind_install']:5d} {text:>17} {str(result['installed']):>9} "
               f"{str(result['valid']):>13} {str(result['bound']):>6} {result['clears']:6d} "
-              f"{result['rejects']:7d} {result['seconds']:4.0f}")
+              f"{result['rejects']:7d} {result['unconfirmed']:6d} {result['seconds']:4.0f}")
 
     fits = [words for result in results for words in result["fits"]]
     expected = fit_word()
@@ -306,6 +312,8 @@ def main(argv=None):
               f"{'FAIL' if missed else 'pass'}")
         print(f"bursts of {words} words: sums cleared {sum(clears)} times over {len(group)} seeds, "
               f"in {sum(1 for value in clears if value)} seeds, at most {max(clears)} in one")
+        print(f"bursts of {words} words: {sum(r['rejects'] for r in group)} seed words rejected, "
+              f"{sum(r['unconfirmed'] for r in group)} of them by the second check group")
         print(f"bursts of {words} words: of the {len(clean)} seeds never cleared, "
               f"{sum(1 for result in clean if result['valid'] is not None and result['bound'] is not None and result['valid'] <= result['bound'])} "
               f"within their bound, {len(rejected)} with a rejected seed word "

@@ -91,14 +91,22 @@ def test_burst_acquisition_bound_follows_the_specification_steps():
     import burst_acquire
     schedule = [(0, 1024), (1, 300), (0, 1024), (1, 300), (0, 1024), (1, 300), (0, 1024), (1, 300)]
     flags = [0, 1030, 1340, 2370, 2680, 3710, 4020, 5050]
-    # 897 taps a burst from word 126 to word 1022, so the third burst's
-    # word 121 + 4 + 254 completes 2048 in cycle 3059, the buffer is
-    # complete in 3059 + 41 + 3 + 781, after that burst's next flag, and the
-    # fourth burst installs it when its fit unlocks in 4022 + 163 and saves
-    # at the next switch, 5052 + 32
+    # the lock takes the seed word 121 and two groups of four check words,
+    # so 893 taps a burst from word 130 to word 1022, and the third burst's
+    # word 130 + 261 completes 2048 in cycle 3071, the buffer is complete in
+    # 3071 + 41 + 3 + 781, after that burst's next flag, and the fourth
+    # burst installs it when its fit unlocks in 4022 + 163 and saves at the
+    # next switch, 5052 + 32
     assert burst_acquire.fit_word() == 121
     assert burst_acquire.valid_cycle(flags, schedule, 2048) == 5052 + m.SAVE_LAT
     assert burst_acquire.valid_cycle(flags[:6], schedule[:6], 2048) is None
+    # with 1,786 taps from the first two bursts, TRAIN_COUNT 1,863 completes
+    # on the third burst's word 130 + 76 in cycle 2886, the buffer in 3711,
+    # the cycle before that burst's next flag arrives, so the install is
+    # served there and saved at that switch, which waits for its drain; one
+    # more tap moves the install to the fourth burst
+    assert burst_acquire.valid_cycle(flags, schedule, 1863) == 3711 + m.INSTALL_BOUND + m.SAVE_LAT
+    assert burst_acquire.valid_cycle(flags, schedule, 1864) == 5052 + m.SAVE_LAT
     # a burst whose next flag comes less than INSTALL_WORDS after its own
     # cannot hold the install
     short = schedule[:6] + [(0, m.INSTALL_WORDS - 5), (1, 300), (0, 400), (1, 300)]
