@@ -289,6 +289,125 @@ def word_ends_case(folder, name, seed):
 
 
 # =============================================================================
+# Second check group of a burst-mode lock
+# =============================================================================
+
+# Trainer effects of a word accepted in c under continuous input are applied
+# in o + 2 = c + LATENCY + 2 and read from the next cycle.
+APPLIED        = m.LATENCY + 2
+SECOND_FLAG    = 96     # line word of the second flag
+FLIPPED        = 15     # line bit of that word sent in error
+
+
+def prbs31_before(bits, count):
+    """The count line bits before 31 known ones, by t(n) = t(n+31) ^ t(n+3)."""
+    line = list(bits)
+    for _ in range(count):
+        line.insert(0, line[30] ^ line[2])
+    return line[:count]
+
+
+def second_group_case(folder, name, seed):
+    """Two bursts of a new transmitter N on a clean PRBS31 line with LEVEL
+    clear, so the run uses N's words from each flagged word on. In the first
+    the seed word's first group passes without a lock, the second group
+    locks and the run accumulates. In the second, one line bit of the
+    flagged word is sent in error, so the seed word decided with one bit
+    error passes its first group and fails its second, which unseeds the
+    checker in the lock state with COUNT kept, and the next word seeds a
+    lock that accumulates on top of the first burst's taps."""
+    mode = model_mode(name)
+    rng = np.random.default_rng(seed)
+    bits = channel.prbs31((SECOND_FLAG + 88) * m.SYMBOLS, channel.prbs31_state(rng))
+    bits[SECOND_FLAG * m.SYMBOLS + FLIPPED] ^= 1
+    line = g.Line(SECOND_FLAG + 80, channel.FIBER_LENGTHS_KM[0], "clean", seed, bits=bits,
+                  mode=name)
+    case = cb.BurstCase(f"burst_train_second_group_{name}", line)
+    case.reset()
+    if mode == PAM4:
+        case.profile_op(cb.SET, NEW, mode, MEMORY[name])
+    case.write(m.ADDR_TRAIN_COUNT, 4096)
+
+    # N's words are squelched until its profile is acquired, so a commit of
+    # the reset table gives unsquelched words before burst mode is set
+    case.streaming = True
+    case.pulse(commit=1)
+    case.settle()
+    case.steps(4)
+    case.write(m.ADDR_BURST_CTRL, cb.burst_ctrl(level=False, save=False))
+    case.settle()
+
+    events = []
+    model = case.model
+    check = model.trainer.checker.check
+
+    def spy(*args, **kwargs):
+        event, errors = check(*args, **kwargs)
+        if event is not None:
+            events.append((model.cycle - APPLIED, event, model.trainer.count,
+                           model.trainer.sums.copy()))
+        return event, errors
+
+    model.trainer.checker.check = spy
+    reads = []
+
+    def status_in(cycle):
+        case.read_in(cycle, TRAIN_STATUS)
+        reads.append(case.intended[-1][0])
+
+    def line_word():
+        return case.line.position // m.SAMPLES
+
+    case.note("first burst of N, RETRAIN after its switch")
+    first = cb.first_burst(case, NEW, 1)
+    case.pulse_in(first + 4, retrain=1)
+    case.steps(2)
+    case.announce(NEW)
+    status_in(first + 6 + APPLIED)
+    while line_word() < SECOND_FLAG:
+        case.step()
+
+    case.note("second burst of N, a line bit of its flagged word sent in error")
+    second = case.flag()
+    status_in(second + 12 + APPLIED)
+    status_in(second + 24 + APPLIED)
+    case.steps(24 + APPLIED - 3)
+    case.read(m.ADDR_STATUS)
+    case.settle()
+    case.stop(case.line.take(4))
+    words = case.finish(folder)
+
+    # outcomes the stimulus is built for
+    for flag in (first, second):
+        case.expect_switch(flag, arrival(flag), "in time")
+    case.check(model.trainer.profile == NEW, f"run profile {model.trainer.profile}, expected N")
+    seen = [(cycle - first, event) for cycle, event, *_ in events if cycle < second]
+    case.check(seen == [(0, "seed"), (4, "confirm"), (8, "lock")],
+               f"first burst: checker events {seen}")
+    seen = [(cycle - second, event) for cycle, event, *_ in events if cycle >= second]
+    case.check(seen == [(0, "seed"), (4, "confirm"), (8, "unconfirmed"), (9, "seed"),
+                        (13, "confirm"), (17, "lock")],
+               f"second burst: checker events {seen}")
+    kept = [count for cycle, _, count, _ in events if cycle >= second]
+    sums = [total for cycle, _, _, total in events if cycle >= second]
+    case.check(len(kept) == 6 and len(set(kept)) == 1 and kept[0] > 0
+               and all(np.array_equal(total, sums[0]) for total in sums),
+               f"second burst: COUNT {kept} or the sums not kept through the rejected seed")
+    output = {word.accept_cycle: word for word in model.words}
+    seeded, reseeded = output[second].raw, output[second + 9].raw
+    truth = prbs31_before([reseeded >> k & 1 for k in range(31)], 9 * m.SYMBOLS)
+    wrong = [k for k in range(31) if (seeded >> k & 1) != truth[k]]
+    case.check(len(wrong) == 1, f"seed word wrong in bits {wrong} of bits 0 to 30, expected one")
+    states = [(read.read_data & 3, read.read_data >> m.TRAIN_STATUS_COUNT) for read in reads]
+    case.check(len(kept) > 0 and states[0] == (m.TRAIN_LOCK, 0)
+               and states[1] == (m.TRAIN_LOCK, kept[0])
+               and states[2][0] == m.TRAIN_ACCUMULATE and states[2][1] > kept[0],
+               f"TRAIN_STATUS reads {states}")
+    case.summary.append(f"seed bit {wrong} wrong, COUNT kept at {kept[:1]}, reads {states}")
+    return words, case
+
+
+# =============================================================================
 # Continuous mode: commit, L change and RETRAIN around the divide and install
 # =============================================================================
 
@@ -369,4 +488,5 @@ for _index, _name in enumerate(("nrz", "pam4")):
     BUILDERS += [lambda f, n=_name, s=6100 + 50 * _index: new_transmitter_case(f, n, s),
                  lambda f, n=_name, s=6110 + 50 * _index: retrain_pause_case(f, n, s),
                  lambda f, n=_name, s=6120 + 50 * _index: word_ends_case(f, n, s),
-                 lambda f, n=_name, s=6130 + 50 * _index: continuous_case(f, n, s)]
+                 lambda f, n=_name, s=6130 + 50 * _index: continuous_case(f, n, s),
+                 lambda f, n=_name, s=6142 + 50 * _index: second_group_case(f, n, s)]

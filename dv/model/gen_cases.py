@@ -518,8 +518,8 @@ class Line:
     the word boundary against the line."""
 
     def __init__(self, count, length_km, level, seed, source="prbs31", bits=None,
-                 pmd_period=None, margin=8):
-        config = channel.case_config(length_km, level, pmd=pmd_period is not None)
+                 pmd_period=None, margin=8, mode="nrz"):
+        config = channel.case_config(length_km, level, pmd=pmd_period is not None, mode=mode)
         if pmd_period is not None:
             config.dgd_period_symbols = pmd_period
         symbols = (count + margin) * m.SYMBOLS
@@ -530,7 +530,7 @@ class Line:
             bits = np.asarray(bits, dtype=np.uint8)[:symbols]
             symbols = len(bits)
             rng = np.random.default_rng(seed)
-            total, first = channel.record_layout(symbols)
+            total, first = channel.record_layout(symbols, mode)
             extended = rng.integers(0, 2, size=total, dtype=np.uint8)
             extended[first:first + symbols] = bits
             clean = channel.noiseless_samples(extended, symbols, config)
