@@ -40,8 +40,8 @@ TRAIN_SYMBOLS = 2 ** 15
 # of a new transmitter pauses the run for 121 words before its fit. The
 # install after a clear of BURST_CTRL.ENABLE and the longest shadow write wait
 # add 1,500, because that buffer waits out its divide in a burst of another
-# profile.
-CYCLE_BUDGET = 131500
+# profile. The cases of the second check group of a burst-mode lock add 500.
+CYCLE_BUDGET = 132000
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending",
                 "cases_burst_train", "cases_burst_enable_install")
 # The reduced cases also run on the synthesized netlist, where a cycle costs
