@@ -667,8 +667,7 @@ module eru_reconf
       fit_end && !serve_switch |-> !swap ##1 (copy || serve_switch));
 
   a_cut_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cutting && copy |=> !locked);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cutting && copy |=> !locked);
 
   a_profile_load_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
