@@ -3,6 +3,18 @@
 // =============================================================================
 
 package tb_util_pkg;
+  import eru_pkg::*;
+
+  // ===========================================================================
+  // Seed
+  // ===========================================================================
+
+  // +seed=N, or 1 without it
+  function automatic int plusarg_seed();
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    return seed;
+  endfunction
 
   // ===========================================================================
   // Random sources
@@ -35,6 +47,16 @@ package tb_util_pkg;
 
     function bit chance_permille(int permille);
       return int'(next_random() % 1000) < permille;
+    endfunction
+
+    // One of the two ends of low..high
+    function int pick_end(int low, int high);
+      return chance(50) ? low : high;
+    endfunction
+
+    function int pick_l(mode_t mode);
+      if (mode == MODE_PAM4) return pick(PAM4_L_MIN, PAM4_L_MAX);
+      return pick(L_MIN, L_MAX);
     endfunction
   endclass
 
@@ -107,13 +129,35 @@ package tb_util_pkg;
     return draw_source.chance_permille(permille);
   endfunction
 
+  function automatic int pick_end(int low, int high);
+    return draw_source.pick_end(low, high);
+  endfunction
+
+  function automatic int pick_l(mode_t mode);
+    return draw_source.pick_l(mode);
+  endfunction
+
   // ===========================================================================
   // Simulator draws
   // ===========================================================================
 
-  // From the calling thread's own generator, which the testbench seeds
+  // Each call draws from the calling thread's own generator. A thread that
+  // never calls seed_urandom draws from the seed that the simulator gave it.
+  function automatic void seed_urandom(int seed);
+    void'($urandom(seed));
+  endfunction
+
+  function automatic bit urandom_percent(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
   function automatic bit urandom_chance(int permille);
     return $urandom_range(999) < permille;
+  endfunction
+
+  function automatic int urandom_l(mode_t mode);
+    if (mode == MODE_PAM4) return $urandom_range(PAM4_L_MAX, PAM4_L_MIN);
+    return $urandom_range(L_MAX, L_MIN);
   endfunction
 
 endpackage
