@@ -84,10 +84,6 @@ module tb_bmu;
     return (setting < NRZ_LENGTHS) ? L_MIN + setting : PAM4_L_MIN + setting - NRZ_LENGTHS;
   endfunction
 
-  function automatic int random_l(mode_t mode);
-    return (mode == MODE_PAM4) ? pick(PAM4_L_MIN, PAM4_L_MAX) : pick(L_MIN, L_MAX);
-  endfunction
-
   // Pattern width and trellis memory in bits, as the interface specification
   // gives them for each mode
   function automatic int pattern_bits(mode_t mode, int length);
@@ -399,16 +395,16 @@ module tb_bmu;
 
   function automatic int random_sample();
     case (segment.sample_mode)
-      1: return chance(50) ? SAMPLE_MIN : SAMPLE_MAX;
-      2: return chance(50) ? (chance(50) ? SAMPLE_MIN : SAMPLE_MAX) : pick(SAMPLE_MIN, SAMPLE_MAX);
+      1: return pick_end(SAMPLE_MIN, SAMPLE_MAX);
+      2: return chance(50) ? pick_end(SAMPLE_MIN, SAMPLE_MAX) : pick(SAMPLE_MIN, SAMPLE_MAX);
       default: return pick(SAMPLE_MIN, SAMPLE_MAX);
     endcase
   endfunction
 
   function automatic int random_entry();
     case (segment.entry_mode)
-      1: return chance(50) ? ENTRY_MIN : ENTRY_MAX;
-      2: return chance(50) ? (chance(50) ? ENTRY_MIN : ENTRY_MAX) : pick(ENTRY_MIN, ENTRY_MAX);
+      1: return pick_end(ENTRY_MIN, ENTRY_MAX);
+      2: return chance(50) ? pick_end(ENTRY_MIN, ENTRY_MAX) : pick(ENTRY_MIN, ENTRY_MAX);
       default: return pick(ENTRY_MIN, ENTRY_MAX);
     endcase
   endfunction
@@ -474,7 +470,7 @@ module tb_bmu;
       case (segment.l_mode)
         1: begin
           mode   = chance(50) ? MODE_PAM4 : MODE_NRZ;
-          length = random_l(mode);
+          length = pick_l(mode);
         end
         2: begin
           mode           = setting_mode(rotate_setting);
@@ -483,7 +479,7 @@ module tb_bmu;
         end
         3: begin
           mode   = (last_valid && last_mode == MODE_NRZ) ? MODE_PAM4 : MODE_NRZ;
-          length = random_l(mode);
+          length = pick_l(mode);
         end
         default: begin
           mode   = stamp_mode;
@@ -553,7 +549,7 @@ module tb_bmu;
     for (phase = 0; phase < PHASES; phase++) write_entry[phase] = random_entry();
     swap_epoch = chance(80) ? (model_epoch[model_active] + 1) % EPOCHS : pick(0, EPOCHS - 1);
     swap_mode = chance(50) ? MODE_PAM4 : MODE_NRZ;
-    swap_l = random_l(swap_mode);
+    swap_l = pick_l(swap_mode);
     // an install keeps the active mode and L, and its result is of them
     if (do_install) begin
       swap_mode = model_mode[model_active];
@@ -728,8 +724,7 @@ module tb_bmu;
     mode_t next_mode;
     int next_l;
 
-    seed = 1;
-    void'($value$plusargs("seed=%d", seed));
+    seed = plusarg_seed();
     seed_xorshift(64'h9E37_79B9_7F4A_7C15, seed);
 
     // reset table with back-to-back words, then a mix of traffic and swaps

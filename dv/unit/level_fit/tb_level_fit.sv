@@ -300,8 +300,7 @@ module tb_level_fit;
     int kind;
     bit after_reset;
 
-    seed = 1;
-    void'($value$plusargs("seed=%d", seed));
+    seed = plusarg_seed();
     seed_xorshift(64'h2545_F491_4F6C_DD1D, seed);
 
     cycle         = 0;

@@ -705,12 +705,12 @@ module tb_mon;
   bit                      force_squelch;
 
   function automatic rep_t random_entry(bit rail);
-    if (rail) return chance(50) ? rep_t'(ENTRY_MIN) : rep_t'(ENTRY_MAX);
+    if (rail) return rep_t'(pick_end(ENTRY_MIN, ENTRY_MAX));
     return rep_t'(pick(ENTRY_MIN, ENTRY_MAX));
   endfunction
 
   function automatic sample_t random_sample(bit rail);
-    if (rail) return chance(50) ? sample_t'(SAMPLE_MIN) : sample_t'(SAMPLE_MAX);
+    if (rail) return sample_t'(pick_end(SAMPLE_MIN, SAMPLE_MAX));
     return sample_t'(pick(SAMPLE_MIN, SAMPLE_MAX));
   endfunction
 
@@ -836,7 +836,7 @@ module tb_mon;
       tap.tag.epoch = epoch_t'(pick(0, 15));
       pam4 = chance(segment.pam4_percent);
       tap.tag.mode = pam4 ? MODE_PAM4 : MODE_NRZ;
-      tap.tag.l = l_t'(pam4 ? pick(PAM4_L_MIN, PAM4_L_MAX) : pick(L_MIN, L_MAX));
+      tap.tag.l = l_t'(pick_l(tap.tag.mode));
       tap.tag.tap_pos        = SYMBOL_W'(pam4 ? 2 * (words_released % (SYMBOLS / 2)) + 1 :
                                                 words_released % SYMBOLS);
       tap.tag.seq = seq_t'(words_released);
@@ -893,7 +893,7 @@ module tb_mon;
       end
     end else if (chance(50)) begin
       tap           = '0;
-      tap.tag       = word_tag_t'({next_random(), next_random()});
+      tap.tag       = word_tag_t'(next_random_wide());
       tap.tag.valid = 1'b0;
       tap.decisions = {(SYMBOLS / 32) {next_random()}};
       tap.pattern   = pattern_t'(next_random());
@@ -915,8 +915,7 @@ module tb_mon;
     bit       was_reset;
     segment_t lock_up;
 
-    seed = 1;
-    void'($value$plusargs("seed=%d", seed));
+    seed = plusarg_seed();
     seed_xorshift(64'h2545_F491_4F6C_DD1D, seed);
 
     counter_max[COUNTER_BITS]      = (longint'(1) << MON_BITS_W) - 1;

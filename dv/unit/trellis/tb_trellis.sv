@@ -124,8 +124,8 @@ module tb_trellis;
   // About a third of the random words are PAM4, so that both modes and every
   // L meet back to back
   function automatic void add_random_word();
-    if (pick(0, 2) == 0) add_word(random_kind(), MODE_PAM4, pick(PAM4_L_MIN, PAM4_L_MAX));
-    else add_word(random_kind(), MODE_NRZ, pick(L_MIN, L_MAX));
+    if (pick(0, 2) == 0) add_word(random_kind(), MODE_PAM4, pick_l(MODE_PAM4));
+    else add_word(random_kind(), MODE_NRZ, pick_l(MODE_NRZ));
   endfunction
 
   function automatic void add_gap();
@@ -136,7 +136,7 @@ module tb_trellis;
   endfunction
 
   initial begin
-    void'($value$plusargs("seed=%d", seed));
+    seed = plusarg_seed();
     seed_xorshift_star(seed);
     for (int i = 0; i < NOISE_ROWS * WINDOWS; i++)
     noise[i/WINDOWS][i%WINDOWS] = bm4_t'(next_random());

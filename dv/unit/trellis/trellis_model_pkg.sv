@@ -70,7 +70,7 @@ package trellis_model_pkg;
     int max_spread[DIRECTIONS];
 
     function new(kind_t metric_kind, mode_t line_mode, int memory);
-      longint unsigned raw = {next_random(), next_random()};
+      longint unsigned raw = next_random_wide();
       kind       = metric_kind;
       mode       = line_mode;
       length     = memory;
