@@ -4,6 +4,7 @@
 
 module tb_edge;
   import eru_pkg::*;
+  import tb_util_pkg::*;
 
   localparam int WATCHDOG = 60000;
   localparam int MAX_WORDS = 40000;
@@ -953,7 +954,7 @@ module tb_edge;
     word_tag.bank            = 1'($urandom_range(0, 1));
     word_tag.epoch           = epoch_t'($urandom_range(0, 15));
     word_tag.mode            = mode_t'($urandom_range(0, 1));
-    word_tag.l               = l_t'($urandom_range(L_MIN, L_MAX));
+    word_tag.l               = l_t'(urandom_l(MODE_NRZ));
     word_tag.squelch         = '0;
     word_tag.squelch.absent  = $urandom_range(0, 9) == 0;
     word_tag.squelch.los     = $urandom_range(0, 9) == 0;
@@ -968,7 +969,7 @@ module tb_edge;
     word_tag.last            = $urandom_range(0, 7) == 0;
     word_tag.tap_pos         = SYMBOL_W'($urandom_range(0, SYMBOLS - 1));
     if (word_tag.mode == MODE_PAM4) begin
-      word_tag.l = l_t'($urandom_range(PAM4_L_MIN, PAM4_L_MAX));
+      word_tag.l = l_t'(urandom_l(MODE_PAM4));
       tap_symbol = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 2) :
           $urandom_range(0, SYMBOLS / 2 - 1);
       word_tag.tap_pos = SYMBOL_W'(2 * tap_symbol + 1);
@@ -1563,6 +1564,9 @@ module tb_edge;
 
     // random traffic
     for (int i = 0; i < 800; i++) begin
+      bit         next_los;
+      data_kind_t next_kind;
+      bit         next_burst;
       if (i == 400) begin
         stim_reset = 1'b1;
         send_word();
@@ -1573,14 +1577,15 @@ module tb_edge;
         repeat ($urandom_range(2, 6)) send_word();
         stim_cfg.enable = 1'b1;
       end
-      if ($urandom_range(0, 99) < 2) send_idle($urandom_range(HOLD_MAX - 2, HOLD_MAX + 6));
-      if ($urandom_range(0, 99) < 15) randomize_settings();
-      if ($urandom_range(0, 99) < 3) stim_cfg.burst_enable = !stim_cfg.burst_enable;
-      if ($urandom_range(0, 99) < 5)
-        stim_cfg.level_words = LEVEL_WORDS_W'(4 << $urandom_range(0, 4));
-      if ($urandom_range(0, 99) < 70) begin
-        send_word($urandom_range(0, 99) < 4, ($urandom_range(0, 99) < 3) ? DATA_LOW : DATA_RANDOM,
-                  $urandom_range(0, 99) < 5);
+      if (urandom_percent(2)) send_idle($urandom_range(HOLD_MAX - 2, HOLD_MAX + 6));
+      if (urandom_percent(15)) randomize_settings();
+      if (urandom_percent(3)) stim_cfg.burst_enable = !stim_cfg.burst_enable;
+      if (urandom_percent(5)) stim_cfg.level_words = LEVEL_WORDS_W'(4 << $urandom_range(0, 4));
+      if (urandom_percent(70)) begin
+        next_los   = urandom_percent(4);
+        next_kind  = urandom_percent(3) ? DATA_LOW : DATA_RANDOM;
+        next_burst = urandom_percent(5);
+        send_word(next_los, next_kind, next_burst);
       end else begin
         send_idle(1);
       end
@@ -1600,7 +1605,7 @@ module tb_edge;
         send_idle(1);
         stim_reset = 1'b0;
       end
-      stim_egress_valid = $urandom_range(0, 99) < 70;
+      stim_egress_valid = urandom_percent(70);
       send_idle(1);
     end
     stim_egress_valid = 1'b0;

@@ -821,13 +821,8 @@ module tb_profile;
   endfunction
 
   task automatic pick_mode_l(output mode_t mode, output l_t l);
-    if ($urandom_range(2) == 0) begin
-      mode = MODE_PAM4;
-      l = l_t'($urandom_range(PAM4_L_MAX, PAM4_L_MIN));
-    end else begin
-      mode = MODE_NRZ;
-      l = l_t'($urandom_range(L_MAX, L_MIN));
-    end
+    mode = ($urandom_range(2) == 0) ? MODE_PAM4 : MODE_NRZ;
+    l = l_t'(urandom_l(mode));
   endtask
 
   function automatic rep_t pick_entry();
@@ -947,8 +942,8 @@ module tb_profile;
       pick_mode_l(mode, l);
       cmd.mode = mode;
       cmd.l = l;
-      if ($urandom_range(999) < phase_now.set_share) cmd.op = PROFILE_SET;
-      else if ($urandom_range(999) < phase_now.save_share) cmd.op = PROFILE_SAVE;
+      if (urandom_chance(phase_now.set_share)) cmd.op = PROFILE_SET;
+      else if (urandom_chance(phase_now.save_share)) cmd.op = PROFILE_SAVE;
       else cmd.op = PROFILE_LOAD;
       seq_host = 1'b1;
       seq_host_op = cmd.op;
@@ -968,7 +963,7 @@ module tb_profile;
 
   task automatic start_phase(input phase_t phase, input int seed);
     phase_now = phase;
-    void'($urandom(seed));
+    seed_urandom(seed);
     for (int i = 0; i < HOT_PROFILES; i++) hot[i] = profile_t'($urandom_range(PROFILES - 1));
   endtask
 
@@ -1282,7 +1277,7 @@ module tb_profile;
   initial begin
     int seed;
     int missed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = plusarg_seed();
     errors = 0;
     cycle = 0;
     covered = '{default: 0};

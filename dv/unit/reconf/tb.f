@@ -6,6 +6,7 @@ rtl/eru_reconf_transform.sv
 rtl/eru_level_fit.sv
 rtl/eru_reconf_burst.sv
 rtl/eru_reconf.sv
+dv/unit/tb_util_pkg.sv
 dv/unit/reconf/tb_reconf.sv
 dv/formal/reconf/reconf_target_check.sv
 dv/formal/shadow/shadow_reset_pkg.sv

@@ -4,6 +4,7 @@
 
 module tb_reconf;
   import eru_pkg::*;
+  import tb_util_pkg::*;
 
   // ===========================================================================
   // Constants
@@ -3585,8 +3586,8 @@ module tb_reconf;
 
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = plusarg_seed();
+    seed_urandom(seed);
     errors             = 0;
     cycle              = 0;
     psel               = 1'b0;
