@@ -156,8 +156,8 @@ module tb_train;
     level_t level;
     level.mean = rep_t'(source.next_random());
     level.dev  = dev_t'(source.next_random());
-    if (source.chance(10)) level.mean = source.chance(50) ? rep_t'(-256) : rep_t'(255);
-    if (source.chance(10)) level.dev = source.chance(50) ? dev_t'(0) : dev_t'(511);
+    if (source.chance(10)) level.mean = rep_t'(source.pick_end(-256, 255));
+    if (source.chance(10)) level.dev = dev_t'(source.pick_end(0, 511));
     return level;
   endfunction
 
@@ -196,11 +196,6 @@ module tb_train;
     held.valid = 1'b1;
     held.index = profile_t'(source.next_random());
     return held;
-  endfunction
-
-  function automatic int random_l(mode_t mode);
-    if (mode == MODE_PAM4) return source.pick(PAM4_L_MIN, PAM4_L_MAX);
-    return source.pick(L_MIN, L_MAX);
   endfunction
 
   // The next L of the mode after l, wrapping round
@@ -347,7 +342,7 @@ module tb_train;
       tap.tag.bank            = word.shadow_bank ? !active_bank : active_bank;
       tap.tag.epoch           = epoch_t'(source.next_random());
       tap.tag.mode            = mode;
-      tap.tag.l               = (mode == line_mode) ? active_l : l_t'(random_l(mode));
+      tap.tag.l               = (mode == line_mode) ? active_l : l_t'(source.pick_l(mode));
       tap.tag.squelch         = word.squelch;
       tap.tag.squelch.holdoff = source.chance(20);
       tap.tag.squelch.acquire = source.chance(20);
@@ -1648,7 +1643,7 @@ module tb_train;
     wait_state(TRAIN_LOAD, 5000, "divide away");
     run(source.pick(1, 10));
     switch_profile(away);
-    active_l = l_t'(random_l(active_mode));
+    active_l = l_t'(source.pick_l(active_mode));
     run(DIVIDE_CYCLES + source.pick(1, 40));
     if (load_request || !model.complete(cycle)) fail("buffer not held away from its profile");
     run(source.pick(1, 20));
@@ -1698,7 +1693,7 @@ module tb_train;
     run(DIVIDE_CYCLES + 1);
     kept        = model.redivides;
     active_mode = mode_t'(!active_mode);
-    active_l    = l_t'(random_l(active_mode));
+    active_l    = l_t'(source.pick_l(active_mode));
     run(source.pick(5, 30));
     if (load_request || model.redivides != kept) fail("buffer used in another mode");
     active_mode = mode_t'(!active_mode);
@@ -1832,9 +1827,9 @@ module tb_train;
       if (!load_running && !mode_request && !mode_running) begin
         if (source.chance(30)) begin
           mode_t mode = mode_t'(!active_mode);
-          request_mode_change(mode, random_l(mode), source.chance(30));
+          request_mode_change(mode, source.pick_l(mode), source.chance(30));
         end else begin
-          new_tables(random_l(active_mode));
+          new_tables(source.pick_l(active_mode));
         end
       end
       if (source.chance(30)) retrain_with_grant = 1'b1;
@@ -1852,15 +1847,15 @@ module tb_train;
         if (!load_running && !mode_request && !mode_running && source.chance(1)) begin
           if (source.chance(3)) begin
             mode_t mode = mode_t'(!active_mode);
-            request_mode_change(mode, random_l(mode), source.chance(30));
+            request_mode_change(mode, source.pick_l(mode), source.chance(30));
             mode_retrain_request = source.chance(20);
           end else if (source.chance(5)) begin
-            new_tables(random_l(active_mode));
+            new_tables(source.pick_l(active_mode));
           end else if (burst_enable && source.chance(20)) begin
             switch_profile(source.chance(50) ? held_profile() : model.run_profile);
-            if (source.chance(30)) active_l = l_t'(random_l(active_mode));
+            if (source.chance(30)) active_l = l_t'(source.pick_l(active_mode));
           end else if (source.chance(3)) begin
-            active_l = l_t'(random_l(active_mode));
+            active_l = l_t'(source.pick_l(active_mode));
           end
         end
       end
@@ -1879,7 +1874,7 @@ module tb_train;
   endfunction
 
   initial begin
-    void'($value$plusargs("seed=%d", seed));
+    seed   = tb_util_pkg::plusarg_seed();
     source = new(seed);
     model  = new();
     default_knobs();
