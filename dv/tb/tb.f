@@ -15,6 +15,7 @@ dv/formal/epoch/epoch_trellis_check.sv
 dv/formal/epoch/epoch_merge_check.sv
 dv/formal/epoch/epoch_profile_check.sv
 dv/formal/reconf/reconf_target_check.sv
+dv/formal/reconf/reconf_abandon_check.sv
 dv/formal/shadow/shadow_reset_pkg.sv
 dv/formal/shadow/shadow_mode_check.sv
 dv/formal/burst/burst_spec_pkg.sv

@@ -8,5 +8,6 @@ rtl/eru_reconf_burst.sv
 rtl/eru_reconf.sv
 dv/unit/reconf/tb_reconf.sv
 dv/formal/reconf/reconf_target_check.sv
+dv/formal/reconf/reconf_abandon_check.sv
 dv/formal/shadow/shadow_reset_pkg.sv
 dv/formal/shadow/shadow_mode_check.sv
