@@ -7,12 +7,15 @@ module burst_proof
   import top_harness_pkg::*;
   import burst_spec_pkg::*;
 (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input top_inputs_t i_top
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input top_inputs_t                         i_top,
+    // picks the row of the data assertions
+    input logic        [$clog2(SPEC_ROWS)-1:0] i_pick_row
 );
 
   localparam int AGE_W = 8;
+  localparam int ROW_W = $clog2(SPEC_ROWS);
 
   typedef logic [RAM_DATA_W-1:0] row_t;
 
@@ -77,12 +80,14 @@ module burst_proof
   // Environment
   // ===========================================================================
 
-  logic first_r = 1'b1;
-  logic pend_profile_r;
+  logic             first_r = 1'b1;
+  logic             pend_profile_r;
+  logic [ROW_W-1:0] pick_row_r;
 
   always_ff @(posedge i_clk) begin
     first_r        <= 1'b0;
     pend_profile_r <= i_rst_n && status.pend_profile;
+    pick_row_r     <= i_pick_row;
   end
 
   // The register file and the ingress are cut, so BURST_CTRL, every host
@@ -99,6 +104,7 @@ module burst_proof
     if (host_req.profile_op == PROFILE_SET) begin
       assume (l_allowed(host_req.profile_mode, host_req.profile_l));
     end
+    if (!first_r) assume (i_pick_row == pick_row_r);
   end
 
 `ifdef BURST_REACH
@@ -257,13 +263,11 @@ module burst_proof
       if (save_on) begin
         a_save_row :
         assert (ram_enable && ram_write && ram_addr == u_harness.u_top.u_burst_check.save_addr);
-        a_save_data : assert (ram_wdata == u_harness.u_top.u_burst_check.save_data);
       end
       if (host_save_on) begin
         a_host_save_row :
         assert (ram_enable && ram_write
             && ram_addr == u_harness.u_top.u_burst_check.host_save_addr);
-        a_host_save_data : assert (ram_wdata == u_harness.u_top.u_burst_check.host_save_data);
       end
       if (load_on && ram_enable) begin
         a_load_read :
@@ -290,6 +294,33 @@ module burst_proof
       end
       if (u_harness.u_top.u_burst_check.load_serve) begin
         a_load_after_write : assert (!u_harness.u_top.u_burst_check.writing[command.index]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties: saved rows
+  // ===========================================================================
+
+  // The picked row of the outgoing bank in the serve cycle of a save, and
+  // of the shadow in that of a host SAVE. Every row may be the picked one.
+  row_t save_pick_r;
+  row_t host_save_pick_r;
+
+  always_ff @(posedge i_clk) begin
+    if (save) save_pick_r <= banks[info.bank][2*i_pick_row+:2];
+    if (u_harness.u_top.u_burst_check.host_save_serve) begin
+      host_save_pick_r <= banks[!info.bank][2*i_pick_row+:2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !first_r) begin
+      if (save_on && u_harness.u_top.u_burst_check.save_row == AGE_W'(pick_row_r)) begin
+        a_save_data : assert (ram_wdata == save_pick_r);
+      end
+      if (host_save_on && u_harness.u_top.u_burst_check.host_save_row == AGE_W'(pick_row_r)) begin
+        a_host_save_data : assert (ram_wdata == host_save_pick_r);
       end
     end
   end
