@@ -177,6 +177,7 @@ array set port_kind {
     i_write             table_write
     i_ctrl              table_ctrl
     i_prefetch          register
+    i_result            register
     o_banks             register_read
     o_epochs            register
     o_info              table_info
@@ -189,6 +190,7 @@ array set port_kind {
     i_table_write       table_write
     i_table_ctrl        table_ctrl
     i_prefetch          register
+    i_result            register
     o_banks             register_read
     o_table_info        table_info
     o_bm                acs_add
@@ -246,7 +248,6 @@ array set port_kind {
     i_table_info        bank_select
     i_host_write        host_write
     i_load_request      gate
-    i_train_write       register
     i_track_request     track_request
     i_track_write       track_write
     i_banks             register
@@ -269,7 +270,6 @@ array set port_kind {
     o_save              table_write
     o_save_valid        gate
     o_profile_cmd       table_write
-    o_load_abandon      gate
     o_track_reload      table_write
     o_burst_events      gate
     o_events            gate
@@ -298,14 +298,12 @@ array set port_kind {
     i_tap               register
     i_table_info        bank_select
     i_retrain           register
-    i_banks             register
     i_load_grant        gate
     i_load_done         gate
     i_target_mode       table_ctrl
     i_mode_restart      register
-    i_load_abandon      switch
     o_load_request      gate
-    o_table_write       write_request
+    o_result            table_write
     o_status            register_read
     o_track_hold        trainer_idle
     o_events            gate
@@ -367,7 +365,6 @@ array set top_need {
   eru_reconf.i_track_write     1326
   eru_reconf.o_burst_events     566
   eru_reconf.o_events           568
-  eru_reconf.o_load_abandon     421
   eru_reconf.o_load_grant       529
   eru_reconf.o_mode_restart     537
   eru_reconf.o_save             663
