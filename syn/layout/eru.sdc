@@ -352,6 +352,7 @@ array set top_need {
   eru_egress.o_tap             1259
   eru_ingress.i_cfg             501
   eru_ingress.o_clip_count     1750
+  eru_ingress.o_flag           1344
   eru_ingress.o_flags          1483
   eru_ingress.o_flush          1329
   eru_ingress.o_valid          1775
