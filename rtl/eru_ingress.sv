@@ -392,10 +392,15 @@ module eru_ingress
   logic                     first;
   logic                     last;
   logic                     measuring_r;
+  logic                     measuring_nxt;
   logic                     none_counted_r;
+  logic                     none_counted_nxt;
   logic                     one_left_r;
+  logic                     one_left_nxt;
   logic                     level_fail_r;
+  logic                     level_fail_nxt;
   logic [LEVEL_WORDS_W-1:0] remaining_r;
+  logic [LEVEL_WORDS_W-1:0] remaining_nxt;
   logic [  WORDS_LOG_W-1:0] words_log;
   logic [  WORDS_LOG_W-1:0] words_log_r;
 
@@ -434,6 +439,29 @@ module eru_ingress
 
   // The count keeps a flag for one word left, so that the last word needs no
   // compare behind the stuck flag.
+  always_comb begin
+    measuring_nxt    = measuring_r;
+    none_counted_nxt = none_counted_r;
+    one_left_nxt     = one_left_r;
+    level_fail_nxt   = level_fail_r;
+    remaining_nxt    = remaining_r;
+    if (acting) begin
+      measuring_nxt    = 1'b1;
+      none_counted_nxt = 1'b1;
+      one_left_nxt     = raw_level_words_r == LEVEL_WORDS_W'(1);
+      level_fail_nxt   = 1'b0;
+      remaining_nxt    = raw_level_words_r;
+    end else if (counted) begin
+      measuring_nxt    = ~one_left_r;
+      none_counted_nxt = 1'b0;
+      one_left_nxt     = remaining_r == LEVEL_WORDS_W'(2);
+      remaining_nxt    = remaining_r - 1'b1;
+    end else if (ending) begin
+      measuring_nxt  = 1'b0;
+      level_fail_nxt = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       measuring_r      <= 1'b0;
@@ -453,21 +481,11 @@ module eru_ingress
       dev_part_valid_r <= 1'b0;
       dev_word_valid_r <= 1'b0;
     end else begin
-      if (acting) begin
-        measuring_r    <= 1'b1;
-        none_counted_r <= 1'b1;
-        one_left_r     <= raw_level_words_r == LEVEL_WORDS_W'(1);
-        level_fail_r   <= 1'b0;
-        remaining_r    <= raw_level_words_r;
-      end else if (counted) begin
-        measuring_r    <= ~one_left_r;
-        none_counted_r <= 1'b0;
-        one_left_r     <= remaining_r == LEVEL_WORDS_W'(2);
-        remaining_r    <= remaining_r - 1'b1;
-      end else if (ending) begin
-        measuring_r  <= 1'b0;
-        level_fail_r <= 1'b1;
-      end
+      measuring_r      <= measuring_nxt;
+      none_counted_r   <= none_counted_nxt;
+      one_left_r       <= one_left_nxt;
+      level_fail_r     <= level_fail_nxt;
+      remaining_r      <= remaining_nxt;
       l1_counted_r     <= counted;
       l1_first_r       <= first;
       l1_last_r        <= last;
