@@ -1225,12 +1225,8 @@ module tb_train;
     active_profile       = profile;
   endtask
 
-  // Each kind of pausing word, in the lock state and in accumulation, and a
-  // run of them that would reach TRAIN_TIMEOUT if they counted
-  task automatic burst_pauses();
-    int errors[] = new[CHECK_DEFAULT];
-    int kept;
-    foreach (errors[i]) errors[i] = 0;
+  // Burst mode with LEVEL set, separate words and a held run profile
+  task automatic fitted_burst_run();
     default_knobs();
     burst_enable   = 1'b1;
     burst_words    = 1'b1;
@@ -1238,6 +1234,15 @@ module tb_train;
     source.stream  = 1'b0;
     settings.count = 4 * SYMBOLS;
     switch_profile(held_profile());
+  endtask
+
+  // Each kind of pausing word, in the lock state and in accumulation, and a
+  // run of them that would reach TRAIN_TIMEOUT if they counted
+  task automatic burst_pauses();
+    int errors[] = new[CHECK_DEFAULT];
+    int kept;
+    foreach (errors[i]) errors[i] = 0;
+    fitted_burst_run();
 
     for (int kind = PAUSE_SQUELCHED; kind <= PAUSE_UNFITTED; kind++) begin
       // inside a check group
@@ -1405,13 +1410,7 @@ module tb_train;
       clean[i] = 0;
       dirty[i] = ERRORS_HIGH;
     end
-    default_knobs();
-    burst_enable   = 1'b1;
-    burst_words    = 1'b1;
-    burst_level    = 1'b1;
-    source.stream  = 1'b0;
-    settings.count = 4 * SYMBOLS;
-    switch_profile(held_profile());
+    fitted_burst_run();
 
     // first group, then the second that locks
     do_retrain();
