@@ -84,9 +84,11 @@ module eru_table
       profile_nxt[shadow] = i_ctrl.profile;
       level_nxt[shadow]   = i_ctrl.level;
       fitted_nxt[shadow]  = 1'b0;
-    end else if (!i_ctrl.fitted) begin
-      fitted_nxt = '0;
     end
+
+    // A switch without a swap clears both bits, also over a copy or a LOAD's
+    // metadata write in the same cycle.
+    if (!i_ctrl.swap && !i_ctrl.fitted) fitted_nxt = '0;
   end
 
   // The bank information that every unit reads leaves from registers of its
@@ -361,8 +363,7 @@ module eru_table
       i_ctrl.swap |=> fitted_r[active_r] == $past(i_ctrl.fitted));
 
   a_fitted_cleared :
-  assert property (disable iff (!i_rst_n)
-      !i_ctrl.swap && !i_ctrl.copy && !i_ctrl.shadow_meta && !i_ctrl.fitted |=> fitted_r == '0);
+  assert property (disable iff (!i_rst_n) !i_ctrl.swap && !i_ctrl.fitted |=> fitted_r == '0);
 
   a_fitted_held :
   assert property (disable iff (!i_rst_n)
