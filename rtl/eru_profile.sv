@@ -196,9 +196,10 @@ module eru_profile
       queued_nxt = pending_flagged;
     end
 
-    // Then the switch
+    // Then the switch. One served without a flag is late and swaps, even
+    // when its profile has become active since its flag.
     if (i_switch) begin
-      swapped     = switch_profile_nxt != i_table_info.active_profile;
+      swapped     = !i_flag || switch_profile_nxt != i_table_info.active_profile;
       pending_nxt = 1'b0;
       release_nxt = queued_nxt;
     end
@@ -694,7 +695,7 @@ module eru_profile
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) selected_r <= RESET_META;
-    else selected_r <= meta_r[i_cfg.profile_select];
+    else selected_r <= fetched_meta(meta_r[i_cfg.profile_select]);
   end
 
   assign o_status = '{
@@ -814,7 +815,7 @@ module eru_profile
   assert property (disable iff (!i_rst_n) queued_r |-> pending_r || release_r);
 
   a_queue_one_release :
-  assert property (disable iff (!i_rst_n) release_r |=> !release_r);
+  assert property (disable iff (!i_rst_n) release_r && !i_switch |=> !release_r);
 
   a_switch_pending :
   assert property (disable iff (!i_rst_n) i_switch |-> pending_r || (i_flag && next_r.valid));

@@ -454,7 +454,7 @@ module tb_profile;
     // Port users of this cycle, before the ends below
     save_busy   = save_holds();
     host_busy   = host_port();
-    select_meta = m_meta[cfg.profile_select];
+    select_meta = stored_meta(cfg.profile_select);
     if (m_host && now == m_host_start + 1) m_op_meta = stored_meta(m_host_index);
     hit(COV_SELECT_CHANGE, cfg.profile_select != m_select_last);
     m_select_last = cfg.profile_select;
