@@ -547,6 +547,10 @@ module eru_reconf
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // A ready switch waits for a drain or a host profile operation, whichever
+  // is longer at the build.
+  localparam int SWITCH_WAIT_MAX = (COMMIT_BOUND > PROFILE_LOAD_BOUND) ? COMMIT_BOUND : PROFILE_LOAD_BOUND;
+
   logic [$clog2(BOUND_MAX+1)-1:0] busy_cycles_r;
   logic [$clog2(BOUND_MAX+1)-1:0] switch_wait_r;
   logic [$clog2(BOUND_MAX+1)-1:0] drain_wait_r;
@@ -706,7 +710,7 @@ module eru_reconf
   a_switch_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_wait_r < $bits(
       switch_wait_r
-  )'(PROFILE_LOAD_BOUND + 1));
+  )'(SWITCH_WAIT_MAX + 1));
 
   a_save_with_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save |-> serve_switch && swap);
