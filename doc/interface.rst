@@ -51,7 +51,8 @@ Port                   Width  Dir   Description
 =====================  =====  ====  ==============================================
 i_clk                  1      in    core clock, 388.8 MHz
 i_rst_n                1      in    synchronous reset, active low
-i_test_en              1      in    forces every clock gate open
+i_test_en              1      in    forces every clock gate open, and may
+                                    change in any cycle
 i_adc_valid            1      in    a word is presented
 i_adc_los              1      in    loss of signal, sampled with each word
 i_adc_data             1792   in    256 samples of 7 bits, offset binary
@@ -638,7 +639,9 @@ discarded whole and e keeps its value. Updates of consecutive words to one
 pattern build on each other.
 
 The tracker counts output words while CTRL.TRACK_ENABLE is 1, and the count is
-held at 0 while it is 0. When word N brings the count to TRACK_CTRL.INTERVAL
+held at 0 while it is 0. The count of word N uses CTRL.TRACK_ENABLE and
+TRACK_CTRL.INTERVAL as they read in cycle o(N). When word N brings the count
+to TRACK_CTRL.INTERVAL
 or past it (INTERVAL may be lowered while the count runs), the count returns
 to 0 and, if an update was applied in a cycle up to o(N) + 1 and after the
 last cycle up to o(N) + 1 in which the sequencer served any operation, the
@@ -797,6 +800,9 @@ edge at which ``i_rst_n`` was low:
 - every register returns to its reset value, both banks hold the NRZ reset
   table with epoch 0, the NRZ mode and L = L_MAX, and words in flight are
   discarded and never output.
+
+In the cycle in which ``i_rst_n`` is first low, before the edge that samples
+it, the block runs normally, so a word due in that cycle is output.
 
 The first rising edge with ``i_rst_n`` high ends reset. An APB setup phase may
 start in the next cycle, and its access phase completes with no wait and sees
@@ -1055,9 +1061,11 @@ The shipped build has the sizes below. The reduced build, selected by the
 define ERU_REDUCED, is used for proofs and layout and changes only the shared
 package. It has one block and L_MAX = 3, so HEAD = 8, 12 steps, 8 states, 16
 patterns, 32 symbols a word, LATENCY = 37, HOLD_MAX = 27, D_DRAIN = 36 and
-bounds of 38 (commit and training install) and 54 (L change). Reset leaves
-L = 3, the reset table is keyed by pattern bits 2 to 0, and L_NEXT accepts 2
-and 3 in NRZ. ACTIVE_TABLE and SHADOW_TABLE map patterns 0 to 15, and the
+bounds of 38 (commit and training install) and 54 (L change). Every L field
+of Section 11.3 whose reset value is 5, and the L that reset gives every
+profile (Section 15.1), reset to 3. The reset table is keyed by pattern bits
+2 to 0, and L_NEXT accepts 2 and 3 in NRZ. ACTIVE_TABLE and SHADOW_TABLE map
+patterns 0 to 15, and the
 other words of their pages are not in the map. PAM4_L_MAX is 1, so the PAM4
 mode runs at L_p = 1 only, its reset table is keyed by pattern bits 3 to 0,
 its tap position runs modulo 16, and a PAM4 tap after a hold-limit release
@@ -1229,7 +1237,8 @@ copies of the entries they write. Its steps are:
 
 1. pattern q of R(new mode, new L) is written into the shadow in cycle
    s + 1 + q, for q from 0 to 63;
-2. the swap, with the new mode and L, is in cycle s + 64;
+2. the swap, with the new mode and L and the active bank's profile tag and
+   level references, is in cycle s + 64;
 3. the drain and the copy follow as for every operation, so the bound is
    106 cycles.
 
@@ -1379,7 +1388,8 @@ An announcement of P that arrives in cycle x while no switch is pending
 (Section 15.4) makes P the prefetch target and starts a prefetch of P in the
 first cycle p >= x in which the RAM port is free of a save and of a host
 profile operation. A save holds the port in cycles s + 1 to s + 32, a host
-LOAD in cycles h + 1 to h + 63 and a host SAVE in cycles h + 1 to h + 32. A running prefetch is abandoned by a later one. An
+LOAD in cycles h + 1 to h + 63, a host SAVE in cycles h + 1 to h + 32 and a
+host SET in cycle h + 1. A running prefetch is abandoned by a later one. An
 announcement that arrives while a switch is pending, including in the arrival
 cycle of the flag that made it pending, waits in a one-entry *queue*, and a
 later one replaces it. When that switch is served in cycle s, the queued
@@ -1700,7 +1710,8 @@ and adds nothing to the checked bits, the bit errors or a check group. Its
 tap metric and the squelched count are taken as for any other word. A
 flagged last word is unseeded at its flag and stays unseeded. MON_BURSTS
 counts every flag and MON_LATE_BURSTS counts BURST_LATE events, with the
-snapshot and saturation of Section 8.5.
+snapshot and saturation of Section 8.5. MON_BURSTS and MON_LATE_BURSTS count
+a flag in its arrival cycle f.
 
 15.9 Host profile operations
 ----------------------------
@@ -1715,7 +1726,8 @@ and has no effect, and so is any write of PROFILE_CMD with a PROFILE of
 PROFILES or more. A write with OP = 0 only sets PROFILE, L and MODE. An
 operation uses the PROFILE, MODE and L of the write that requested it. An idle sequencer serves it in cycle h, when nothing of
 higher rank wants service and no save or prefetch holds or waits for the RAM
-port. The shadow is locked from cycle h to the last busy cycle, and the
+port. The shadow is locked from the end of cycle h to the last busy cycle,
+and the
 PROFILE_DONE event is raised at the end of that cycle.
 
 ========  ===============================================================  ======
@@ -1754,10 +1766,12 @@ operation's last busy cycle.
 
 A write that clears BURST_CTRL.ENABLE in access cycle w drops, at the end of
 cycle w + 1, the latest announcement, the queue, the prefetch (running or
-complete) and a pending switch. A switch served before then completes with
-its save, and the banks are left as they are. Announcements are not taken
-while ENABLE is 0, and an announcement that arrives while ENABLE is 0 is
-ignored. A flag that arrives in cycle w + 1 still finds the announcement,
+complete) and a pending switch. A pending level fit stays pending and is
+served. A switch served before then completes with its save, and the banks
+are left as they are. Announcements are not taken while ENABLE is 0. An
+announcement that arrives in cycle w + 1 only sets NEXT, and one that
+arrives later while ENABLE is 0 is ignored. A flag that arrives in cycle
+w + 1 still finds the announcement,
 and its switch is served in that cycle when it is ready then, and dropped
 otherwise. The flag of a word accepted in burst mode acts even when it
 arrives in cycle w + 2 or later. Its burst then has no profile, so it gets
@@ -1962,6 +1976,9 @@ and QUEUED change at the end of the cycle of the arrival or the flag that
 changes them, so a read in a flag's arrival cycle still shows the
 announcement that the flag takes. A queued announcement that a switch
 releases in cycle s is handled in s + 1, so QUEUED reads 1 up to s + 1.
+The prefetch fields show a new target from the cycle after the one that sets
+it, PREFETCH_DONE is free in that cycle, and PREFETCH reads 0 while
+PREFETCH_HELD is 0.
 BURST_STATUS.REFINED shows whether a
 switch would save the active bank, FITTED whether the active bank has been
 fitted to the burst in progress, and LEVEL_FAIL whether the latest burst's
