@@ -82,6 +82,27 @@ is 1 and ``i_rst_n`` is high. Words presented in any other cycle are ignored.
 ``o_dec_valid`` is high for exactly one cycle per output word, and the other
 outputs of the decision port are zero when it is low.
 
+The port delays count from the rising edge of the core clock at the block's
+``i_clk`` pin. The following table gives the timing budget of the ports, in
+which the data, APB and test inputs and every output have a quarter of the
+2,572 ps clock period.
+
+==================  ====================================  ==================
+Figure              Ports                                 Value
+==================  ====================================  ==================
+input delay, max    i_adc_*, i_burst_next_*, i_p*         643 ps
+input delay, min    i_adc_*, i_burst_next_*, i_p*         20 ps
+input delay, max    i_test_en                             643 ps
+input delay, min    i_test_en                             20 ps
+input delay, max    i_rst_n                               680 ps
+input delay, min    i_rst_n                               30 ps
+output delay, max   every output                          643 ps
+output delay, min   every output                          0 ps
+driving cell        i_adc_*, i_burst_next_*, i_p*,        BUFx2_ASAP7_75t_R
+                    i_test_en
+output load         every output                          2.0 fF
+==================  ====================================  ==================
+
 3. Data formats
 ===============
 
