@@ -41,9 +41,12 @@ TRAIN_SYMBOLS = 2 ** 15
 # install after a clear of BURST_CTRL.ENABLE and the longest shadow write wait
 # add 1,500, because that buffer waits out its divide in a burst of another
 # profile. The cases of the second check group of a burst-mode lock add 500.
-CYCLE_BUDGET = 132000
+# The cases of a switch without a swap in a copy cycle or at the end of a LOAD,
+# and of an invalid profile's PROFILE_INFO, add 3,000, because each waits out
+# a level fit of 121 cycles before the flag that it places.
+CYCLE_BUDGET = 135000
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending",
-                "cases_burst_train", "cases_burst_enable_install")
+                "cases_burst_train", "cases_burst_enable_install", "cases_burst_fitted")
 # The reduced cases also run on the synthesized netlist, where a cycle costs
 # far more than in Verilator, so they keep a budget of their own.
 REDUCED_MODULES = ("cases_pam4_reduced", "cases_burst_reduced")
