@@ -269,8 +269,10 @@ top-run:
 	else echo "BUILD_ERROR top-level testbench did not build" > $(STATUS_DIR)/top_$(TEST_NAME).status; fi
 	@echo "top_$(TEST_NAME): $$(cat $(STATUS_DIR)/top_$(TEST_NAME).status)"
 
-# Mode race stress at the reduced build: its own testbench build, without
-# coverage, beside the full-size build, and the race case of the generator.
+# Reduced build in the test target: its own testbench build, without
+# coverage, beside the full-size build, and the generator's race set, which
+# holds the mode race stress and a switch that waits for a drain longer than
+# a host LOAD.
 RACE_DIR      := $(OUT)/reduced_race
 
 .PHONY: test-reduced-race

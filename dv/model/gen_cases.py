@@ -41,13 +41,19 @@ TRAIN_SYMBOLS = 2 ** 15
 # install after a clear of BURST_CTRL.ENABLE and the longest shadow write wait
 # add 1,500, because that buffer waits out its divide in a burst of another
 # profile. The cases of the second check group of a burst-mode lock add 500.
-CYCLE_BUDGET = 132000
+# The late switch after a host LOAD and COMMIT and the double queue release
+# add 1,000.
+CYCLE_BUDGET = 133000
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending",
-                "cases_burst_train", "cases_burst_enable_install")
+                "cases_burst_train", "cases_burst_enable_install", "cases_burst_switch")
 # The reduced cases also run on the synthesized netlist, where a cycle costs
 # far more than in Verilator, so they keep a budget of their own.
 REDUCED_MODULES = ("cases_pam4_reduced", "cases_burst_reduced")
 REDUCED_CYCLE_BUDGET = 4000
+# Reduced cases that the test target replays from its own reduced build, each
+# module's RACE list: the mode race and a switch behind a drain longer than a
+# host LOAD, which only the reduced sizes give.
+RACE_MODULES = ("cases_pam4_reduced", "cases_burst_switch")
 
 TrainStatus = collections.namedtuple("TrainStatus", "state failed done count")
 
@@ -2131,9 +2137,10 @@ def generate(folder, reduced=False, race=False):
     if reduced != m.REDUCED:
         raise SystemExit("the model was imported at the other build's sizes")
     if reduced:
-        modules = [importlib.import_module(name) for name in REDUCED_MODULES]
         if race:
-            return write_cases(folder, modules[0].RACE)
+            modules = [importlib.import_module(name) for name in RACE_MODULES]
+            return write_cases(folder, [build for module in modules for build in module.RACE])
+        modules = [importlib.import_module(name) for name in REDUCED_MODULES]
         builders = [reduced_case] + [build for module in modules for build in module.BUILDERS]
         return write_cases(folder, builders, REDUCED_CYCLE_BUDGET)
     builders = []
@@ -2211,7 +2218,8 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Write top-level test cases.")
     parser.add_argument("folder", help="output folder")
     parser.add_argument("--reduced", action="store_true", help="reduced build's sizes and cases")
-    parser.add_argument("--race", action="store_true", help="with --reduced, the mode race stress alone")
+    parser.add_argument("--race", action="store_true",
+                        help="with --reduced, the cases of the test target alone")
     args = parser.parse_args(argv)
     generate(args.folder, args.reduced, args.race)
     return 0
