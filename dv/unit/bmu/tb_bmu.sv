@@ -197,6 +197,7 @@ module tb_bmu;
     int bad_epoch_percent;
     int prefetch_percent;  // of the swaps
     int meta_percent;  // shadow metadata without a swap
+    int fitted_percent;  // fitted bit set in the control
     bit test_enable;
     bit reset_inside;
     int reset_cycles;  // reset at the start of the segment
@@ -231,6 +232,8 @@ module tb_bmu;
   longint install_in_flight;
   longint install_kept;
   longint fitted_clears;
+  longint fitted_copy_clears;
+  longint fitted_meta_clears;
   longint profile_swaps;
   longint metas;
   longint copies;
@@ -543,7 +546,7 @@ module tb_bmu;
     do_copy = !do_write && !do_swap && chance(segment.copy_percent) && cycle >= last_load[shadow];
     do_prefetch = do_swap && chance(segment.prefetch_percent);
     do_install = do_swap && !do_prefetch && chance(segment.prefetch_percent);
-    do_fitted = chance(70);
+    do_fitted = chance(segment.fitted_percent);
     do_meta = !do_swap && !do_copy && chance(segment.meta_percent) && cycle >= last_load[shadow];
     write_pattern = pattern_t'(pick(0, PATTERNS - 1));
     for (phase = 0; phase < PHASES; phase++) write_entry[phase] = random_entry();
@@ -675,9 +678,12 @@ module tb_bmu;
       model_fitted[shadow] = 1'b0;
       metas++;
     end
-    // without a swap, copy or metadata a clear fitted bit clears both banks
-    if (!do_swap && !do_copy && !do_meta && !do_fitted) begin
+    // Without a swap a clear fitted bit clears both banks, also over the
+    // copy or the shadow metadata of the same cycle.
+    if (!do_swap && !do_fitted) begin
       if (model_fitted[0] || model_fitted[1]) fitted_clears++;
+      if (do_copy && model_fitted[model_active]) fitted_copy_clears++;
+      if (do_meta && model_fitted[model_active]) fitted_meta_clears++;
       model_fitted = '{0, 0};
     end
   endtask
@@ -707,6 +713,7 @@ module tb_bmu;
     result.test_enable       = test_enable;
     result.reset_inside      = reset_inside;
     result.reset_cycles      = 0;
+    result.fitted_percent    = 70;
     return result;
   endfunction
 
@@ -757,8 +764,13 @@ module tb_bmu;
       segment.test_enable       = chance(20);
       segment.reset_inside      = chance(30);
       segment.reset_cycles      = 0;
+      segment.fitted_percent    = 70;
       plan.push_back(segment);
     end
+    // copies and shadow metadata beside a clear fitted bit, with the active
+    // bank's bit often set
+    plan.push_back(make_segment(600, 0, 0, 0, 0, 20, 25, 25, 0, 30, 25, 0, 0));
+    plan[$].fitted_percent = 85;
     plan.push_back(make_segment(RING, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0));
     plan[0].reset_cycles = 4;
 
@@ -820,6 +832,8 @@ module tb_bmu;
     if (install_in_flight == 0) $fatal(1, "no install with words in flight");
     if (install_kept == 0) $fatal(1, "no uncounted pattern kept by an install");
     if (fitted_clears == 0) $fatal(1, "no fitted bit cleared without a swap");
+    if (fitted_copy_clears == 0) $fatal(1, "no set fitted bit cleared in a copy cycle");
+    if (fitted_meta_clears == 0) $fatal(1, "no set fitted bit cleared in a shadow metadata cycle");
     if (profile_swaps == 0) $fatal(1, "no swap to another profile tag");
     if (metas == 0) $fatal(1, "no shadow metadata update");
     if (swap_writes == 0) $fatal(1, "no write in a swap cycle");
@@ -830,10 +844,11 @@ module tb_bmu;
     if (last_load_writes == 0) $fatal(1, "no write in the cycle of a last bank load");
 
     $display(
-        "PASS tb_bmu seed=%0d cycles=%0d words=%0d steps=%0d windows=%0d saturated=%0d swaps=%0d in_flight=%0d swap_writes=%0d copies=%0d writes=%0d last_load_writes=%0d resets=%0d pam4_windows=%0d pam4_after_nrz=%0d nrz_after_pam4=%0d mode_swaps=%0d prefetches=%0d prefetch_writes=%0d installs=%0d profile_swaps=%0d metas=%0d",
+        "PASS tb_bmu seed=%0d cycles=%0d words=%0d steps=%0d windows=%0d saturated=%0d swaps=%0d in_flight=%0d swap_writes=%0d copies=%0d writes=%0d last_load_writes=%0d resets=%0d pam4_windows=%0d pam4_after_nrz=%0d nrz_after_pam4=%0d mode_swaps=%0d prefetches=%0d prefetch_writes=%0d installs=%0d profile_swaps=%0d metas=%0d fitted_copy_clears=%0d fitted_meta_clears=%0d",
         seed, cycle, words, step_checks, window_checks, saturated_checks, swaps, swaps_in_flight,
         swap_writes, copies, writes, last_load_writes, resets, pam4_windows, pam4_after_nrz,
-        nrz_after_pam4, mode_swaps, prefetches, prefetch_writes, installs, profile_swaps, metas);
+        nrz_after_pam4, mode_swaps, prefetches, prefetch_writes, installs, profile_swaps, metas,
+        fitted_copy_clears, fitted_meta_clears);
     $finish;
   end
 

@@ -55,6 +55,7 @@ module tb_profile;
     COV_SWITCH_IN_TIME,
     COV_SWITCH_LATE,
     COV_SWITCH_SAME,
+    COV_SWITCH_LATE_ACTIVE,
     COV_SAVE,
     COV_SAVE_INVALID,
     COV_SAVE_AFTER_FIT,
@@ -537,8 +538,11 @@ module tb_profile;
 
     m_release = 1'b0;
     save_now  = switch_served && save;
+    // The swap is decided in the flag's cycle. A switch served without a flag
+    // swaps, also when its profile has become active since.
     if (switch_served) begin
-      swapped = m_switch_profile != table_info.active_profile;
+      swapped = !flag_now || m_switch_profile != table_info.active_profile;
+      hit(COV_SWITCH_LATE_ACTIVE, !flag_now && m_switch_profile == table_info.active_profile);
       check(m_pending, "switch served with none pending");
       if (swapped) begin
         check(complete_now() && m_target == m_switch_profile,
@@ -902,7 +906,7 @@ module tb_profile;
     // Switch, first in rank
     flag_pending = pending_after(flag);
     profile = switch_profile_after(flag);
-    same = profile == seq_profile[seq_bank];
+    same = flag && profile == seq_profile[seq_bank];
     idle = !in_drain() && !host_running();
     ready = flag_pending && complete_seen(flag) && m_target == profile && idle;
 
@@ -912,7 +916,8 @@ module tb_profile;
       switch_served = 1'b1;
     end else if (flag_pending && !same && ready && !urandom_chance(phase_now.hold_rate)) begin
       serve_switch(profile);
-    end else if (idle && !flag_pending && urandom_chance(phase_now.commit_rate)) begin
+    end else if (idle && !ready && urandom_chance(phase_now.commit_rate)) begin
+      // A pending switch that is not ready holds off no other operation.
       // A host commit or a tracker commit makes the shadow active and sets
       // the refined bit. A level fit rewrites the active table at a new level
       // and keeps the bank's tag and refined bit.
@@ -1221,6 +1226,76 @@ module tb_profile;
     check(covered[COV_RESET_SAVE] != 0, "reset did not meet the save");
   endtask
 
+  // A late switch whose profile a host LOAD and a commit make active before
+  // its serve still swaps and takes the prefetch, so a later SET of that
+  // profile does not restart it.
+  task automatic directed_late_active();
+    int           found;
+    int           set_cycle;
+    bit           kept;
+    profile_t     chosen;
+    profile_tag_t chosen_tag;
+
+    $display("tb_profile: directed late switch to a profile made active");
+    chosen = profile_t'(20);
+    chosen_tag = '{valid: 1'b1, index: chosen};
+
+    announce_valid = 1'b1;
+    announce_profile = chosen;
+    drive_once();
+    repeat (ANNOUNCE_LAT + 1) idle_cycle();
+    wait_complete(60, found);
+    check(found >= 0 && status.prefetch.target == chosen_tag, $sformatf(
+          "prefetch of profile %0d not complete (%p)", chosen, status.prefetch));
+    check(table_info.active_profile != chosen_tag, "profile active before its flag");
+
+    // The flag's switch is held as if a drain were in progress.
+    flag = 1'b1;
+    seq_flag_cycle = int'(cycle);
+    drive_once();
+
+    // LOAD of the profile, then a commit that makes it active
+    cmd.op        = PROFILE_LOAD;
+    cmd.index     = chosen;
+    seq_host      = 1'b1;
+    seq_host_op   = PROFILE_LOAD;
+    seq_host_last = int'(cycle) + LOAD_LAST;
+    drive_once();
+    repeat (LOAD_LAST + 2) idle_cycle();
+    check(table_info.shadow_profile == chosen_tag, "LOAD did not tag the shadow");
+    swap_due     = 1'b1;
+    refined_due  = 1'b1;
+    fit_due      = 1'b0;
+    seq_acquired = 1'b1;
+    drive_once();
+    repeat (D_DRAIN + 2) idle_cycle();
+    check(table_info.active_profile == chosen_tag, "commit did not make the loaded profile active");
+    check(status.prefetch.complete && status.prefetch.target == chosen_tag,
+          "prefetch not complete at the late switch");
+
+    // The late switch swaps in the prefetch bank.
+    now = int'(cycle);
+    serve_switch(chosen_tag);
+    save = 1'b0;
+    drive_once();
+    repeat (D_DRAIN + 2) idle_cycle();
+
+    // SET of the profile: the prefetch has been taken and stays complete.
+    cmd.op    = PROFILE_SET;
+    cmd.index = chosen;
+    cmd.mode  = MODE_NRZ;
+    cmd.l     = l_t'(L_MAX);
+    set_cycle = int'(cycle);
+    drive_once();
+    kept = 1'b1;
+    for (int i = 0; i < PREFETCH_LAT + 4; i++) begin
+      if (!status.prefetch.complete) kept = 1'b0;
+      idle_cycle();
+    end
+    check(kept, $sformatf(
+          "SET in cycle %0d restarted the prefetch that a late switch took", set_cycle));
+  endtask
+
   // ===========================================================================
   // Phases
   // ===========================================================================
@@ -1318,6 +1393,7 @@ module tb_profile;
 
     directed();
     directed_queue();
+    directed_late_active();
     for (int row = 0; row < PHASE_COUNT; row++) begin
       run_phase(plan_row(row), PHASE_NAMES[row], seed * 100 + row);
     end
