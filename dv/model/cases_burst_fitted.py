@@ -245,7 +245,23 @@ def invalid_info_case(folder):
     case.read(m.ADDR_SHADOW_TABLE)
     case.pulse(staging_clear=1)
 
+    # The loaded reset table is committed, which sets ACQUIRED, and a burst
+    # of the profile is decoded with it unsquelched.
+    case.note("commit of the loaded profile and a burst of it without a swap")
+    case.settle()
+    case.pulse(commit=1)
+    wait_serve(case, "commit", 16, "host commit")
+    case.steps(m.COMMIT_BOUND)
+    case.settle()
+    case.announce(PROFILE)
+    case.steps(4)
+    again = case.flag()
+    case.steps(32)
+    case.read(m.ADDR_STATUS)
+
     case.expect_switch(other, other + m.FLAG_ARRIVAL, "switch to the other profile")
+    case.expect_switch(again, again + m.FLAG_ARRIVAL, "burst of the loaded profile")
+    case.check(case.flag_bursts[again].no_swap, f"flag at {again} swapped")
     profile = case.model.profiles[PROFILE]
     level = next(iter(case.flag_bursts.values())).level
     case.check(not profile.valid and profile.memory == L_REFINED and profile.table is not None,
