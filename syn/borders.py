@@ -10,6 +10,7 @@ import sys
 from summary import table
 
 DESIGN_FIELDS = ["top", "worst", "failing"]
+RESET_TARGETS = ["clock_gates", "all"]
 OUTSIDE_FIELDS = {"route_ps": float, "routes": int, "seconds": int}
 TOLERANCE = 0.5
 
@@ -91,6 +92,23 @@ def read_borders(lines, borders):
     return rows
 
 
+def read_reset(lines):
+    """Worst path from the reset through each unit, the clock gates and all."""
+    rows = {}
+    for line in lines:
+        words = line.split()
+        if len(words) != 6 or not words[1].isdigit() or words[0] in rows:
+            raise ValueError(f"unparsed reset line {line!r}")
+        if words[2] in ("none", "untimed"):
+            rows[words[0]] = None
+        else:
+            rows[words[0]] = read_path(words[2:])
+    for name in RESET_TARGETS:
+        if name not in rows:
+            raise ValueError(f"reset section has no {name} line")
+    return rows
+
+
 def read_unbordered(lines):
     """Unit ports whose pins no border names."""
     ports = []
@@ -142,7 +160,7 @@ def read_run(folder, borders):
     except ValueError as error:
         return None, f"timing report unparsed ({error})"
     for name in ("design", "borders", "ports", "routed_design", "routed_borders", "unbordered", "macros",
-                 "routed_macros", "routed_failing"):
+                 "routed_macros", "routed_failing", "reset", "routed_reset"):
         if name not in parts:
             return None, f"timing report has no {name} section"
 
@@ -156,6 +174,8 @@ def read_run(folder, borders):
             "macros": read_macros(parts["macros"]),
             "routed_macros": read_macros(parts["routed_macros"]),
             "failing_ends": read_failing(parts["routed_failing"]),
+            "reset": read_reset(parts["reset"]),
+            "routed_reset": read_reset(parts["routed_reset"]),
         }
     except ValueError as error:
         return None, str(error)
@@ -163,6 +183,8 @@ def read_run(folder, borders):
         return None, "failing ends listed do not match their count"
     if list(run["macros"]) != list(run["routed_macros"]):
         return None, "macro sections differ"
+    if list(run["reset"]) != list(run["routed_reset"]):
+        return None, "reset sections differ"
 
     ports = {}
     for line in parts["ports"]:
@@ -203,6 +225,46 @@ def left(path, route):
 
 def label(path):
     return f"{path[2]} -> {path[3]}"
+
+
+def judge_paths(names, runs, section, routed_section, route):
+    """Rows of the worst and binding path of each name over the neighbourhoods,
+    the failures among them, and the binding path of each name that passed
+    its checks."""
+    rows = []
+    failures = 0
+    bindings = {}
+    for name in names:
+        worst = [(path, hood) for hood, run in runs.items() if (path := run[section][name]) is not None]
+        binding = [(path, hood) for hood, run in runs.items() if (path := run[routed_section][name]) is not None]
+        if not worst or not binding:
+            rows.append([name] + ["-"] * 7 + ["FAIL not timed"])
+            failures += 1
+            continue
+        unknown = [hood for path, hood in worst + binding if path[1] is None]
+        worst, worst_hood = min(worst, key=lambda entry: entry[0][0])
+        binding, binding_hood = min(binding, key=lambda entry: entry[0][0])
+        if unknown:
+            rows.append([name, f"{worst[0]:.1f}", "?", "-", "-", "-", ", ".join(sorted(set(unknown))),
+                         label(worst), "FAIL borders crossed unknown"])
+            failures += 1
+            continue
+        worst_left = left(worst, route)
+        raw = binding[0] + route * binding[1]
+        same = (binding[2:] == worst[2:] and binding[1] == worst[1] and abs(raw - worst[0]) <= TOLERANCE)
+        if binding[0] > worst_left + TOLERANCE or raw < worst[0] - TOLERANCE:
+            verdict = "FAIL routes missing"
+        elif binding[0] < 0:
+            verdict = "FAIL negative slack after routes"
+        else:
+            verdict = "met"
+        failures += verdict != "met"
+        bindings[name] = (worst, binding, raw)
+        rows.append([name, f"{worst[0]:.1f}", worst[1], f"{worst_left:.1f}",
+                     f"{binding[0]:.1f}", binding[1], worst_hood if same or worst_hood == binding_hood else f"{worst_hood}, {binding_hood}",
+                     label(worst) if same else f"{label(worst)}; binding {label(binding)} at {raw:.1f}",
+                     verdict])
+    return rows, failures, bindings
 
 
 def main():
@@ -253,36 +315,8 @@ def main():
     # Borders, worst and binding path over the neighbourhoods. The binding
     # path leaves the least slack after its routes, which may be a path with
     # more slack that crosses more borders.
-    rows = []
-    for border in borders:
-        worst = [(path, hood) for hood, run in runs.items() if (path := run["borders"][border]) is not None]
-        binding = [(path, hood) for hood, run in runs.items() if (path := run["routed_borders"][border]) is not None]
-        if not worst or not binding:
-            rows.append([border] + ["-"] * 7 + ["FAIL not timed"])
-            failures += 1
-            continue
-        unknown = [hood for path, hood in worst + binding if path[1] is None]
-        worst, worst_hood = min(worst, key=lambda entry: entry[0][0])
-        binding, binding_hood = min(binding, key=lambda entry: entry[0][0])
-        if unknown:
-            rows.append([border, f"{worst[0]:.1f}", "?", "-", "-", "-", ", ".join(sorted(set(unknown))),
-                         label(worst), "FAIL borders crossed unknown"])
-            failures += 1
-            continue
-        worst_left = left(worst, route)
-        raw = binding[0] + route * binding[1]
-        same = (binding[2:] == worst[2:] and binding[1] == worst[1] and abs(raw - worst[0]) <= TOLERANCE)
-        if binding[0] > worst_left + TOLERANCE or raw < worst[0] - TOLERANCE:
-            verdict = "FAIL routes missing"
-        elif binding[0] < 0:
-            verdict = "FAIL negative slack after routes"
-        else:
-            verdict = "met"
-        failures += verdict != "met"
-        rows.append([border, f"{worst[0]:.1f}", worst[1], f"{worst_left:.1f}",
-                     f"{binding[0]:.1f}", binding[1], worst_hood if same or worst_hood == binding_hood else f"{worst_hood}, {binding_hood}",
-                     label(worst) if same else f"{label(worst)}; binding {label(binding)} at {raw:.1f}",
-                     verdict])
+    rows, failed, _ = judge_paths(borders, runs, "borders", "routed_borders", route)
+    failures += failed
     text += "\nWhole paths across each border, worst and binding path over the neighbourhoods\n"
     text += table(["border", "worst slack (ps)", "crossed", "left (ps)", "binding left (ps)", "crossed",
                    "neighbourhood", "path", "result"], rows)
@@ -294,6 +328,29 @@ def main():
                  f"worst whole-path slack {worst[0]:.1f} ps\n")
     else:
         text += "\ntop: FAIL not every neighbourhood was timed\n"
+
+    # Reset, worst and binding path from the reset port through the reset
+    # port of each unit, into the clock gate enables, and over all its ends.
+    # Every neighbourhood must list the same targets.
+    listed = {tuple(run["reset"]) for run in runs.values()}
+    targets = list(listed.pop()) if len(listed) == 1 else []
+    if len(listed) > 0:
+        text += "\nreset: FAIL the neighbourhoods list different reset targets\n"
+        failures += 1
+    elif targets:
+        rows, failed, bindings = judge_paths(targets, runs, "reset", "routed_reset", route)
+        failures += failed
+        text += "\nWhole paths from the reset, worst and binding path over the neighbourhoods\n"
+        text += table(["reset into", "worst slack (ps)", "crossed", "left (ps)", "binding left (ps)", "crossed",
+                       "neighbourhood", "path", "result"], rows)
+        if "all" in bindings:
+            worst, binding, raw = bindings["all"]
+            text += (f"\nreset: least slack after routes {binding[0]:.1f} ps, {binding[1]} borders, "
+                     f"{label(binding)} ({raw:.1f} ps without routes); worst slack {worst[0]:.1f} ps, "
+                     f"{worst[1]} borders, {label(worst)}\n")
+    elif len(runs) == len(hoods):
+        text += "\nreset: FAIL no neighbourhood timed the reset\n"
+        failures += 1
 
     # Every unit keeps its netlist in at least one neighbourhood
     kept = {}

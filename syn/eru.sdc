@@ -15,6 +15,14 @@ set output_min        0
 set output_load       2.0
 set driving_cell      BUFx2_ASAP7_75t_R
 
+# The reset leaves a synchronizer register outside the equalizer and takes
+# the reset tree budget that the unit layouts assume at each unit port.
+set reset_launch_max  80
+set reset_launch_min  30
+set reset_tree_max    600
+set reset_max         [expr {$reset_launch_max + $reset_tree_max}]
+set reset_min         $reset_launch_min
+
 # =============================================================================
 # Clock
 # =============================================================================
@@ -30,9 +38,8 @@ set_clock_uncertainty -setup $clock_uncertainty [get_clocks core_clock]
 # Ports
 # =============================================================================
 
-# The reset is left untimed until it has been buffered by placement, so
-# only data pins get delays here.
-set data_inputs [delete_from_list [all_inputs] [concat $clock_ports [get_ports -quiet i_rst_n]]]
+set reset_ports [get_ports -quiet i_rst_n]
+set data_inputs [delete_from_list [all_inputs] [concat $clock_ports $reset_ports]]
 
 set_input_delay  -max $input_max  -clock core_clock $data_inputs
 set_input_delay  -min $input_min  -clock core_clock $data_inputs
@@ -41,6 +48,13 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 set_driving_cell -lib_cell $driving_cell -pin Y $data_inputs
 set_load $output_load [all_outputs]
+
+# The ACS cell has no reset port
+if {[llength $reset_ports] > 0} {
+  set_input_delay  -max $reset_max -clock core_clock $reset_ports
+  set_input_delay  -min $reset_min -clock core_clock $reset_ports
+  set_driving_cell -lib_cell $driving_cell -pin Y $reset_ports
+}
 
 # =============================================================================
 # Design rules

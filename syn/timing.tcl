@@ -99,12 +99,13 @@ foreach cell [get_cells -hierarchical -quiet *] {
   }
 }
 
-# Unit of a leaf pin or port. Ports and cells of the top itself belong to
-# the top, and an empty result means that the pin is in no known place.
+# Unit of a leaf pin or port. Cells of the top itself belong to the top,
+# the ports of the top are a place of their own, and an empty result means
+# that the pin is in no known place.
 proc unit_of {name} {
   set parts [split $name /]
   if {[llength $parts] == 1} {
-    return top
+    return ports
   }
   for {set last [expr {[llength $parts] - 2}]} {$last >= 0} {incr last -1} {
     set prefix [join [lrange $parts 0 $last] /]
@@ -115,9 +116,14 @@ proc unit_of {name} {
   return [expr {[llength $parts] == 2 ? "top" : ""}]
 }
 
-# Clock and reset pins, which are not timed here
+# Clock pins, which are not timed here
 proc untimed_pin {name} {
-  return [regexp {(^|/)(i_clk|i_rst_n|i_[a-z_]*_clk)(\[|$)} $name]
+  return [regexp {(^|/)(i_clk|i_[a-z_]*_clk)(\[|$)} $name]
+}
+
+# Input delay of a port of the top before routes
+proc input_delay {name} {
+  return [expr {$name eq "i_rst_n" ? $::reset_max : $::input_max}]
 }
 
 proc is_port {name} {
@@ -169,7 +175,7 @@ proc crossings {path route} {
         # A route from an input port is taken in the port's own arrival
         set from_port [expr {[is_port $last_name] && $last_role eq "driver"}]
         set expected [expr {$crossed && $::routed && !$from_port ? $route : 0.0}]
-        if {$crossed && $::routed && $from_port && $last_arrival < $::input_max + $route - 0.5} {
+        if {$crossed && $::routed && $from_port && $last_arrival < [input_delay $last_name] + $route - 0.5} {
           return [unconfirmed $path [format "input %s arrives at %.1f ps, before its route" $last_name $last_arrival]]
         }
         set delay [expr {$arrival - $last_arrival}]
@@ -201,8 +207,8 @@ proc unconfirmed {path reason} {
   return unknown
 }
 
-# Units that a path runs through, in order, ports and cells of the top
-# counted as the top
+# Units that a path runs through, in order, the ports of the top counted as
+# ports and its cells as the top
 proc unit_chain {path} {
   set chain {}
   if {[catch {get_property $path points} points]} {
@@ -292,7 +298,7 @@ proc read_budgets {file} {
   $reader eval {proc unknown args {return {}}}
   catch {$reader eval [list source $file]}
   set values {}
-  foreach name {clock_period clock_uncertainty input_max route_max} {
+  foreach name {clock_period clock_uncertainty input_max reset_max route_max} {
     if {[$reader eval [list info exists $name]]} {
       dict set values $name [$reader eval [list set $name]]
     }
@@ -308,7 +314,7 @@ proc read_budgets {file} {
 
 set top_values    [read_budgets $::env(TIMING_SDC)]
 set layout_values [read_budgets $::env(TIMING_BUDGETS)]
-foreach {values names} [list $top_values {clock_period clock_uncertainty input_max} \
+foreach {values names} [list $top_values {clock_period clock_uncertainty input_max reset_max} \
                              $layout_values {route_max port_kind port_budget}] {
   foreach name $names {
     if {![dict exists $values $name]} {
@@ -319,6 +325,7 @@ foreach {values names} [list $top_values {clock_period clock_uncertainty input_m
 set cycle [expr {[dict get $top_values clock_period] - [dict get $top_values clock_uncertainty]}]
 set route [dict get $layout_values route_max]
 set input_max [dict get $top_values input_max]
+set reset_max [dict get $top_values reset_max]
 array set port_kind   [dict get $layout_values port_kind]
 array set port_budget [dict get $layout_values port_budget]
 
@@ -403,6 +410,57 @@ proc report_macros {section} {
   flush $report
 }
 
+# Worst path from the reset port through the reset port of each unit, into
+# the enables of the clock gates, and over all its ends
+set reset_port [get_ports -quiet i_rst_n]
+if {[llength $reset_port] != 1} {
+  error "timing.tcl: $top has no reset port"
+}
+set gate_enables {}
+foreach lib_cell [get_lib_cells -quiet */ICG*] {
+  set name [get_name $lib_cell]
+  foreach cell [get_cells -hierarchical -quiet -filter "ref_name == $name" *] {
+    foreach pin [get_pins -of_objects $cell] {
+      if {[string match */ENA [get_full_name $pin]]} {
+        lappend gate_enables $pin
+      }
+    }
+  }
+}
+set reset_targets {}
+foreach unit [lsort [array names instance_of]] {
+  lappend reset_targets $unit [list -through [get_pins -quiet $instance_of($unit)/i_rst_n]]
+}
+lappend reset_targets clock_gates [list -to $gate_enables] all {}
+
+proc report_reset {section title} {
+  global report route reset_port reset_targets out_dir paths
+  puts $report "=== $section"
+  foreach {name option} $reset_targets {
+    set pins [lindex $option 1]
+    if {[llength $option] > 0 && [llength $pins] == 0} {
+      puts $report [format "%-14s %8d %10s %8s %s %s" $name 0 none - - -]
+      continue
+    }
+    set ends [find_timing_paths -path_delay max -from $reset_port {*}$option -sort_by_slack -group_path_count 1]
+    set count [expr {[llength $option] > 0 ? [llength $pins] : 1}]
+    if {[llength $ends] == 0} {
+      puts $report [format "%-14s %8d %10s %8s %s %s" $name $count untimed - - -]
+    } else {
+      puts $report [format "%-14s %8d %s" $name $count [path_line [lindex $ends 0] $route]]
+    }
+    flush $report
+  }
+  puts $report "=== end"
+  flush $report
+
+  puts $paths "=== $title"
+  close $paths
+  report_checks -path_delay max -from $reset_port -group_path_count 1 -fields {fanout capacitance} \
+    >> $out_dir/paths.txt
+  set paths [open $out_dir/paths.txt a]
+}
+
 puts $report [format "%-12s %.1f" route_ps $route]
 report_design design
 puts $paths "=== worst path of $top"
@@ -411,6 +469,7 @@ report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >
 set paths [open $out_dir/paths.txt a]
 report_borders borders "worst path across"
 report_macros macros
+report_reset reset "worst path from the reset"
 
 # =============================================================================
 # Port budgets of the unit layouts
@@ -421,8 +480,9 @@ report_macros macros
 # the driver because wires are not estimated. For an input it is the latest
 # arrival at the border, for an output the time that the paths need beyond
 # the border, counted like an output delay. Ports of the reset and test tree
-# are untimed here, and a port that the budgets leave out is listed without
-# a budget.
+# are left out, because their budget stands for the tree inside the unit
+# layout, and the reset's own paths are judged whole in the reset sections.
+# A port that the budgets leave out is listed without a budget.
 puts $report "=== ports"
 foreach unit [array names port_kind] {
   if {![info exists instance_of($unit)]} {
@@ -505,7 +565,7 @@ puts $report "=== end"
 # paths, not only the worst of each border. Such a wire leaves the unit of
 # its driver through an output of that unit, or enters a unit that sits
 # inside the driver's unit through an input, or starts at an input port.
-# The clock and the reset are not timed here.
+# The clock is not timed here.
 
 set wires   [dict create]
 set driver_pins [dict create]
@@ -605,7 +665,7 @@ set wire_count 0
 dict for {driver loads} $wires {
   set pin [dict get $driver_pins $driver]
   if {[is_port $driver]} {
-    set_input_delay -max [expr {$input_max + $route}] -clock core_clock [get_ports $driver]
+    set_input_delay -max [expr {[input_delay $driver] + $route}] -clock core_clock [get_ports $driver]
   } else {
     set_assigned_delay -net -max -from $pin -to [dict values $loads] $route
   }
@@ -636,6 +696,7 @@ report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >
 set paths [open $out_dir/paths.txt a]
 report_borders routed_borders "least slack after routes across"
 report_macros routed_macros
+report_reset routed_reset "least slack after routes from the reset"
 
 puts $report [format "%-12s %d" seconds [expr {[clock seconds] - $started}]]
 close $report
