@@ -99,7 +99,7 @@ input delay, min    i_rst_n                               30 ps
 output delay, max   every output                          643 ps
 output delay, min   every output                          0 ps
 driving cell        i_adc_*, i_burst_next_*, i_p*,        BUFx2_ASAP7_75t_R
-                    i_test_en
+                    i_test_en, i_rst_n
 output load         every output                          2.0 fF
 ==================  ====================================  ==================
 

@@ -480,9 +480,10 @@ report_reset reset "worst path from the reset"
 # the driver because wires are not estimated. For an input it is the latest
 # arrival at the border, for an output the time that the paths need beyond
 # the border, counted like an output delay. Ports of the reset and test tree
-# are left out, because their budget stands for the tree inside the unit
-# layout, and the reset's own paths are judged whole in the reset sections.
-# A port that the budgets leave out is listed without a budget.
+# are left out, because the layouts take the tree budget at each unit port
+# while the top takes it at its own port, and the reset's paths are judged
+# whole in the reset sections. A port that the budgets leave out is listed
+# without a budget.
 puts $report "=== ports"
 foreach unit [array names port_kind] {
   if {![info exists instance_of($unit)]} {
