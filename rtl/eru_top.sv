@@ -138,13 +138,42 @@ module eru_top
   end
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // The reset is registered once here, so that its tree to every unit starts
+  // at a flip-flop and has a whole cycle, and the units take it one cycle
+  // after i_rst_n. In that cycle the ports are held as reset holds them: the
+  // APB select is masked, which keeps o_pready, o_pslverr and o_prdata low
+  // and lets no transfer in, and the decision and interrupt outputs are
+  // cleared. The register is the reset itself and has no reset of its own.
+  logic                 rst_n_r;
+  logic                 psel;
+  logic                 regs_irq;
+  logic                 dec_valid;
+  logic                 dec_squelch;
+  logic                 dec_burst;
+  epoch_t               dec_epoch;
+  logic   [SYMBOLS-1:0] dec_data;
+
+  always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
+
+  assign psel          = i_psel && rst_n_r;
+  assign o_irq         = regs_irq && rst_n_r;
+  assign o_dec_valid   = dec_valid && rst_n_r;
+  assign o_dec_squelch = dec_squelch && rst_n_r;
+  assign o_dec_burst   = dec_burst && rst_n_r;
+  assign o_dec_epoch   = rst_n_r ? dec_epoch : '0;
+  assign o_dec_data    = rst_n_r ? dec_data : '0;
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
 
   eru_regs u_regs (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_psel              (i_psel),
+      .i_rst_n             (rst_n_r),
+      .i_psel              (psel),
       .i_penable           (i_penable),
       .i_pwrite            (i_pwrite),
       .i_paddr             (i_paddr),
@@ -154,7 +183,7 @@ module eru_top
       .o_pready            (o_pready),
       .o_prdata            (o_prdata),
       .o_pslverr           (o_pslverr),
-      .o_irq               (o_irq),
+      .o_irq               (regs_irq),
       .o_cfg               (cfg),
       .o_host_req          (host_req),
       .o_host_write        (host_write),
@@ -178,7 +207,7 @@ module eru_top
 
   eru_ingress u_ingress (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n_r),
       .i_adc_valid (i_adc_valid),
       .i_adc_los   (i_adc_los),
       .i_adc_burst (i_adc_burst),
@@ -203,7 +232,7 @@ module eru_top
 
   eru_window u_window (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_r),
       .i_valid        (word_valid),
       .i_samples      (word_samples),
       .i_flags        (word_flags),
@@ -221,7 +250,7 @@ module eru_top
 
   eru_bmu u_bmu (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n_r),
       .i_test_en    (i_test_en),
       .i_blocks     (block_samples),
       .i_tag        (window_tag),
@@ -246,7 +275,7 @@ module eru_top
           .FORWARD(direction == 0)
       ) u_trellis (
           .i_clk      (i_clk),
-          .i_rst_n    (i_rst_n),
+          .i_rst_n    (rst_n_r),
           .i_test_en  (i_test_en),
           .i_bm       (branch_metrics[block][direction]),
           .i_step_tags(step_tags),
@@ -259,7 +288,7 @@ module eru_top
 
     eru_merge u_merge (
         .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
+        .i_rst_n        (rst_n_r),
         .i_fwd_metrics  (final_metrics[block][0]),
         .i_fwd_survivors(survivors[block][0]),
         .i_bwd_metrics  (final_metrics[block][1]),
@@ -276,14 +305,14 @@ module eru_top
 
   eru_egress u_egress (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n_r),
       .i_bits       (block_bits),
       .i_tag        (merge_tags[0]),
-      .o_dec_valid  (o_dec_valid),
-      .o_dec_squelch(o_dec_squelch),
-      .o_dec_burst  (o_dec_burst),
-      .o_dec_epoch  (o_dec_epoch),
-      .o_dec_data   (o_dec_data),
+      .o_dec_valid  (dec_valid),
+      .o_dec_squelch(dec_squelch),
+      .o_dec_burst  (dec_burst),
+      .o_dec_epoch  (dec_epoch),
+      .o_dec_data   (dec_data),
       .o_tap        (tap)
   );
 
@@ -293,7 +322,7 @@ module eru_top
 
   eru_reconf u_reconf (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n_r),
       .i_cfg             (cfg),
       .i_host_req        (host_req),
       .i_host_write      (host_write),
@@ -332,7 +361,7 @@ module eru_top
 
   eru_profile u_profile (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n_r),
       .i_cfg             (cfg),
       .i_announce_valid  (i_burst_next_valid),
       .i_announce_profile(i_burst_next_profile),
@@ -356,7 +385,7 @@ module eru_top
 
   eru_train u_train (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n_r),
       .i_cfg         (cfg),
       .i_retrain     (host_req.retrain),
       .i_target_mode (target_mode),
@@ -378,7 +407,7 @@ module eru_top
 
   eru_track u_track (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
       .i_cfg           (cfg),
       .i_tap           (tap),
       .i_table_info    (table_info),
@@ -399,7 +428,7 @@ module eru_top
 
   eru_mon u_mon (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n_r),
       .i_cfg         (cfg),
       .i_snapshot    (host_req.snapshot),
       .i_tap         (tap),
@@ -417,7 +446,7 @@ module eru_top
   // ===========================================================================
 
   a_event_sources :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
       events == (ingress_events | reconf_events | train_events | mon_events));
 
 `ifndef SYNTHESIS
@@ -438,14 +467,14 @@ module eru_top
   end
 
   a_stamp_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
       window_tag.valid |-> window_tag.bank == active_bank_r
       && window_tag.epoch == active_epoch_r && window_tag.mode == active_mode_r
       && window_tag.l == active_l_r && window_tag.fitted == active_fitted_r);
 
   // An install takes a complete result of the active mode and L.
   a_install_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
       load_grant |-> train_result.valid && train_result.mode == table_info.active_mode
       && train_result.l == table_info.active_l);
 
@@ -460,7 +489,7 @@ module eru_top
   logic      [             1:0] bank_written;
 
   always_comb begin
-    released.valid = window_tag.valid && i_rst_n;
+    released.valid = window_tag.valid && rst_n_r;
     released.bank  = window_tag.bank;
     released.epoch = window_tag.epoch;
     released.mode  = window_tag.mode;
@@ -468,7 +497,7 @@ module eru_top
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) released_r <= '0;
+    if (!rst_n_r) released_r <= '0;
     else released_r <= released_by_delay[RELEASE_TO_OUT-1:0];
   end
 
@@ -481,29 +510,29 @@ module eru_top
 
   for (genvar depth = 0; depth <= LAST_READ; depth++) begin : g_read_assert
     a_bank_unwritten :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n_r)
         released_by_delay[depth].valid |-> !bank_written[released_by_delay[depth].bank]);
   end
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step_assert
     a_step_epoch :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n_r)
         step_tags[step].valid |-> step_tags[step] == released_by_delay[2*step+BMU_LAT]);
   end
 
   a_output_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
       o_dec_valid |-> released_r[RELEASE_TO_OUT].valid
       && o_dec_epoch == released_r[RELEASE_TO_OUT].epoch);
 
   // The word's mode and L reach the egress tap as the window stamped them.
   a_output_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
       o_dec_valid |-> tap.valid && tap.tag.mode == released_r[RELEASE_TO_OUT].mode
       && tap.tag.l == released_r[RELEASE_TO_OUT].l);
 
   a_target_mode_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
       !reconf_status.busy |-> target_mode == table_info.active_mode);
 `endif
 
