@@ -174,17 +174,26 @@ module eru_bmu
   // simulators only.
 `ifndef FORMAL
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   default clocking @(posedge i_clk);
   endclocking
 
   a_tag_valid_known :
-  assert property (disable iff (!i_rst_n) !$isunknown(i_tag.valid));
+  assert property (disable iff (in_reset) !$isunknown(i_tag.valid));
 
   a_tag_l_range :
-  assert property (disable iff (!i_rst_n) i_tag.valid |-> l_allowed(i_tag.mode, i_tag.l));
+  assert property (disable iff (in_reset) i_tag.valid |-> l_allowed(i_tag.mode, i_tag.l));
 
   a_tag_latency :
-  assert property (disable iff (!i_rst_n) o_tag.valid |-> o_tag == $past(i_tag, BMU_LAT));
+  assert property (disable iff (in_reset) o_tag.valid |-> o_tag == $past(i_tag, BMU_LAT));
 
   // The first step is checked against the word tag without its epoch, which
   // every step takes from the bank it read. The later steps must read the
@@ -192,18 +201,18 @@ module eru_bmu
   // swapped or copied into.
   // verilog_format: off
   a_first_step :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       o_step_tags[0].valid == o_tag.valid &&
       (!o_tag.valid || (o_step_tags[0].bank == o_tag.bank && o_step_tags[0].mode == o_tag.mode &&
                         o_step_tags[0].l == o_tag.l)));
 
   for (genvar step = 1; step < STEPS; step++) begin : g_step_assert
     a_step_follows :
-    assert property (disable iff (!i_rst_n)
+    assert property (disable iff (in_reset)
         o_step_tags[step-1].valid |-> ##2 o_step_tags[step].valid);
 
     a_step_word :
-    assert property (disable iff (!i_rst_n)
+    assert property (disable iff (in_reset)
         o_step_tags[step].valid |->
             o_step_tags[step].bank == $past(o_step_tags[step-1].bank, 2) &&
             o_step_tags[step].epoch == $past(o_step_tags[step-1].epoch, 2) &&

@@ -290,29 +290,38 @@ module eru_bmu_step
   // simulators only.
 `ifndef FORMAL
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   default clocking @(posedge i_clk);
   endclocking
 
   a_valid_known :
-  assert property (disable iff (!i_rst_n) !$isunknown(i_valid));
+  assert property (disable iff (in_reset) !$isunknown(i_valid));
 
   a_load_known :
-  assert property (disable iff (!i_rst_n) i_valid |-> !$isunknown({i_bank, i_mode, i_l}));
+  assert property (disable iff (in_reset) i_valid |-> !$isunknown({i_bank, i_mode, i_l}));
 
   a_load_l_range :
-  assert property (disable iff (!i_rst_n) i_valid |-> l_allowed(i_mode, i_l));
+  assert property (disable iff (in_reset) i_valid |-> l_allowed(i_mode, i_l));
 
   // verilog_format: off
   a_metric_l_range :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       metric_tag_r.valid |-> l_allowed(metric_tag_r.mode, metric_tag_r.l));
 
   a_pair_l_range :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       pair_tag_r.valid |-> l_allowed(pair_tag_r.mode, pair_tag_r.l));
 
   a_pair_width :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       pair_tag_r.valid |-> pair_width_r == pattern_width(pair_tag_r.mode, pair_tag_r.l));
 
   // PAM4 newer metrics zero
@@ -322,7 +331,7 @@ module eru_bmu_step
 
     for (genvar block = 0; block < BLOCKS; block++) begin : g_block
       a_pam4_high_zero :
-      assert property (disable iff (!i_rst_n)
+      assert property (disable iff (in_reset)
           pair_tag_r.valid && pair_tag_r.mode == MODE_PAM4 &&
           group_on(1'b1, high_width(pair_tag_r.mode, pair_tag_r.l), group) |->
               metrics[block][0][1][LAST:FIRST] == '0 && metrics[block][1][1][LAST:FIRST] == '0);

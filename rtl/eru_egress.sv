@@ -126,6 +126,15 @@ module eru_egress
   // simulators only.
 `ifndef FORMAL
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   seq_t expected_seq_r;
 
   always_ff @(posedge i_clk) begin
@@ -137,37 +146,37 @@ module eru_egress
   end
 
   a_squelch_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_dec_valid && o_dec_squelch |-> o_dec_data == '0);
 
   a_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !o_dec_valid |-> !o_dec_squelch && !o_dec_burst && o_dec_epoch == '0 && o_dec_data == '0);
 
   a_tap_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap.valid == o_dec_valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_tap.valid == o_dec_valid);
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid |-> ##EGRESS_LAT o_dec_valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_tag.valid |-> ##EGRESS_LAT o_dec_valid);
 
   // every released word leaves once and in order
   a_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_dec_valid |-> o_tap.tag.seq == expected_seq_r);
 
   // the burst flag travels with its word
   a_burst_with_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_tag.valid |-> ##EGRESS_LAT o_dec_burst == $past(
       i_tag.flagged, EGRESS_LAT
   ));
 
   a_burst_from_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_dec_valid |-> o_dec_burst == o_tap.tag.flagged);
 
   a_epoch_from_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_dec_valid |-> o_dec_epoch == o_tap.tag.epoch);
 
   // Tap pattern against the decisions, newest bit at the tap position and
@@ -184,12 +193,12 @@ module eru_egress
   end
 
   a_tap_pattern :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_tap.valid |-> o_tap.pattern == tap_pattern_expected);
 
   // A PAM4 tap ends on the high bit of its symbol
   a_pam4_tap_odd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_tap.valid && o_tap.tag.mode == MODE_PAM4 |-> o_tap.tag.tap_pos[0]);
 
 `endif

@@ -660,34 +660,43 @@ module eru_ingress
   // simulators only.
 `ifndef FORMAL
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   // a flush marks a cycle in which no word was accepted
   a_flush_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_flush));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(o_valid && o_flush));
 
   a_events_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (o_events & ~(irq_t'(1) << IRQ_LOS | irq_t'(1) << IRQ_STUCK)) == '0);
 
   a_event_with_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events != '0 |-> o_valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_events != '0 |-> o_valid);
 
   // sample 0 may carry the last sample of the word before
   a_zeroed_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_valid && (o_flags.los || o_flags.stuck) |-> o_samples[SAMPLES-1:1] == '0);
 
   a_no_holdoff_on_los :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && o_flags.los |-> !o_flags.holdoff);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_valid && o_flags.los |-> !o_flags.holdoff);
 
   a_clip_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_clip_count <= CLIP_COUNT_W'(SAMPLES));
+  assert property (@(posedge i_clk) disable iff (in_reset) o_valid |-> o_clip_count <= CLIP_COUNT_W'(SAMPLES));
 
   a_accept_to_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##INGRESS_LAT o_valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) accept |-> ##INGRESS_LAT o_valid);
 
   // the flag and the burst mode travel with their word
   a_flag_with_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       accept |-> ##INGRESS_LAT o_flags.flagged == $past(
       i_adc_burst, INGRESS_LAT
   ) && o_flags.burst_mode == $past(
@@ -695,19 +704,19 @@ module eru_ingress
   ));
 
   a_holdoff_ends_at_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && burst_flag(
+  assert property (@(posedge i_clk) disable iff (in_reset) o_valid && burst_flag(
       o_flags
   ) |-> !o_flags.holdoff);
 
   // a flagged word starts a new railed run
   a_run_restarts_at_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> run_nxt <= RUN_W'(1));
+  assert property (@(posedge i_clk) disable iff (in_reset) acting |-> run_nxt <= RUN_W'(1));
 
   a_level_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level.valid |=> !o_level.valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_level.valid |=> !o_level.valid);
 
   a_level_words_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (in_reset) acting |-> $onehot(
       raw_level_words_r
   ) && raw_level_words_r >= LEVEL_WORDS_W'(LEVEL_WORDS_MIN) &&
       raw_level_words_r <= LEVEL_WORDS_W'(LEVEL_WORDS_MAX));
@@ -715,24 +724,24 @@ module eru_ingress
   // The acting flag leaves from a register. It equals the form the word's
   // fields give one stage later, with ENABLE taken in the accept cycle.
   a_acting_registered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) $past(
       i_rst_n
   ) |-> o_flag == $past(
       acting
   ));
 
   a_acting_fields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flag == (o_valid && burst_flag(
+  assert property (@(posedge i_clk) disable iff (in_reset) o_flag == (o_valid && burst_flag(
       o_flags
   )));
 
   a_acting_at_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##INGRESS_LAT o_flag == $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) accept |-> ##INGRESS_LAT o_flag == $past(
       i_adc_burst && i_cfg.burst_enable, INGRESS_LAT
   ));
 
   a_flagged_not_measured :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> !counted && !ending);
+  assert property (@(posedge i_clk) disable iff (in_reset) acting |-> !counted && !ending);
 
   // The measured words are the LEVEL_WORDS words accepted after an acting
   // flag, counted here from the output flags. A LOS, stuck or burst-mode-off
@@ -773,7 +782,7 @@ module eru_ingress
   end
 
   a_measured_words :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) $past(
       i_rst_n
   ) && o_valid |-> $past(
       counted
@@ -782,31 +791,31 @@ module eru_ingress
   ) == check_end);
 
   a_level_after_words :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level.valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) o_level.valid |-> $past(
       check_last, LEVEL_LAT - INGRESS_LAT
   ));
 
   a_level_dropped_by_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       check_last ##1 !out_acting [* LEVEL_LAT - INGRESS_LAT] |-> o_level.valid);
 
   // LEVEL_FAIL changes with the output of the word that ends a measurement or
   // of a flagged word, so it reads as STATUS.LOS does from c + 2.
   a_level_fail_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_end |-> o_level_fail);
+  assert property (@(posedge i_clk) disable iff (in_reset) check_end |-> o_level_fail);
 
   a_level_fail_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_acting |-> !o_level_fail);
+  assert property (@(posedge i_clk) disable iff (in_reset) out_acting |-> !o_level_fail);
 
   a_level_fail_rise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) $past(
       i_rst_n
   ) && o_level_fail && !$past(
       o_level_fail
   ) |-> check_end);
 
   a_level_fail_fall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) $past(
       i_rst_n
   ) && !o_level_fail && $past(
       o_level_fail
@@ -817,11 +826,11 @@ module eru_ingress
   localparam int DEV_MAX = 4 * (2 ** SAMPLE_W - 1);
 
   a_level_dev_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       l4_last_r |-> dev_scaled <= DEV_ACC_W'(DEV_MAX));
 
   a_level_mean_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_level.valid |-> int'(o_level.level.mean) >= -256 && int'(o_level.level.mean) <= 252);
 
 `endif

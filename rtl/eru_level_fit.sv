@@ -259,6 +259,15 @@ module eru_level_fit
   // simulators only.
 `ifndef FORMAL
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   default clocking @(posedge i_clk);
   endclocking
 
@@ -271,48 +280,48 @@ module eru_level_fit
   assign gain_floor     = 2 * reference_dev * int'(gain_nxt);
 
   a_control_known :
-  assert property (disable iff (!i_rst_n) !$isunknown({i_start, i_abandon}));
+  assert property (disable iff (in_reset) !$isunknown({i_start, i_abandon}));
 
   a_start_idle :
-  assert property (disable iff (!i_rst_n) i_start |-> !busy_r && !i_abandon);
+  assert property (disable iff (in_reset) i_start |-> !busy_r && !i_abandon);
 
   a_operands_known :
-  assert property (disable iff (!i_rst_n) i_start |-> !$isunknown({i_level, i_active_level}));
+  assert property (disable iff (in_reset) i_start |-> !$isunknown({i_level, i_active_level}));
 
   // verilog_format: off
   a_write_first :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_start ##1 !i_abandon [* FIT_FIRST_WRITE - 1] |=>
           o_write.valid && o_write.pattern == '0);
 
   a_write_order :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       o_write.valid && o_write.pattern != pattern_t'(PATTERNS - 1) && !i_abandon |=>
           o_write.valid && o_write.pattern == $past(o_write.pattern) + 1'b1);
 
   a_write_cycle :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       o_write.valid |-> busy_r && count_r == COUNT_W'(FIT_FIRST_WRITE) + COUNT_W'(o_write.pattern));
 
   a_write_known :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       o_write.valid |-> !$isunknown(o_write) && o_write.src == SRC_SEQUENCER);
 
   a_no_write_after_abandon :
-  assert property (disable iff (!i_rst_n) i_abandon |=> !o_write.valid [* FIT_FIRST_WRITE]);
+  assert property (disable iff (in_reset) i_abandon |=> !o_write.valid [* FIT_FIRST_WRITE]);
 
   a_last :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       o_last |-> o_write.valid && busy_r && count_r == COUNT_W'(FIT_SWAP));
 
   a_gain_range :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       o_gain >= gain_t'(GAIN_MIN) && o_gain <= gain_t'(GAIN_MAX));
 
   // The gain is floor((512 a + a_ref) / (2 a_ref)) within 128 to 512, so
   // 2 a_ref g <= 512 a + a_ref < 2 a_ref (g + 1) unless a clamp holds it.
   a_gain_nearest :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       busy_r && count_r == COUNT_W'(CLAMP) |->
           gain_nxt >= gain_t'(GAIN_MIN) && gain_nxt <= gain_t'(GAIN_MAX) &&
           (gain_nxt == gain_t'(GAIN_MIN) || gain_floor <= gain_numerator) &&

@@ -199,6 +199,15 @@ module eru_merge
   // simulators only.
 `ifndef FORMAL
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   // Relative metrics are exact while each direction keeps its spread bound,
   // and then the 15-bit sum cannot wrap.
   logic                                     relative_exact;
@@ -231,24 +240,24 @@ module eru_merge
   end
 
   a_relative_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_tag.valid || relative_exact);
+  assert property (@(posedge i_clk) disable iff (in_reset) !i_tag.valid || relative_exact);
 
   a_argmin :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       tag_r[MERGE_LAT-2].valid |-> winner_state == reference_r[MERGE_LAT-2]);
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_tag.valid |-> ##(MERGE_LAT) o_tag.valid);
 
   a_l_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid |-> l_allowed(
+  assert property (@(posedge i_clk) disable iff (in_reset) i_tag.valid |-> l_allowed(
       i_tag.mode, i_tag.l
   ));
 
   // The splice reads the L of the word whose sums it compared
   a_tag_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_tag.valid |-> ##(MERGE_LAT) o_tag == $past(
       i_tag, MERGE_LAT
   ));

@@ -453,50 +453,60 @@ module eru_mon
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   a_tap_to_apply :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tap.valid |-> ##MON_LAT check_valid_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_tap.valid |-> ##MON_LAT check_valid_r);
 
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != 2'd3);
+  assert property (@(posedge i_clk) disable iff (in_reset) state_r != 2'd3);
 
   a_word_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       check_valid_r |-> check_errors_r <= WORD_COUNT_W'(SYMBOLS)
       && check_ones_r <= WORD_COUNT_W'(SYMBOLS));
 
   a_lock_after_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !locked ##1 locked |-> $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) !locked ##1 locked |-> $past(
       state_in == STATE_SEEDED && usable && group_end
   ));
 
   a_loss_unlocks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       lock_loss |-> locked ##1 !locked && state_r == STATE_UNSEEDED);
 
   a_squelch_unseeds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) squelched |=> state_r == STATE_UNSEEDED);
+  assert property (@(posedge i_clk) disable iff (in_reset) squelched |=> state_r == STATE_UNSEEDED);
 
   a_checked_only_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) checked |-> locked && usable);
+  assert property (@(posedge i_clk) disable iff (in_reset) checked |-> locked && usable);
 
   a_only_loss_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (o_events & ~(irq_t'(1) << IRQ_MON_LOCK_LOSS)) == '0);
 
   a_window_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_words_r != '1);
+  assert property (@(posedge i_clk) disable iff (in_reset) window_words_r != '1);
 
   a_flag_unseeds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       check_valid_r && check_flagged_r |-> !lock_loss && !checked
       ##1 state_r != STATE_LOCKED);
 
   a_last_word_unchecked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       skipped |-> !checked && !lock_loss ##1 state_r == STATE_UNSEEDED);
 
   a_last_word_keeps_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skipped |=> $stable(
+  assert property (@(posedge i_clk) disable iff (in_reset) skipped |=> $stable(
       group_words_r
   ) && $stable(
       group_errors_r
@@ -505,7 +515,7 @@ module eru_mon
   ));
 
   a_quality_between_windows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(usable && window_end) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (in_reset) !(usable && window_end) |=> $stable(
       quality_r
   ));
 `endif

@@ -58,22 +58,32 @@ module eru_mon_counter
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   initial begin
     assert (STEP_W < WIDTH)
     else $fatal(1, "eru_mon_counter: step of %0d bits on a %0d-bit count", STEP_W, WIDTH);
   end
 
   a_saturation_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       count_r == '1 && !i_snapshot |=> count_r == '1);
 
   a_never_wraps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_snapshot |=> count_r >= $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) !i_snapshot |=> count_r >= $past(
       count_r
   ));
 
   a_snapshot_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snapshot |=> o_copy == $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) i_snapshot |=> o_copy == $past(
       count_r
   ) && count_r == WIDTH'($past(
       i_step

@@ -722,6 +722,16 @@ module eru_profile
   end
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
 `ifndef FORMAL
 
   default clocking @(posedge i_clk);
@@ -737,41 +747,41 @@ module eru_profile
 
   // One user of the port at a time
   a_port_one_user :
-  assert property (disable iff (!i_rst_n) $onehot0({writer_r, fetch_start || fetch_r, load_read}));
+  assert property (disable iff (in_reset) $onehot0({writer_r, fetch_start || fetch_r, load_read}));
 
   a_port_known :
-  assert property (disable iff (!i_rst_n) !$isunknown({ram_enable, ram_write}));
+  assert property (disable iff (in_reset) !$isunknown({ram_enable, ram_write}));
 
   a_port_address_known :
-  assert property (disable iff (!i_rst_n) ram_enable |-> !$isunknown({ram_addr, ram_write}));
+  assert property (disable iff (in_reset) ram_enable |-> !$isunknown({ram_addr, ram_write}));
 
   a_write_data_known :
-  assert property (disable iff (!i_rst_n) ram_enable && ram_write |-> !$isunknown(writer_data_r));
+  assert property (disable iff (in_reset) ram_enable && ram_write |-> !$isunknown(writer_data_r));
 
   a_host_served_free :
-  assert property (disable iff (!i_rst_n) host_served |-> !ram_busy && !host_busy_r);
+  assert property (disable iff (in_reset) host_served |-> !ram_busy && !host_busy_r);
 
   a_host_served_no_start :
-  assert property (disable iff (!i_rst_n) host_served |-> !start_request && !fetch_wait_r);
+  assert property (disable iff (in_reset) host_served |-> !start_request && !fetch_wait_r);
 
   a_save_no_start :
-  assert property (disable iff (!i_rst_n) save_start |-> !start_request && !fetch_wait_r);
+  assert property (disable iff (in_reset) save_start |-> !start_request && !fetch_wait_r);
 
   a_save_port_free :
-  assert property (disable iff (!i_rst_n) save_start |-> !writer_r && !host_busy_r && !fetch_r);
+  assert property (disable iff (in_reset) save_start |-> !writer_r && !host_busy_r && !fetch_r);
 
   // A prefetch writes nothing but the prefetch bank.
   a_prefetch_no_ram_write :
-  assert property (disable iff (!i_rst_n) fetch_start || fetch_r |-> !ram_write);
+  assert property (disable iff (in_reset) fetch_start || fetch_r |-> !ram_write);
 
   a_prefetch_no_shadow_write :
-  assert property (disable iff (!i_rst_n) o_write.valid |-> load_r);
+  assert property (disable iff (in_reset) o_write.valid |-> load_r);
 
   a_prefetch_no_meta_write :
-  assert property (disable iff (!i_rst_n) meta_write |-> !fetch_r && (writer_last || set_r));
+  assert property (disable iff (in_reset) meta_write |-> !fetch_r && (writer_last || set_r));
 
   a_meta_one_writer :
-  assert property (disable iff (!i_rst_n) !(writer_last && set_r));
+  assert property (disable iff (in_reset) !(writer_last && set_r));
 
   // The bank that a switch saves stays as it was until the save ends, so
   // the save ends before the copy.
@@ -785,55 +795,55 @@ module eru_profile
   end
 
   a_saved_bank_stable :
-  assert property (disable iff (!i_rst_n) writer_r |-> saving_bank == saved_bank_r);
+  assert property (disable iff (in_reset) writer_r |-> saving_bank == saved_bank_r);
 
   // No row is read before it was written, and an invalid profile is not
   // read at all.
   a_read_written :
-  assert property (disable iff (!i_rst_n) ram_enable && !ram_write |-> written_r[ram_addr]);
+  assert property (disable iff (in_reset) ram_enable && !ram_write |-> written_r[ram_addr]);
 
   a_read_valid_profile :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       ram_enable && !ram_write |-> meta_r[ram_addr[RAM_ADDR_W-1:ROW_W]].valid);
 
   a_read_data_known :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       read_valid_r && !fetch_reset_r && !abandon |-> !$isunknown(
       ram_rdata
   ));
 
   a_load_data_known :
-  assert property (disable iff (!i_rst_n) load_r && load_odd && !load_reset_r |-> !$isunknown(
+  assert property (disable iff (in_reset) load_r && load_odd && !load_reset_r |-> !$isunknown(
       ram_rdata
   ));
 
   // Queue rules
   a_queue_holds_next :
-  assert property (disable iff (!i_rst_n) queued_r |-> next_r.valid);
+  assert property (disable iff (in_reset) queued_r |-> next_r.valid);
 
   a_queue_behind_switch :
-  assert property (disable iff (!i_rst_n) queued_r |-> pending_r || release_r);
+  assert property (disable iff (in_reset) queued_r |-> pending_r || release_r);
 
   a_queue_one_release :
-  assert property (disable iff (!i_rst_n) release_r && !i_switch |=> !release_r);
+  assert property (disable iff (in_reset) release_r && !i_switch |=> !release_r);
 
   a_switch_pending :
-  assert property (disable iff (!i_rst_n) i_switch |-> pending_r || (i_flag && next_r.valid));
+  assert property (disable iff (in_reset) i_switch |-> pending_r || (i_flag && next_r.valid));
 
   a_switch_takes_complete :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_switch && swapped |-> complete && target_r == switch_profile_nxt);
 
   a_save_with_switch :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_save |-> i_switch && swapped && i_table_info.active_profile.valid
       && i_table_info.active_refined);
 
   a_arrival_queued :
-  assert property (disable iff (!i_rst_n) arrival && pending_flagged && !drop |=> queued_r);
+  assert property (disable iff (in_reset) arrival && pending_flagged && !drop |=> queued_r);
 
   a_complete_settles :
-  assert property (disable iff (!i_rst_n) complete_r |-> !fetch_r && !fetch_wait_r && !read_valid_r);
+  assert property (disable iff (in_reset) complete_r |-> !fetch_r && !fetch_wait_r && !read_valid_r);
 
 `endif
 `endif

@@ -547,6 +547,16 @@ module eru_reconf
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   // A ready switch waits for a drain or a host profile operation, whichever
   // is longer at the build.
   localparam int SWITCH_WAIT_MAX = (COMMIT_BOUND > PROFILE_LOAD_BOUND) ? COMMIT_BOUND : PROFILE_LOAD_BOUND;
@@ -568,7 +578,7 @@ module eru_reconf
 
   // one operation at a time
   a_one_operation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(
       {
         serve_switch,
         serve_l_change,
@@ -581,174 +591,174 @@ module eru_reconf
   ));
 
   a_serve_unlocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve && !serve_switch |-> !locked && !i_host_write.valid);
 
   a_unlock_by_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       locked && !copy && !(profiling && i_profile_done) |=> locked);
 
   a_swap_copy_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(swap && copy));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(swap && copy));
 
   a_busy_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cycles_r < $bits(
+  assert property (@(posedge i_clk) disable iff (in_reset) busy_cycles_r < $bits(
       busy_cycles_r
   )'(BOUND_MAX));
 
   a_host_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_host_write.valid && locked |-> busy_cycles_r < $bits(
       busy_cycles_r
   )'(LOCK_BOUND - 1));
 
   // served when free and first in order
   a_serve_l_change_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       may_serve && want_l_change |-> serve_l_change);
 
   a_serve_commit_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       may_serve && !want_l_change && want_commit |-> serve_commit);
 
   a_serve_fit_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       may_serve && !want_l_change && !want_commit && want_fit |-> serve_fit);
 
   a_serve_install_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       may_serve && !want_l_change && !want_commit && !want_fit && want_install |-> serve_install);
 
   a_serve_track_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       may_serve && !want_l_change && !want_commit && !want_fit && !want_install
       && !(want_profile && profile_free) && want_track |-> serve_track);
 
   // operation bounds
   a_commit_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_commit || serve_track |-> ##(COMMIT_BOUND - 1) locked ##1 !locked);
 
   a_copy_after_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> ##(D_DRAIN+1) copy);
+  assert property (@(posedge i_clk) disable iff (in_reset) swap |-> ##(D_DRAIN+1) copy);
 
   a_l_change_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_l_change ##1 !serve_switch [* PATTERNS]
       |-> swap ##(D_DRAIN + 1) locked ##1 !locked);
 
   // training install: result written and swapped in the serve cycle, then
   // the drain of a commit with the tracker reloaded at the copy
   a_install_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_install |-> swap && o_table_ctrl.install && o_load_grant
       ##(D_DRAIN + 1) copy && o_events[IRQ_TRAIN_DONE] && o_track_reload
       ##1 !locked);
 
   a_install_fields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_install |-> o_table_ctrl.mode == i_table_info.active_mode
       && o_table_ctrl.l == i_table_info.active_l
       && o_table_ctrl.profile == i_table_info.active_profile);
 
   a_install_acquires :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_install |=> acquired_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) serve_install |=> acquired_r);
 
   a_fit_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_fit ##1 (!serve_switch && !flag) [* FIT_SWAP]
       |-> swap && fit_last ##(D_DRAIN + 1) copy && o_events[IRQ_FIT_DONE] ##1 !locked);
 
   a_fit_first_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_fit ##1 (!serve_switch && !flag) [* FIT_FIRST_WRITE]
       |-> o_table_write.valid && o_table_write.src == SRC_SEQUENCER
       && o_table_write.pattern == '0);
 
   // A switch served in the cycle after the flag replaces the cut's copy.
   a_fit_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       fit_end && !serve_switch |-> !swap ##1 (copy || serve_switch));
 
   a_cut_unlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cutting && copy |=> !locked);
+  assert property (@(posedge i_clk) disable iff (in_reset) cutting && copy |=> !locked);
 
   a_profile_load_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_profile && o_profile_cmd.op == PROFILE_LOAD
       |=> locked [* PROFILE_LOAD_BOUND - 1] ##1 !locked);
 
   a_profile_save_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_profile && o_profile_cmd.op == PROFILE_SAVE
       |=> locked [* PROFILE_SAVE_BOUND - 1] ##1 !locked);
 
   a_profile_set_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_profile && o_profile_cmd.op == PROFILE_SET
       |=> locked [* PROFILE_SET_BOUND - 1] ##1 !locked);
 
   // burst switch
   a_switch_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       switch_ready && !draining && !profiling |-> serve_switch);
 
   a_switch_not_in_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_switch |-> !draining && !profiling);
 
   a_switch_swaps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_switch |-> swap && o_table_ctrl.prefetch && o_switch
       ##(D_DRAIN + 1) copy && o_track_reload ##1 !locked);
 
   a_switch_wait_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_wait_r < $bits(
+  assert property (@(posedge i_clk) disable iff (in_reset) drain_wait_r < $bits(
       drain_wait_r
   )'(COMMIT_BOUND));
 
   a_switch_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_wait_r < $bits(
+  assert property (@(posedge i_clk) disable iff (in_reset) switch_wait_r < $bits(
       switch_wait_r
   )'(SWITCH_WAIT_MAX + 1));
 
   a_save_with_swap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save |-> serve_switch && swap);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_save |-> serve_switch && swap);
 
   // refined bit of the new active bank: set by a commit, an L or mode
   // change and a training load, cleared by a switch, kept by a fit
   a_refined_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_commit || serve_track || l_change_swap || serve_install
       |-> swap && o_table_ctrl.refined);
 
   a_refined_switch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_switch |-> swap && !o_table_ctrl.refined);
 
   a_refined_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       fit_swap |-> swap && o_table_ctrl.refined == i_table_info.active_refined);
 
   // fitted bit: set by a fit, cleared by every switch and a mode change,
   // taken from the shadow by a commit and kept by an L change or install
   a_fitted_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_table_ctrl.fitted == (!o_switch && (!swap || fit_swap
       || ((serve_commit || serve_track) ? i_table_info.shadow_fitted
       : i_table_info.active_fitted && !(l_change_swap && mode_change)))));
 
   a_abandon :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_switch |-> !serve_install && o_events[IRQ_CANCELLED] == (writing || want_l_change));
 
   a_switch_cancels :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_switch |=> !pend_commit_r && !pend_l_change_r && !staging_r);
 
   // shadow port: one writer a cycle, carried whole
   a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(
       {
         transform_write.valid,
         fit_write.valid && fitting,
@@ -759,37 +769,37 @@ module eru_reconf
   ));
 
   a_sequencer_writes_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_table_write.valid && o_table_write.src == SRC_SEQUENCER |-> locked);
 
   a_host_writes_unlocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_table_write.valid && o_table_write.src == SRC_HOST |-> !locked);
 
   a_track_applied_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_track_applied == (i_track_write.valid && !locked && !host_write_done && !staging_r
           && !serve));
 
   a_port_host :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       host_write_done |-> o_table_write == i_host_write);
 
   a_port_track :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_track_applied |-> o_table_write == i_track_write);
 
   // host staging
   a_staging_no_track :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       staging_r |-> !pend_track_r && !serve_track);
 
   a_host_write_stages :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       host_write_done && !serve_switch |=> staging_r && !pend_track_r);
 
   a_staging_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       lose_staging |=> staging_lost_r && !staging_r && !pend_commit_r);
 
   // mode change
@@ -806,24 +816,24 @@ module eru_reconf
   end
 
   a_mode_change_unacquired :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_unacquired_r |-> !acquired_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) mode_unacquired_r |-> !acquired_r);
 
   a_mode_change_cancels_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_mode_change |=> !pend_commit_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) serve_mode_change |=> !pend_commit_r);
 
   a_l_change_target_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       l_change_swap |-> o_table_ctrl.mode == o_target_mode);
 
   a_idle_target_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !locked |-> o_target_mode == i_table_info.active_mode);
 
   a_mode_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_mode_change |=> o_mode_restart);
+  assert property (@(posedge i_clk) disable iff (in_reset) serve_mode_change |=> o_mode_restart);
 
   a_mode_restart_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mode_restart |-> $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) o_mode_restart |-> $past(
       serve_mode_change
   ));
 

@@ -188,39 +188,49 @@ module eru_reconf_burst
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   // a switch whose prefetch is complete is ready in its flag's cycle
   a_switch_ready_at_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       flag_profile && !same_profile && prefetch_ready |-> switch_ready);
 
   a_same_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       same_profile |-> o_switch && !switch_ready && !serve_switch);
 
   a_serve_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_switch |-> switch_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) serve_switch |-> switch_ready);
 
   // save only of a refined bank that holds a profile, with SAVE set
   a_save_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_save == (serve_switch && i_cfg.burst_save && i_table_info.active_profile.valid
       && i_table_info.active_refined));
 
   a_switch_keeps_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_switch |=> fit_pend_r == $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) serve_switch |=> fit_pend_r == $past(
       fit_at_switch
   ));
 
   // a fit waits for its burst's switch
   a_fit_after_switch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_pend_r |-> switched_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) fit_pend_r |-> switched_r);
 
   a_fit_served_wanted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) serve_fit |-> want_fit);
+  assert property (@(posedge i_clk) disable iff (in_reset) serve_fit |-> want_fit);
 
   // a served host profile operation carries the op of its request
   a_profile_cmd_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       serve_profile |-> want_profile && o_profile_cmd.op != PROFILE_NONE);
 
   a_reset_state :

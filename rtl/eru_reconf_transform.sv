@@ -226,22 +226,32 @@ module eru_reconf_transform
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   a_writes_ascending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       seq_valid_r && seq_pattern_r != pattern_t'(PATTERNS - 1) && !i_abandon
       |=> seq_valid_r && seq_pattern_r == $past(
       seq_pattern_r
   ) + 1'b1);
 
   a_first_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_serve && !i_abandon |=> seq_valid_r && seq_pattern_r == '0);
 
   a_writes_while_writing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_valid_r |-> i_writing);
+  assert property (@(posedge i_clk) disable iff (in_reset) seq_valid_r |-> i_writing);
 
   a_mode_change_writes_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       seq_valid_r && mode_change_r
       |-> seq_entry_r == RESET_TABLES[mode_target_r][l_target_r][seq_pattern_r]);
 `endif

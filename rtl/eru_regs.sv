@@ -550,6 +550,16 @@ module eru_regs
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   logic [$clog2(LOCK_BOUND+2)-1:0] wait_cycles_r;
 
   always_ff @(posedge i_clk) begin
@@ -573,14 +583,14 @@ module eru_regs
       !i_rst_n |=> !o_pready && !o_pslverr && o_prdata == '0 && !o_irq);
 
   a_address_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> addr_r == i_paddr);
+  assert property (@(posedge i_clk) disable iff (in_reset) access |-> addr_r == i_paddr);
 
   a_setup_then_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       live_r && i_psel && !i_penable |=> i_psel && i_penable);
 
   a_stable_while_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       access && !o_pready |=> i_psel && i_penable && $stable(
       i_paddr
   ) && $stable(
@@ -604,12 +614,12 @@ module eru_regs
   assert property (@(posedge i_clk) access && !o_pready |-> o_host_write.valid);
 
   a_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_cycles_r <= $bits(
+  assert property (@(posedge i_clk) disable iff (in_reset) wait_cycles_r <= $bits(
       wait_cycles_r
   )'(LOCK_BOUND));
 
   a_request_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_host_req |=> !(|o_host_req));
+  assert property (@(posedge i_clk) disable iff (in_reset) |o_host_req |=> !(|o_host_req));
   // Host shadow writes: held while locked, refused while STAGING_LOST
   a_shadow_held :
   assert property (@(posedge i_clk)
@@ -619,12 +629,12 @@ module eru_regs
   assert property (@(posedge i_clk) o_host_write.valid && i_host_write_ready |-> o_pready);
 
   a_next_pair_allowed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) l_allowed(
+  assert property (@(posedge i_clk) disable iff (in_reset) l_allowed(
       cfg_r.next_mode, cfg_r.next_l
   ));
 
   a_next_refused_unchanged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       access && i_pwrite && register_addr == ADDR_L_NEXT && !written_pair_ok
       |-> o_pslverr ##1 $stable(
       cfg_r.next_mode
@@ -634,13 +644,13 @@ module eru_regs
 
   // burst registers
   a_level_words_allowed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot(
       cfg_r.level_words
   ) && cfg_r.level_words >= LEVEL_WORDS_W'(LEVEL_WORDS_MIN) &&
       cfg_r.level_words <= LEVEL_WORDS_W'(LEVEL_WORDS_MAX));
 
   a_profile_cmd_refused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       access && i_pwrite && register_addr == ADDR_PROFILE_CMD && written_op != PROFILE_NONE
       && (i_reconf_status.pend_profile || !written_profile_ok
       || (written_op == PROFILE_SET && !written_profile_pair_ok)
@@ -650,7 +660,7 @@ module eru_regs
   ));
 
   a_profile_request_selects :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_host_req.profile_op != PROFILE_NONE |-> o_cfg.profile_select == o_host_req.profile_index);
 
   a_shadow_refused :
@@ -661,7 +671,7 @@ module eru_regs
   // BURST_STATUS shows the active bank's refined and fitted bits and the
   // ingress's LEVEL_FAIL of the read's own cycle.
   a_burst_status_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       access && !i_pwrite && register_addr == ADDR_BURST_STATUS && aligned
       |-> o_prdata[BURST_STATUS_REFINED] == i_table_info.active_refined
       && o_prdata[BURST_STATUS_FITTED] == i_table_info.active_fitted

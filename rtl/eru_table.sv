@@ -219,11 +219,20 @@ module eru_table
   // simulators only.
 `ifndef FORMAL
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   default clocking @(posedge i_clk);
   endclocking
 
   a_info_registered :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       o_info == {
         active_r,
         epoch_r[active_r],
@@ -243,66 +252,66 @@ module eru_table
       });
 
   a_swap_copy_exclusive :
-  assert property (disable iff (!i_rst_n) !(i_ctrl.swap && i_ctrl.copy));
+  assert property (disable iff (in_reset) !(i_ctrl.swap && i_ctrl.copy));
 
   a_write_copy_exclusive :
-  assert property (disable iff (!i_rst_n) !(i_write.valid && i_ctrl.copy));
+  assert property (disable iff (in_reset) !(i_write.valid && i_ctrl.copy));
 
   // verilog_format: off
   a_control_known :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       !$isunknown({i_write.valid, i_ctrl.swap, i_ctrl.prefetch, i_ctrl.install, i_ctrl.copy,
           i_ctrl.shadow_meta, i_ctrl.fitted}));
 
   a_shadow_meta_alone :
-  assert property (disable iff (!i_rst_n) i_ctrl.shadow_meta |-> !i_ctrl.swap && !i_ctrl.copy);
+  assert property (disable iff (in_reset) i_ctrl.shadow_meta |-> !i_ctrl.swap && !i_ctrl.copy);
 
   a_shadow_meta :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.shadow_meta |=>
           {mode_r[!active_r], l_r[!active_r], profile_r[!active_r], level_r[!active_r]} ==
               $past({i_ctrl.mode, i_ctrl.l, i_ctrl.profile, i_ctrl.level}) &&
           epoch_r == $past(epoch_r) && active_r == $past(active_r));
 
   a_prefetch_with_swap :
-  assert property (disable iff (!i_rst_n) i_ctrl.prefetch |-> i_ctrl.swap);
+  assert property (disable iff (in_reset) i_ctrl.prefetch |-> i_ctrl.swap);
 
   a_prefetch_known :
-  assert property (disable iff (!i_rst_n) i_ctrl.prefetch |-> !$isunknown(i_prefetch));
+  assert property (disable iff (in_reset) i_ctrl.prefetch |-> !$isunknown(i_prefetch));
 
   a_write_known :
-  assert property (disable iff (!i_rst_n) i_write.valid |-> !$isunknown(i_write));
+  assert property (disable iff (in_reset) i_write.valid |-> !$isunknown(i_write));
 
   a_swap_l_range :
-  assert property (disable iff (!i_rst_n) i_ctrl.swap |-> l_allowed(i_ctrl.mode, i_ctrl.l));
+  assert property (disable iff (in_reset) i_ctrl.swap |-> l_allowed(i_ctrl.mode, i_ctrl.l));
 
   a_shadow_meta_l_range :
-  assert property (disable iff (!i_rst_n) i_ctrl.shadow_meta |-> l_allowed(i_ctrl.mode, i_ctrl.l));
+  assert property (disable iff (in_reset) i_ctrl.shadow_meta |-> l_allowed(i_ctrl.mode, i_ctrl.l));
 
   a_swap_toggles :
-  assert property (disable iff (!i_rst_n) i_ctrl.swap |=> active_r != $past(active_r));
+  assert property (disable iff (in_reset) i_ctrl.swap |=> active_r != $past(active_r));
 
   a_swap_epoch :
-  assert property (disable iff (!i_rst_n) i_ctrl.swap |=> epoch_r[active_r] == $past(i_ctrl.epoch));
+  assert property (disable iff (in_reset) i_ctrl.swap |=> epoch_r[active_r] == $past(i_ctrl.epoch));
 
   a_swap_mode :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.swap |=> mode_r[active_r] == $past(i_ctrl.mode) && l_r[active_r] == $past(i_ctrl.l));
 
   a_swap_profile :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.swap |=> profile_r[active_r] == $past(i_ctrl.profile) &&
                       level_r[active_r] == $past(i_ctrl.install ? i_result.level : i_ctrl.level));
 
   a_prefetch_entries :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.swap && i_ctrl.prefetch |=> o_banks[active_r] == $past(i_prefetch));
 
   a_copy_entries :
-  assert property (disable iff (!i_rst_n) i_ctrl.copy |=> o_banks[0] == o_banks[1]);
+  assert property (disable iff (in_reset) i_ctrl.copy |=> o_banks[0] == o_banks[1]);
 
   a_copy_info :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.copy |=> {epoch_r[0], mode_r[0], l_r[0], profile_r[0], level_r[0], refined_r[0],
                        fitted_r[0]} ==
                       {epoch_r[1], mode_r[1], l_r[1], profile_r[1], level_r[1], refined_r[1],
@@ -311,15 +320,15 @@ module eru_table
   // The refined bit of the active bank changes only at a swap, to the
   // sequencer's value, and reset clears both.
   a_swap_refined :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.swap |=> refined_r[active_r] == $past(i_ctrl.refined));
 
   a_refined_held :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       !i_ctrl.swap |=> o_info.active_refined == $past(o_info.active_refined));
 
   a_shadow_meta_refined :
-  assert property (disable iff (!i_rst_n) i_ctrl.shadow_meta |=> $stable(refined_r));
+  assert property (disable iff (in_reset) i_ctrl.shadow_meta |=> $stable(refined_r));
 
   a_reset_refined :
   assert property (!i_rst_n |=> refined_r == '0 && !o_info.active_refined && !o_info.shadow_refined);
@@ -336,45 +345,45 @@ module eru_table
   end
 
   a_install_alone :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.install |-> i_ctrl.swap && !i_ctrl.prefetch && i_result.valid);
 
   a_install_mode :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.install |-> i_result.mode == mode_r[active_r] && i_result.l == l_r[active_r]
                          && i_ctrl.mode == mode_r[active_r] && i_ctrl.l == l_r[active_r]);
 
   a_install_entries :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.swap && i_ctrl.install |=> o_banks[active_r] == $past(install_expected));
 
   a_install_counted :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.install |-> (i_result.counted >> (2 ** int'(pattern_width(i_result.mode, i_result.l))))
                           == '0);
 
   a_install_known :
-  assert property (disable iff (!i_rst_n) i_ctrl.install |-> !$isunknown(i_result));
+  assert property (disable iff (in_reset) i_ctrl.install |-> !$isunknown(i_result));
 
   // fitted bits: set by the swap to the sequencer's value, both cleared by
   // a zero without a swap, the shadow's cleared by a profile LOAD
   a_swap_fitted :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_ctrl.swap |=> fitted_r[active_r] == $past(i_ctrl.fitted));
 
   a_fitted_cleared :
-  assert property (disable iff (!i_rst_n) !i_ctrl.swap && !i_ctrl.fitted |=> fitted_r == '0);
+  assert property (disable iff (in_reset) !i_ctrl.swap && !i_ctrl.fitted |=> fitted_r == '0);
 
   a_fitted_held :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       !i_ctrl.swap && !i_ctrl.copy && !i_ctrl.shadow_meta && i_ctrl.fitted |=> $stable(fitted_r));
 
   a_active_fitted_no_swap :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       !i_ctrl.swap && i_ctrl.fitted |=> o_info.active_fitted == $past(o_info.active_fitted));
 
   a_shadow_meta_fitted :
-  assert property (disable iff (!i_rst_n) i_ctrl.shadow_meta |=> !fitted_r[!active_r]);
+  assert property (disable iff (in_reset) i_ctrl.shadow_meta |=> !fitted_r[!active_r]);
 
   a_reset_fitted :
   assert property (!i_rst_n |=> fitted_r == '0 && !o_info.active_fitted && !o_info.shadow_fitted);

@@ -261,36 +261,46 @@ module eru_track
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   default clocking @(posedge i_clk);
   endclocking
 
   a_applied_offered :
-  assert property (disable iff (!i_rst_n) i_applied |-> o_write.valid);
+  assert property (disable iff (in_reset) i_applied |-> o_write.valid);
 
   a_one_write :
-  assert property (disable iff (!i_rst_n) apply |-> !other_write);
+  assert property (disable iff (in_reset) apply |-> !other_write);
 
   a_port_matches_candidate :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_table_write.valid && i_table_write.src == SRC_TRACK |-> apply && i_table_write == o_write);
 
   a_control_known :
-  assert property (disable iff (!i_rst_n) !$isunknown(
+  assert property (disable iff (in_reset) !$isunknown(
       {o_write.valid, o_commit_request, write_valid}
   ));
 
   a_write_known :
-  assert property (disable iff (!i_rst_n) o_write.valid |-> !$isunknown(o_write));
+  assert property (disable iff (in_reset) o_write.valid |-> !$isunknown(o_write));
 
   a_idle_write_zero :
-  assert property (disable iff (!i_rst_n) !o_write.valid |-> o_write == '0);
+  assert property (disable iff (in_reset) !o_write.valid |-> o_write == '0);
 
   a_shift_range :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       o_write.valid |-> int'(i_cfg.track_shift) inside {[SHIFT_MIN : SHIFT_MAX]});
 
   a_tap_l_range :
-  assert property (disable iff (!i_rst_n) candidate |-> l_allowed(i_tap.tag.mode, i_tap.tag.l));
+  assert property (disable iff (in_reset) candidate |-> l_allowed(i_tap.tag.mode, i_tap.tag.l));
 
   // Every update moves the estimate towards the sample and never past it.
   logic [PHASES-1:0] step_inside;
@@ -308,20 +318,20 @@ module eru_track
   end
 
   a_step_bounded :
-  assert property (disable iff (!i_rst_n) o_write.valid |-> &step_inside);
+  assert property (disable iff (in_reset) o_write.valid |-> &step_inside);
 
   a_count_held :
-  assert property (disable iff (!i_rst_n) !i_cfg.track_enable |=> count_r == '0);
+  assert property (disable iff (in_reset) !i_cfg.track_enable |=> count_r == '0);
 
   a_request_source :
-  assert property (disable iff (!i_rst_n) o_commit_request |-> $past(interval_end, 2) && updated_r);
+  assert property (disable iff (in_reset) o_commit_request |-> $past(interval_end, 2) && updated_r);
 
   a_no_update_in_serve :
-  assert property (disable iff (!i_rst_n) !(apply && i_serve));
+  assert property (disable iff (in_reset) !(apply && i_serve));
 
   // port write of the read cycle, taken one cycle late
   a_read_cycle_write :
-  assert property (disable iff (!i_rst_n) tap_used |=> read_cycle_write == $past(
+  assert property (disable iff (in_reset) tap_used |=> read_cycle_write == $past(
       write_valid && write_pattern == pattern && !i_reload
   ));
 
@@ -341,17 +351,17 @@ module eru_track
   end
 
   a_reload_takes_active :
-  assert property (disable iff (!i_rst_n) i_reload |=> reloaded && !pending_r);
+  assert property (disable iff (in_reset) i_reload |=> reloaded && !pending_r);
 
   a_reload_alone :
-  assert property (disable iff (!i_rst_n) i_reload |-> !other_write);
+  assert property (disable iff (in_reset) i_reload |-> !other_write);
 
   logic [TRACK_FRACTION_W-1:0] pending_fraction;
 
   assign pending_fraction = pending_value_r[0][TRACK_FRACTION_W-1:0];
 
   a_written_fraction :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       other_write && !i_reload |=> pending_fraction == fraction_r);
 `endif
 

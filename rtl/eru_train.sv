@@ -448,6 +448,16 @@ module eru_train
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   localparam int TRAIN_COUNT_MAX = 2 ** (TRAIN_COUNT_W - 1);
   localparam int MEAN_MAX = 2 ** (REP_W - 1);
   localparam int DEV_MAX = 2 ** DEV_W - 1;
@@ -461,33 +471,33 @@ module eru_train
   end
 
   a_grant_on_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_grant |-> o_load_request);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_load_grant |-> o_load_request);
 
   a_request_drops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |=> !o_load_request);
+  assert property (@(posedge i_clk) disable iff (in_reset) grant |=> !o_load_request);
 
   a_request_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_load_request |-> load_state && result.valid && result.mode == i_table_info.active_mode
       && result.l == i_table_info.active_l && run_mode_r == i_table_info.active_mode);
 
   a_grant_l :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> l_allowed(
+  assert property (@(posedge i_clk) disable iff (in_reset) grant |-> l_allowed(
       i_table_info.active_mode, i_table_info.active_l
   ));
 
   a_done_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_done |-> served_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_load_done |-> served_r);
 
   a_served_in_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (served_r || retrain_pending_r) |-> load_state && served_r);
 
   a_result_in_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) result.valid |-> load_state);
+  assert property (@(posedge i_clk) disable iff (in_reset) result.valid |-> load_state);
 
   a_divide_at_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       state_r != TRAIN_LOAD ##1 state_r == TRAIN_LOAD |-> divide_due_r && !result.valid);
 
   l_t tap_l_check_r;
@@ -499,64 +509,64 @@ module eru_train
   end
 
   a_divide_at_word_l :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       count_full && !restart |=> divide_mode == run_mode_r && divide_l == $past(
       word_l_check_r
   ));
 
   a_redivide_drops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       redivide |-> !o_load_request ##1 !result.valid);
 
   a_served_result_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       grant && !restart |=> result.valid && $stable(
       result
   ));
 
   a_count_held_in_lock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       state_r == TRAIN_LOCK && !restart |=> state_r != TRAIN_LOCK || $stable(
       count_r
   ));
 
   a_lock_entered_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       state_r != TRAIN_LOCK ##1 state_r == TRAIN_LOCK && count_r != '0 |-> $past(
       paused
   ));
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       count_r <= TRAIN_COUNT_W'(TRAIN_COUNT_MAX));
 
   a_counts_add_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       counts_total == (TRAIN_COUNT_W + PATTERN_W)'(count_r));
 
   a_load_at_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       count_full && !restart |=> state_r == TRAIN_LOAD && count_r == $past(
       count_next
   ));
 
   a_select_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accumulate |-> $onehot(word_select_r));
+  assert property (@(posedge i_clk) disable iff (in_reset) accumulate |-> $onehot(word_select_r));
 
   a_unserved_in_lock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == TRAIN_LOCK |-> !served_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) state_r == TRAIN_LOCK |-> !served_r);
 
   a_fail_event_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       check.timeout |-> o_events[IRQ_TRAIN_FAIL] == !restart);
 
   a_fail_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_events[IRQ_TRAIN_FAIL] |=> state_r == TRAIN_IDLE && failed_r);
 
   // level sums
   a_level_sums_follow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       accumulate && !clear |=> mean_sum_r == $past(
       mean_sum_r
   ) + TRAIN_MEAN_SUM_W'($past(
@@ -568,32 +578,32 @@ module eru_train
   )));
 
   a_level_sums_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       longint'(mean_sum_r) >= -longint'(MEAN_MAX) * longint'(count_r)
       && longint'(mean_sum_r) <= (longint'(MEAN_MAX) - 1) * longint'(count_r)
       && longint'(dev_sum_r) <= longint'(DEV_MAX) * longint'(count_r));
 
   a_level_sums_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       clear |=> mean_sum_r == '0 && dev_sum_r == '0);
 
   // RETRAIN and the install handshake
   a_retrain_withdraws :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       retrain && load_state && !served_r && !i_load_grant
       |=> !o_load_request && !result.valid && state_r == TRAIN_LOCK);
 
   a_load_runs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       served_r && !i_load_done |=> state_r == TRAIN_LOAD && served_r);
 
   a_load_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_load_done && served_r && (retrain_pending_r || i_retrain)
       |=> state_r == TRAIN_LOCK && !done_r && !served_r && !result.valid);
 
   a_load_finish :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_load_done && served_r && !retrain_pending_r && !i_retrain
       |=> state_r == TRAIN_IDLE && done_r && !served_r && !result.valid);
 
@@ -607,25 +617,25 @@ module eru_train
   end
 
   a_sums_in_run_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       accumulate && !clear |-> word_mode_r == run_mode_r);
 
   a_restart_takes_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> run_mode_r == $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) restart |=> run_mode_r == $past(
       i_target_mode
   ));
 
   a_mode_restart_unserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_mode_restart |-> !served_r && !i_load_grant);
 
   a_retrain_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_retrain && (grant || served_r) && !i_load_done |=> retrain_pending_r);
 
   // burst mode
   a_paused_run_keeps_sums :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) paused && !restart |=> $stable(
+  assert property (@(posedge i_clk) disable iff (in_reset) paused && !restart |=> $stable(
       sums_r
   ) && $stable(
       counts_r
@@ -638,25 +648,25 @@ module eru_train
   ));
 
   a_request_in_run_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (o_load_request || redivide) && i_cfg.burst_enable
       |-> run_profile_r == i_table_info.active_profile);
 
   a_last_word_pauses :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_tap.valid && i_tap.tag.burst_mode && i_tap.tag.last |-> tap_pause && !tap_usable);
 
   a_unfitted_word_pauses :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_tap.valid && i_tap.tag.burst_mode && i_cfg.burst_level && !i_tap.tag.fitted
       |-> tap_pause && !tap_usable);
 
   a_continuous_no_pause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_tap.valid && !i_tap.tag.burst_mode |-> !tap_pause);
 
   a_restart_takes_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> run_profile_r == $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) restart |=> run_profile_r == $past(
       i_table_info.active_profile
   ));
 `endif

@@ -146,13 +146,23 @@ module eru_train_divide
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   // the first partial remainder holds the whole top of the magnitude
   initial begin
     a_partial_fits : assert (MAGNITUDE_W - LOW_W <= PARTIAL_W);
   end
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_start ##1 !i_start [* DIVIDE_LAT - 1] |=> o_valid);
 
   localparam int NUMERATOR_LIMIT = 2 ** (MAGNITUDE_W - 1);
@@ -164,13 +174,13 @@ module eru_train_divide
   end
 
   a_numerator_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r == STEP_MAGNITUDE |->
+  assert property (@(posedge i_clk) disable iff (in_reset) step_r == STEP_MAGNITUDE |->
       int'(numerator_r) >= -NUMERATOR_LIMIT && int'(numerator_r) < NUMERATOR_LIMIT);
 
   // Without saturation the shifted partial remainder stays below twice the
   // divisor
   a_partial_below_divisor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       iterate && step_r != STEP_MAGNITUDE + 1'b1 && !saturating_r
       |-> partial_r < PARTIAL_W'(denominator_r) << 1);
 `endif

@@ -267,35 +267,45 @@ module eru_train_lock
   // ===========================================================================
 
 `ifndef SYNTHESIS
+
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   a_step_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !(i_step.locking && i_step.accumulate) && (!i_step.load || i_step.accumulate));
 
   // The trainer's state arrives here as it will be in the next cycle, so the
   // checks that tie it to the checker compare next values.
   a_checker_by_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (i_step.state_next == TRAIN_ACCUMULATE |-> seeded_nxt)
       and (i_step.state_next == TRAIN_IDLE || i_step.state_next == TRAIN_LOAD |-> !seeded_nxt));
 
   a_lock_words_in_lock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_step.state_next != TRAIN_LOCK |-> lock_words_nxt == '0);
 
   a_history_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_tap.valid && !i_step.restart |=> history_select_r == (
       i_step.locking && !seeded_r && i_step.usable && word_seedable_r));
 
   // burst mode
   a_pause_not_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_step.paused && !i_step.restart |-> !timeout ##1 $stable(
       lock_words_r
   ));
 
   a_pause_unseeds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_step.paused && !i_step.restart |-> i_step.state_next == TRAIN_LOCK && !seeded_nxt);
 
   // second check group
@@ -310,29 +320,29 @@ module eru_train_lock
   end
 
   a_burst_lock_confirmed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       lock && word_burst_r |-> confirm_r && passed_since_seed_r);
 
   a_confirm_seeded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (confirm_r |-> seeded_r && passed_since_seed_r)
       and (confirm_nxt |-> seeded_nxt && i_step.state_next == TRAIN_LOCK));
 
   a_continuous_lock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       group_passed && !word_burst_r |-> lock && !confirm_nxt);
 
   a_second_group_locks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_passed && confirm_r |-> lock);
+  assert property (@(posedge i_clk) disable iff (in_reset) group_passed && confirm_r |-> lock);
 
   a_second_group_starts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       confirm_start && !timeout && !i_step.restart
       |=> confirm_r && seeded_r && group_words_r == '0 && group_errors_r == '0
       && group_ones_r == '0);
 
   a_second_group_fails :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_step.locking && confirm_r && i_step.usable && group_end && !(errors_ok && ones_ok)
       |-> !seeded_nxt && !confirm_nxt && i_step.state_next != TRAIN_ACCUMULATE);
 `endif

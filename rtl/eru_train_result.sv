@@ -267,6 +267,15 @@ module eru_train_result
 
 `ifndef SYNTHESIS
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   // patterns whose merged count is nonzero at the result's width
   function automatic logic [PATTERNS-1:0] count_mask();
     logic [PATTERNS-1:0] mask;
@@ -312,52 +321,52 @@ module eru_train_result
   end
 
   a_write_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       write_r && !i_stop |-> running_r && age_r == AGE_W'(
       TRAIN_FIRST_WRITE + TRAIN_SLOT * int'(write_pattern_r)
   ));
 
   a_write_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       write_r && running_r |-> SLOT_W'(write_pattern_r) == writes_r);
 
   a_complete_at_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (in_reset) $rose(
       o_result.valid
   ) |-> age_r == AGE_W'(TRAIN_DIVIDE_LAT));
 
   a_divide_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_due |-> &divide_valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) write_due |-> &divide_valid);
 
   a_level_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) complete |-> mean_valid && dev_valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) complete |-> mean_valid && dev_valid);
 
   a_dev_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) complete |-> dev >= 0);
+  assert property (@(posedge i_clk) disable iff (in_reset) complete |-> dev >= 0);
 
   a_not_counted_above_width :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_result.valid |-> (o_result.counted >> (1 << width_r)) == '0);
 
   a_uncounted_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       write_r |-> write_counted_r || write_entry_r == '0);
 
   a_counted_has_taps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_result.valid |-> (o_result.counted & ~counts_present) == '0);
 
   a_stable_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_result.valid && !start && !i_stop |=> $stable(
       o_result
   ));
 
   a_stop_drops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |=> !o_result.valid && !loading_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_stop |=> !o_result.valid && !loading_r);
 
   a_start_while_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !loading_r && !write_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) start |-> !loading_r && !write_r);
 `endif
 
 endmodule

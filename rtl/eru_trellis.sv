@@ -252,19 +252,28 @@ module eru_trellis
   // simulators only.
 `ifndef FORMAL
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   a_l_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid |-> l_allowed(
+  assert property (@(posedge i_clk) disable iff (in_reset) i_tag.valid |-> l_allowed(
       i_tag.mode, i_tag.l
   ));
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_tag.valid |-> ##(TRELLIS_LAT) o_tag.valid);
 
   // A word leaves with the tag it came with, so its mode and L hold in every
   // stage it passes.
   a_tag_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_tag.valid |-> ##(TRELLIS_LAT) o_tag == $past(
       i_tag, TRELLIS_LAT
   ));
@@ -272,11 +281,11 @@ module eru_trellis
   for (genvar j = 0; j < STEPS; j++) begin : g_check
     // Every step of a word reads the bank, epoch, mode and L of that word
     a_step_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         i_step_tags[j].valid == stage_tag[2*j].valid);
 
     a_step_epoch :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         stage_tag[2*j].valid |->
         i_step_tags[j].epoch == stage_tag[2*j].epoch &&
         i_step_tags[j].bank == stage_tag[2*j].bank &&
@@ -303,7 +312,7 @@ module eru_trellis
     end
 
     a_spread :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_r[2*j+1].valid |-> within_spread);
+    assert property (@(posedge i_clk) disable iff (in_reset) tag_r[2*j+1].valid |-> within_spread);
   end
 
 `endif

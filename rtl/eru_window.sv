@@ -223,28 +223,37 @@ module eru_window
   // simulators only.
 `ifndef FORMAL
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   a_hold_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> age_r <= AGE_W'(HOLD_MAX));
+  assert property (@(posedge i_clk) disable iff (in_reset) held_r |-> age_r <= AGE_W'(HOLD_MAX));
 
   a_flush_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_flush));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(i_valid && i_flush));
 
   // a new stream starts only after the held word has left
   a_start_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_flags.start |-> !held_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_valid && i_flags.start |-> !held_r);
 
   a_capture :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> held_r && age_r == '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_valid |=> held_r && age_r == '0);
 
   a_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_word |-> held_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) release_word |-> held_r);
 
   a_release_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       release_word && !i_valid |=> !held_r && o_tag.valid);
 
   a_release_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       release_word |=> o_tag.valid && o_tag.seq == $past(
       seq_r
   ) && seq_r == $past(
@@ -252,7 +261,7 @@ module eru_window
   ) + 1'b1);
 
   a_tap_unused_after_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       release_word |=> o_tag.tap_unused == ($past(
       limit_r
   ) && o_tag.tap_pos < SYMBOL_W'(L_MAX)));
@@ -286,7 +295,7 @@ module eru_window
   end
 
   a_table_stamp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_word |=> o_tag.mode == $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) release_word |=> o_tag.mode == $past(
       i_table_info.active_mode
   ) && o_tag.l == $past(
       i_table_info.active_l
@@ -301,22 +310,22 @@ module eru_window
   ));
 
   a_tap_position :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_word |=> o_tag.tap_pos == tap_of(
+  assert property (@(posedge i_clk) disable iff (in_reset) release_word |=> o_tag.tap_pos == tap_of(
       o_tag.mode, o_tag.seq
   ));
 
   a_tap_samples :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       release_word |=> o_tag.tap_samples == $past(
       expected_samples
   ));
 
   a_pam4_placement :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_tag.valid && o_tag.mode == MODE_PAM4 |-> placed_pairs);
 
   a_idle_no_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_word |=> !o_tag.valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) !release_word |=> !o_tag.valid);
 
   // burst flag, burst mode and profile squelch of the released word
   profile_tag_t released_profile_r;
@@ -330,43 +339,43 @@ module eru_window
   end
 
   a_flag_with_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_tag.valid |-> o_tag.flagged == released_flags_r.flagged
       && o_tag.burst_mode == released_flags_r.burst_mode);
 
   a_profile_squelch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_tag.valid |-> o_tag.squelch.profile == (o_tag.burst_mode
       && !(released_profile_r.valid && released_profile_r == o_tag.profile)));
 
   a_burst_own_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_tag.valid && o_tag.burst_mode |-> o_tag.squelch.los == released_flags_r.los
       && o_tag.squelch.stuck == released_flags_r.stuck);
 
   a_own_holdoff_and_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_tag.valid |-> o_tag.squelch.holdoff == released_flags_r.holdoff
       && (!released_flags_r.start || o_tag.squelch.absent));
 
   a_flag_latches_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && burst_flag(
+  assert property (@(posedge i_clk) disable iff (in_reset) i_valid && burst_flag(
       i_flags
   ) |=> burst_profile_r == $past(
       i_burst_profile
   ));
 
   a_limit_absent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       release_limit || release_flush |=> o_tag.squelch.absent);
 
   // last word of a burst: only a present successor marks it
   a_last_needs_successor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       release_word && !(release_normal && !i_flags.start) |=> !o_tag.last);
 
   a_last_mark :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       release_normal && !i_flags.start |=> o_tag.last == $past(
       i_flags.los || (i_flags.flagged && i_flags.burst_mode)
   ));
