@@ -27,6 +27,15 @@ module egress_check
     input tap_t      i_tap
 );
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   // ===========================================================================
   // Window
   // ===========================================================================
@@ -47,14 +56,14 @@ module egress_check
   end
 
   a_accounted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accepted_r == i_seq + seq_t'(i_held));
+  assert property (@(posedge i_clk) disable iff (in_reset) accepted_r == i_seq + seq_t'(i_held));
 
   a_release_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_release_tag.valid |-> i_release_tag.seq == released_r);
 
   a_release_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_release_tag.valid |-> i_release_tag.flagged == flag_by_seq_r[i_release_tag.seq]);
 
   // ===========================================================================
@@ -71,7 +80,7 @@ module egress_check
 
     property p_leaves;
       word_tag_t tag;
-      @(posedge i_clk) disable iff (!i_rst_n) (i_release_tag.valid,
+      @(posedge i_clk) disable iff (in_reset) (i_release_tag.valid,
       tag = i_release_tag
       ) |-> ##LAT i_dec_valid && i_tap.tag == tag && i_dec_epoch == tag.epoch &&
           i_dec_squelch == |tag.squelch && i_dec_burst == tag.flagged;
@@ -81,15 +90,15 @@ module egress_check
     assert property (p_leaves);
 
     a_no_other :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> $past(
+    assert property (@(posedge i_clk) disable iff (in_reset) i_dec_valid |-> $past(
         i_release_tag.valid, LAT
     ));
 
     a_burst_alone :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_burst |-> i_dec_valid);
+    assert property (@(posedge i_clk) disable iff (in_reset) i_dec_burst |-> i_dec_valid);
 
     a_out_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> i_tap.tag.seq == left_r);
+    assert property (@(posedge i_clk) disable iff (in_reset) i_dec_valid |-> i_tap.tag.seq == left_r);
   end
 
 endmodule

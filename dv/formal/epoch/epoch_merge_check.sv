@@ -20,6 +20,15 @@ module epoch_merge_check
     input l_t    i_splice_l
 );
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   int sum_length;
   int splice_length;
 
@@ -27,10 +36,10 @@ module epoch_merge_check
   assign splice_length = word_trellis_l(i_splice_mode, i_splice_word_l);
 
   a_sum_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> int'(i_sum_l) == sum_length);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_valid |-> int'(i_sum_l) == sum_length);
 
   a_splice_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_splice_valid |-> int'(i_splice_l) == splice_length);
 
 endmodule

@@ -91,50 +91,55 @@ module epoch_profile_check
   // ===========================================================================
 
   a_switch_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_table_ctrl.swap && i_table_ctrl.prefetch |->
-      i_prefetch_complete && i_table_ctrl.profile == i_prefetch_target);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(
+      i_rst_n
+  )) i_table_ctrl.swap &&
+      i_table_ctrl.prefetch |-> i_prefetch_complete && i_table_ctrl.profile == i_prefetch_target);
 
   a_load_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_table_ctrl.shadow_meta |-> i_table_ctrl.profile == i_op_profile);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(
+      i_rst_n
+  )) i_table_ctrl.shadow_meta |-> i_table_ctrl.profile == i_op_profile);
 
   a_stamp_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_tag.valid |-> i_release_tag.profile == active_profile_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(
+      i_rst_n
+  )) i_release_tag.valid |-> i_release_tag.profile == active_profile_r);
 
   a_stamp_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_tag.valid |-> i_release_tag.squelch.profile == (i_release_tag.burst_mode
-      && !(stamped_burst_r.valid && stamped_burst_r == i_release_tag.profile)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(
+      i_rst_n
+  )) i_release_tag.valid |-> i_release_tag.squelch.profile ==
+      (i_release_tag.burst_mode &&
+       !(stamped_burst_r.valid && stamped_burst_r == i_release_tag.profile)));
 
   for (genvar age = 0; age <= LAST_READ; age++) begin : g_read
     a_bank_profile :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        by_age[age].valid |-> i_bank_profiles[by_age[age].bank] == by_age[age].profile);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(
+        i_rst_n
+    )) by_age[age].valid |-> i_bank_profiles[by_age[age].bank] == by_age[age].profile);
   end
 
   a_output_profile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dec_valid |-> by_age[RELEASE_TO_OUT].valid
-      && i_tap.tag.profile == by_age[RELEASE_TO_OUT].profile
-      && i_tap.tag.flagged == by_age[RELEASE_TO_OUT].flagged
-      && i_tap.tag.burst_mode == by_age[RELEASE_TO_OUT].burst_mode
-      && i_tap.tag.squelch.profile == by_age[RELEASE_TO_OUT].squelched
-      && i_dec_burst == by_age[RELEASE_TO_OUT].flagged
-      && (i_dec_squelch || !by_age[RELEASE_TO_OUT].squelched));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(
+      i_rst_n
+  )) i_dec_valid |-> by_age[RELEASE_TO_OUT].valid && i_tap.tag.profile ==
+      by_age[RELEASE_TO_OUT].profile && i_tap.tag.flagged == by_age[RELEASE_TO_OUT].flagged &&
+      i_tap.tag.burst_mode == by_age[RELEASE_TO_OUT].burst_mode && i_tap.tag.squelch.profile ==
+      by_age[RELEASE_TO_OUT].squelched && i_dec_burst == by_age[RELEASE_TO_OUT].flagged &&
+      (i_dec_squelch || !by_age[RELEASE_TO_OUT].squelched));
 
   a_output_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dec_valid && by_age[RELEASE_TO_OUT].burst_mode && !i_dec_squelch |->
-      by_age[RELEASE_TO_OUT].burst.valid
-      && by_age[RELEASE_TO_OUT].burst == by_age[RELEASE_TO_OUT].profile);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(
+      i_rst_n
+  )) i_dec_valid && by_age[RELEASE_TO_OUT].burst_mode && !i_dec_squelch |-> by_age[RELEASE_TO_OUT
+      ].burst.valid && by_age[RELEASE_TO_OUT].burst == by_age[RELEASE_TO_OUT].profile);
 
 endmodule
 
 bind eru_top epoch_profile_check u_epoch_profile_check (
     .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
+    .i_rst_n            (rst_n_r),
     .i_word_valid       (word_valid),
     .i_word_flags       (word_flags),
     .i_burst_profile    (burst_profile),

@@ -23,6 +23,15 @@ module epoch_step_check
     input l_t                 i_pair_width
 );
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   logic [GROUPS-1:0] needed;
   int                pair_width;
 
@@ -30,14 +39,14 @@ module epoch_step_check
   assign pair_width = word_width(i_pair_mode, i_pair_l);
 
   a_load_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_load_on & needed) == needed);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_valid |-> (i_load_on & needed) == needed);
 
   a_metric_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_metric_valid |-> i_high_clear == (i_metric_mode == MODE_PAM4));
 
   a_pair_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_pair_valid |-> int'(i_pair_width) == pair_width);
 
 endmodule

@@ -15,6 +15,15 @@ module epoch_trellis_check
     input logic      [TRELLIS_LAT-1:0][GROUPS-1:0] i_gate_enable
 );
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   for (genvar stage = 0; stage < TRELLIS_LAT; stage++) begin : g_stage
     int                length;
     logic [GROUPS-1:0] columns;
@@ -23,7 +32,7 @@ module epoch_trellis_check
     assign columns = column_groups(length);
 
     a_trellis_mode :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         i_stage_tag[stage].valid |->
         int'(i_stage_l[stage]) == length && (i_gate_enable[stage] & columns) == columns);
   end

@@ -13,12 +13,21 @@ module epoch_window_check
     input mode_t i_mode
 );
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   logic placed_pam4_r;
 
   always_ff @(posedge i_clk) placed_pam4_r <= i_pam4;
 
   a_place_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_release |=> (i_mode == MODE_PAM4) == placed_pam4_r);
 
 endmodule

@@ -23,6 +23,15 @@ module reconf_abandon_check
     input mode_t        i_active_mode
 );
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   localparam int AGE_W = $clog2(FIT_SWAP + 2);
 
   // ===========================================================================
@@ -71,24 +80,24 @@ module reconf_abandon_check
 
   // the swap of s is the switch's, and nothing of the operation completes
   a_abandon :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       abandon |-> i_ctrl.swap && i_ctrl.prefetch && !i_ctrl.copy
       && !i_events[IRQ_L_CHANGE_DONE] && !i_events[IRQ_FIT_DONE]
       && (i_events[IRQ_CANCELLED] || !l_change_r));
 
   // from s + 1 only the switch's drain runs
   a_abandon_end :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       abandon |=> !(i_write.valid && i_write.src == SRC_SEQUENCER) && !i_ctrl.swap && !i_ctrl.copy
       && i_locked && i_kind == KIND_SWITCH && i_target_mode == i_active_mode);
 
   // an install has swapped in its serve cycle, so no switch abandons it
   a_install_kept :
-  assert property (disable iff (!i_rst_n)
+  assert property (disable iff (in_reset)
       i_serve_install |=> !i_serve_switch [* INSTALL_BOUND - 1]);
 
   c_abandon_l_change :
-  cover property (disable iff (!i_rst_n) abandon && l_change_r);
+  cover property (disable iff (in_reset) abandon && l_change_r);
 
 endmodule
 

@@ -18,6 +18,15 @@ module reconf_target_check
     input l_t    i_swap_l
 );
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   localparam int AGE_W = $clog2(PATTERNS + 1);
 
   logic  [AGE_W-1:0] age_r;
@@ -41,7 +50,7 @@ module reconf_target_check
   end
 
   a_l_change_target :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       age_r == AGE_W'(PATTERNS) && !i_abandon |-> i_swap && i_swap_mode == mode_target_r && i_swap_l == l_target_r);
 
 endmodule

@@ -18,6 +18,15 @@ module shadow_mode_check
     input table_write_t i_table_write
 );
 
+  // Checks are also off at the edge that ends a reset of one cycle, where a
+  // reset driven from a register already reads high
+  logic rst_n_last_r;
+  logic in_reset;
+
+  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
+
+  assign in_reset = !i_rst_n || !rst_n_last_r;
+
   localparam int AGE_W = $clog2(PATTERNS + 1);
 
   logic                 mode_serve;
@@ -54,7 +63,7 @@ module shadow_mode_check
   end
 
   a_mode_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       age_r != '0 |-> i_table_write.valid && i_table_write.src == SRC_SEQUENCER
       && i_table_write.pattern == pattern && i_table_write.entry == entry);
 
