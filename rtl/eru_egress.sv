@@ -106,11 +106,13 @@ module eru_egress
     end
   end
 
-  assign o_dec_valid   = dec_valid_r;
-  assign o_dec_squelch = dec_squelch_r;
-  assign o_dec_burst   = dec_burst_r;
-  assign o_dec_epoch   = dec_epoch_r;
-  assign o_dec_data    = dec_data_r;
+  // Decisions are held off while the reset is low, which the top registers
+  // one cycle after the block's reset port
+  assign o_dec_valid   = i_rst_n && dec_valid_r;
+  assign o_dec_squelch = i_rst_n && dec_squelch_r;
+  assign o_dec_burst   = i_rst_n && dec_burst_r;
+  assign o_dec_epoch   = i_rst_n ? dec_epoch_r : '0;
+  assign o_dec_data    = i_rst_n ? dec_data_r : '0;
 
   always_comb begin
     o_tap           = tap_r;

@@ -155,9 +155,12 @@ module eru_regs
     else addr_r <= i_paddr;
   end
 
-  // The slave answers nothing in the cycle after a reset edge, so a transfer
-  // left open by the master across reset cannot complete.
-  assign access         = live_r & i_psel & i_penable;
+  // The slave answers nothing while its reset is low and in the cycle after
+  // a reset edge, so a transfer left open by the master across reset cannot
+  // complete. The reset comes from a register at the top, one cycle after
+  // the block's reset port, and holding the port here keeps the APB as the
+  // block's reset gives it.
+  assign access         = live_r & i_rst_n & i_psel & i_penable;
   assign aligned        = addr_r[1:0] == 2'b00;
   assign strobes_full   = &i_pstrb;
   assign register_addr  = {addr_r[APB_ADDR_W-1:2], 2'b00};
@@ -543,7 +546,7 @@ module eru_regs
 
   assign o_cfg      = cfg_r;
   assign o_host_req = host_req_r;
-  assign o_irq      = |(irq_status & irq_enable_r);
+  assign o_irq      = i_rst_n && |(irq_status & irq_enable_r);
 
   // ===========================================================================
   // Assertions

@@ -142,29 +142,13 @@ module eru_top
   // ===========================================================================
 
   // The reset is registered once here, so that its tree to every unit starts
-  // at a flip-flop and has a whole cycle, and the units take it one cycle
-  // after i_rst_n. In that cycle the ports are held as reset holds them: the
-  // APB select is masked, which keeps o_pready, o_pslverr and o_prdata low
-  // and lets no transfer in, and the decision and interrupt outputs are
-  // cleared. The register is the reset itself and has no reset of its own.
-  logic                 rst_n_r;
-  logic                 psel;
-  logic                 regs_irq;
-  logic                 dec_valid;
-  logic                 dec_squelch;
-  logic                 dec_burst;
-  epoch_t               dec_epoch;
-  logic   [SYMBOLS-1:0] dec_data;
+  // at a flip-flop and has a whole cycle. The units take it one cycle after
+  // i_rst_n, and the register file and the egress hold their ports quiet
+  // while it is low, so the ports behave as the block's reset gives them.
+  // The register is the reset itself and has no reset of its own.
+  logic rst_n_r;
 
   always_ff @(posedge i_clk) rst_n_r <= i_rst_n;
-
-  assign psel          = i_psel && rst_n_r;
-  assign o_irq         = regs_irq && rst_n_r;
-  assign o_dec_valid   = dec_valid && rst_n_r;
-  assign o_dec_squelch = dec_squelch && rst_n_r;
-  assign o_dec_burst   = dec_burst && rst_n_r;
-  assign o_dec_epoch   = rst_n_r ? dec_epoch : '0;
-  assign o_dec_data    = rst_n_r ? dec_data : '0;
 
   // ===========================================================================
   // Registers
@@ -173,7 +157,7 @@ module eru_top
   eru_regs u_regs (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n_r),
-      .i_psel              (psel),
+      .i_psel              (i_psel),
       .i_penable           (i_penable),
       .i_pwrite            (i_pwrite),
       .i_paddr             (i_paddr),
@@ -183,7 +167,7 @@ module eru_top
       .o_pready            (o_pready),
       .o_prdata            (o_prdata),
       .o_pslverr           (o_pslverr),
-      .o_irq               (regs_irq),
+      .o_irq               (o_irq),
       .o_cfg               (cfg),
       .o_host_req          (host_req),
       .o_host_write        (host_write),
@@ -308,11 +292,11 @@ module eru_top
       .i_rst_n      (rst_n_r),
       .i_bits       (block_bits),
       .i_tag        (merge_tags[0]),
-      .o_dec_valid  (dec_valid),
-      .o_dec_squelch(dec_squelch),
-      .o_dec_burst  (dec_burst),
-      .o_dec_epoch  (dec_epoch),
-      .o_dec_data   (dec_data),
+      .o_dec_valid  (o_dec_valid),
+      .o_dec_squelch(o_dec_squelch),
+      .o_dec_burst  (o_dec_burst),
+      .o_dec_epoch  (o_dec_epoch),
+      .o_dec_data   (o_dec_data),
       .o_tap        (tap)
   );
 
