@@ -335,6 +335,16 @@ array set port_budget [dict get $layout_values port_budget]
 
 set routed 0
 
+# report_checks writes to a file only by name, so the channel is closed
+# around it
+proc append_paths {title args} {
+  global paths out_dir
+  puts $paths "=== $title"
+  close $paths
+  report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} {*}$args >> $out_dir/paths.txt
+  set paths [open $out_dir/paths.txt a]
+}
+
 proc report_design {section} {
   global report route top
   set worst [find_timing_paths -path_delay max -sort_by_slack -group_path_count 1]
@@ -354,7 +364,7 @@ proc report_design {section} {
 # The worst path through the pins of each border is timed whole, from its
 # launching register or port to its capturing register or port.
 proc report_borders {section title} {
-  global report route border_names border_pins out_dir paths
+  global report route border_names border_pins
   puts $report "=== $section"
   foreach name $border_names {
     set pins [dict get $border_pins $name]
@@ -371,12 +381,7 @@ proc report_borders {section title} {
     }
     puts $report [format "%-24s %8d %s" $name [llength $pins] [path_line [lindex $ends 0] $route]]
     flush $report
-
-    puts $paths "=== $title $name"
-    close $paths
-    report_checks -path_delay max -through $pins -group_path_count 1 -fields {fanout capacitance} \
-      >> $out_dir/paths.txt
-    set paths [open $out_dir/paths.txt a]
+    append_paths "$title $name" -through $pins
   }
   puts $report "=== end"
   flush $report
@@ -434,7 +439,7 @@ foreach unit [lsort [array names instance_of]] {
 lappend reset_targets clock_gates [list -to $gate_enables] all {}
 
 proc report_reset {section title} {
-  global report route reset_port reset_targets out_dir paths
+  global report route reset_port reset_targets
   puts $report "=== $section"
   foreach {name option} $reset_targets {
     set pins [lindex $option 1]
@@ -453,20 +458,12 @@ proc report_reset {section title} {
   }
   puts $report "=== end"
   flush $report
-
-  puts $paths "=== $title"
-  close $paths
-  report_checks -path_delay max -from $reset_port -group_path_count 1 -fields {fanout capacitance} \
-    >> $out_dir/paths.txt
-  set paths [open $out_dir/paths.txt a]
+  append_paths $title -from $reset_port
 }
 
 puts $report [format "%-12s %.1f" route_ps $route]
 report_design design
-puts $paths "=== worst path of $top"
-close $paths
-report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >> $out_dir/paths.txt
-set paths [open $out_dir/paths.txt a]
+append_paths "worst path of $top"
 report_borders borders "worst path across"
 report_macros macros
 report_reset reset "worst path from the reset"
@@ -691,10 +688,7 @@ foreach path $failing {
 }
 puts $report "=== end"
 flush $report
-puts $paths "=== least slack after routes of $top"
-close $paths
-report_checks -path_delay max -group_path_count 1 -fields {fanout capacitance} >> $out_dir/paths.txt
-set paths [open $out_dir/paths.txt a]
+append_paths "least slack after routes of $top"
 report_borders routed_borders "least slack after routes across"
 report_macros routed_macros
 report_reset routed_reset "least slack after routes from the reset"
