@@ -10,7 +10,7 @@ import sys
 from summary import table
 
 DESIGN_FIELDS = ["top", "worst", "failing"]
-RESET_TARGETS = ["clock_gates", "all"]
+RESET_TARGETS = ["port", "clock_gates", "all"]
 OUTSIDE_FIELDS = {"route_ps": float, "routes": int, "seconds": int}
 TOLERANCE = 0.5
 
@@ -93,20 +93,24 @@ def read_borders(lines, borders):
 
 
 def read_reset(lines):
-    """Worst path from the reset through each unit, the clock gates and all."""
+    """Worst path of each reset row, and the arrival at the reset port of each
+    unit row. None stands for a row that found no path or no arrival."""
     rows = {}
+    arrivals = {}
     for line in lines:
         words = line.split()
-        if len(words) != 6 or not words[1].isdigit() or words[0] in rows:
+        if len(words) != 7 or not words[1].isdigit() or words[0] in rows:
             raise ValueError(f"unparsed reset line {line!r}")
-        if words[2] in ("none", "untimed"):
-            rows[words[0]] = None
-        else:
-            rows[words[0]] = read_path(words[2:])
+        try:
+            rows[words[0]] = None if words[2] in ("none", "untimed") else read_path(words[2:6])
+            if words[6] != "-":
+                arrivals[words[0]] = None if words[6] in ("none", "untimed") else float(words[6])
+        except ValueError:
+            raise ValueError(f"unparsed reset line {line!r}") from None
     for name in RESET_TARGETS:
         if name not in rows:
             raise ValueError(f"reset section has no {name} line")
-    return rows
+    return rows, arrivals
 
 
 def read_unbordered(lines):
@@ -174,16 +178,16 @@ def read_run(folder, borders):
             "macros": read_macros(parts["macros"]),
             "routed_macros": read_macros(parts["routed_macros"]),
             "failing_ends": read_failing(parts["routed_failing"]),
-            "reset": read_reset(parts["reset"]),
-            "routed_reset": read_reset(parts["routed_reset"]),
         }
+        run["reset"], run["reset_arrival"] = read_reset(parts["reset"])
+        run["routed_reset"], run["routed_reset_arrival"] = read_reset(parts["routed_reset"])
     except ValueError as error:
         return None, str(error)
     if len(run["failing_ends"]) != run["routed_design"]["failing"]:
         return None, "failing ends listed do not match their count"
     if list(run["macros"]) != list(run["routed_macros"]):
         return None, "macro sections differ"
-    if list(run["reset"]) != list(run["routed_reset"]):
+    if list(run["reset"]) != list(run["routed_reset"]) or list(run["reset_arrival"]) != list(run["routed_reset_arrival"]):
         return None, "reset sections differ"
 
     ports = {}
@@ -329,25 +333,41 @@ def main():
     else:
         text += "\ntop: FAIL not every neighbourhood was timed\n"
 
-    # Reset, worst and binding path from the reset port through the reset
-    # port of each unit, into the clock gate enables, and over all its ends.
-    # Every neighbourhood must list the same targets.
+    # Reset, worst and binding path over the neighbourhoods, from the reset
+    # port into the reset register, and from that register through the reset
+    # port of each unit, into the clock gate enables and over all its ends,
+    # with the latest arrival at each unit's reset port. Every neighbourhood
+    # must list the same rows.
     listed = {tuple(run["reset"]) for run in runs.values()}
     targets = list(listed.pop()) if len(listed) == 1 else []
     if len(listed) > 0:
-        text += "\nreset: FAIL the neighbourhoods list different reset targets\n"
+        text += "\nreset: FAIL the neighbourhoods list different reset rows\n"
         failures += 1
     elif targets:
         rows, failed, bindings = judge_paths(targets, runs, "reset", "routed_reset", route)
         failures += failed
+        for row in rows:
+            if not any(row[0] in run["reset_arrival"] for run in runs.values()):
+                row[-1:-1] = ["-", "-"]
+                continue
+            arrival = [value for run in runs.values() if (value := run["reset_arrival"].get(row[0])) is not None]
+            routed = [value for run in runs.values() if (value := run["routed_reset_arrival"].get(row[0])) is not None]
+            if arrival and routed:
+                row[-1:-1] = [f"{max(arrival):.1f}", f"{max(routed):.1f}"]
+                continue
+            row[-1:-1] = ["-", "-"]
+            if not row[-1].startswith("FAIL"):
+                row[-1] = "FAIL arrival not timed"
+                failures += 1
         text += "\nWhole paths from the reset, worst and binding path over the neighbourhoods\n"
-        text += table(["reset into", "worst slack (ps)", "crossed", "left (ps)", "binding left (ps)", "crossed",
-                       "neighbourhood", "path", "result"], rows)
-        if "all" in bindings:
-            worst, binding, raw = bindings["all"]
-            text += (f"\nreset: least slack after routes {binding[0]:.1f} ps, {binding[1]} borders, "
-                     f"{label(binding)} ({raw:.1f} ps without routes); worst slack {worst[0]:.1f} ps, "
-                     f"{worst[1]} borders, {label(worst)}\n")
+        text += table(["reset row", "worst slack (ps)", "crossed", "left (ps)", "binding left (ps)", "crossed",
+                       "neighbourhood", "path", "arrival (ps)", "after routes (ps)", "result"], rows)
+        for name, title in (("port", "reset port"), ("all", "reset register")):
+            if name in bindings:
+                worst, binding, raw = bindings[name]
+                text += (f"\n{title}: least slack after routes {binding[0]:.1f} ps, {binding[1]} borders, "
+                         f"{label(binding)} ({raw:.1f} ps without routes); worst slack {worst[0]:.1f} ps, "
+                         f"{worst[1]} borders, {label(worst)}\n")
     elif len(runs) == len(hoods):
         text += "\nreset: FAIL no neighbourhood timed the reset\n"
         failures += 1
@@ -421,7 +441,8 @@ def main():
 
     # Layout budgets of the unit ports against the top. A port with no pin in
     # any neighbourhood or with no budget fails, and one whose loads are all
-    # untimed (a port read only by assertions, say) is listed as such.
+    # untimed (a port read only by assertions, say) is listed as such, but
+    # the reset must reach its loads in every unit.
     keys = []
     for run in runs.values():
         for key in run["ports"]:
@@ -438,7 +459,9 @@ def main():
             failures += 1
             continue
         if not timed:
-            rows.append([*key, kind, "-", "-", shown, "untimed"])
+            untimed = "FAIL untimed" if key[1] == "i_rst_n" else "untimed"
+            failures += untimed != "untimed"
+            rows.append([*key, kind, "-", "-", shown, untimed])
             continue
         slack = min(entry[2] for entry in timed)
         figure = max(entry[3] for entry in timed)

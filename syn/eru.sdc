@@ -15,8 +15,10 @@ set output_min        0
 set output_load       2.0
 set driving_cell      BUFx2_ASAP7_75t_R
 
-# The reset leaves a synchronizer register outside the equalizer and takes
-# the reset tree budget that the unit layouts assume at each unit port.
+# The reset takes the port budget of the interface specification at the
+# top, where it enters the reset register, and a unit synthesized alone takes
+# the launch and tree budget that the unit layouts assume at its reset port.
+# The two are the same figures.
 set reset_launch_max  80
 set reset_launch_min  30
 set reset_tree_max    600

@@ -415,12 +415,66 @@ proc report_macros {section} {
   flush $report
 }
 
-# Worst path from the reset port through the reset port of each unit, into
-# the enables of the clock gates, and over all its ends
+# Figure of a unit port from the loads on the far side of its border, which
+# have the arrival of the driver because wires are not estimated. For an
+# input it is the latest arrival at the border, for an output the time that
+# the paths need beyond the border, counted like an output delay. Returns
+# the pin count, the worst slack and the figure, or none or untimed and -.
+proc port_figure {instance name} {
+  global cycle
+  set input  [string match i_* $name]
+  set inside "^[string map {* {[^/]*} . {\.}} $instance]/"
+  set pins   [get_pins -quiet [list $instance/$name "$instance/$name\[*\]"]]
+  if {[llength $pins] == 0} {
+    return [list 0 none -]
+  }
+  set worst_slack 1e30
+  set figure -1e30
+  foreach load [get_fanout -from $pins -pin_levels 1] {
+    # Loads are input pins of cells, or output ports of the top
+    set load_name [get_full_name $load]
+    set port [is_port $load_name]
+    if {[get_property $load direction] ne ($port ? "output" : "input")
+        || (!$port && [get_property $load is_hierarchical])} {
+      continue
+    }
+    if {[regexp $inside $load_name] != $input} {
+      continue
+    }
+    set slack [get_property $load slack_max]
+    set arrival [get_property $load arrival_max]
+    if {$slack >= 1e29 || $arrival <= -1e29} {
+      continue
+    }
+    set value [expr {$input ? $arrival : $cycle - $slack - $arrival}]
+    set figure [expr {max($figure, $value)}]
+    set worst_slack [expr {min($worst_slack, $slack)}]
+  }
+  if {$worst_slack >= 1e29} {
+    return [list [llength $pins] untimed -]
+  }
+  return [list [llength $pins] [format %.1f $worst_slack] [format %.1f $figure]]
+}
+
+# Reset rows: the path from the reset port into the reset register, and the
+# worst path from that register through the reset port of each unit, with
+# the latest arrival there, into the clock gate enables and over all its
+# ends. The run stops unless the port leads into exactly one register of the
+# top, because every other row starts at that register.
 set reset_port [get_ports -quiet i_rst_n]
 if {[llength $reset_port] != 1} {
   error "timing.tcl: $top has no reset port"
 }
+set reset_ends [find_timing_paths -path_delay max -from $reset_port -endpoint_path_count 1 -group_path_count 2]
+if {[llength $reset_ends] != 1} {
+  error "timing.tcl: i_rst_n reaches [llength $reset_ends] ends, not one register"
+}
+set reset_end [get_property [lindex $reset_ends 0] endpoint]
+if {[is_port [get_full_name $reset_end]] || [unit_of [get_full_name $reset_end]] ne "top"} {
+  error "timing.tcl: i_rst_n ends at [get_full_name $reset_end], not at a register of the top"
+}
+set reset_register [get_cells -of_objects $reset_end]
+
 set gate_enables {}
 foreach lib_cell [get_lib_cells -quiet */ICG*] {
   set name [get_name $lib_cell]
@@ -432,33 +486,42 @@ foreach lib_cell [get_lib_cells -quiet */ICG*] {
     }
   }
 }
-set reset_targets {}
+
+# name, pin count, path options, instance whose reset port arrival is shown
+set reset_targets [list port 1 [list -from $reset_port] {}]
 foreach unit [lsort [array names instance_of]] {
-  lappend reset_targets $unit [list -through [get_pins -quiet $instance_of($unit)/i_rst_n]]
+  set pins [get_pins -quiet $instance_of($unit)/i_rst_n]
+  lappend reset_targets $unit [llength $pins] [list -from $reset_register -through $pins] $instance_of($unit)
 }
-lappend reset_targets clock_gates [list -to $gate_enables] all {}
+lappend reset_targets clock_gates [llength $gate_enables] [list -from $reset_register -to $gate_enables] {} \
+                      all         1                      [list -from $reset_register]                     {}
 
 proc report_reset {section title} {
-  global report route reset_port reset_targets
+  global report route reset_port reset_register reset_targets
   puts $report "=== $section"
-  foreach {name option} $reset_targets {
-    set pins [lindex $option 1]
-    if {[llength $option] > 0 && [llength $pins] == 0} {
-      puts $report [format "%-14s %8d %10s %8s %s %s" $name 0 none - - -]
-      continue
+  foreach {name count options instance} $reset_targets {
+    set arrival -
+    if {$instance ne ""} {
+      lassign [port_figure $instance i_rst_n] pins slack figure
+      set arrival [expr {$figure eq "-" ? $slack : $figure}]
     }
-    set ends [find_timing_paths -path_delay max -from $reset_port {*}$option -sort_by_slack -group_path_count 1]
-    set count [expr {[llength $option] > 0 ? [llength $pins] : 1}]
-    if {[llength $ends] == 0} {
-      puts $report [format "%-14s %8d %10s %8s %s %s" $name $count untimed - - -]
+    if {$count == 0} {
+      set line [format "%10s %8s %s %s" none - - -]
     } else {
-      puts $report [format "%-14s %8d %s" $name $count [path_line [lindex $ends 0] $route]]
+      set ends [find_timing_paths -path_delay max {*}$options -sort_by_slack -group_path_count 1]
+      if {[llength $ends] == 0} {
+        set line [format "%10s %8s %s %s" untimed - - -]
+      } else {
+        set line [path_line [lindex $ends 0] $route]
+      }
     }
+    puts $report [format "%-14s %8d %s %10s" $name $count $line $arrival]
     flush $report
   }
   puts $report "=== end"
   flush $report
-  append_paths $title -from $reset_port
+  append_paths "$title port" -from $reset_port
+  append_paths "$title register" -from $reset_register
 }
 
 puts $report [format "%-12s %.1f" route_ps $route]
@@ -473,13 +536,7 @@ report_reset reset "worst path from the reset"
 # =============================================================================
 
 # Each port of a unit gets the figure that its layout budget stands for,
-# from the loads on the far side of the border, which have the arrival of
-# the driver because wires are not estimated. For an input it is the latest
-# arrival at the border, for an output the time that the paths need beyond
-# the border, counted like an output delay. Ports of the reset and test tree
-# are left out, because the layouts take the tree budget at each unit port
-# while the top takes it at its own port, and the reset's paths are judged
-# whole in the reset sections. A port that the budgets leave out is listed
+# the reset's arrival included. A port that the budgets leave out is listed
 # without a budget.
 puts $report "=== ports"
 foreach unit [array names port_kind] {
@@ -489,7 +546,6 @@ foreach unit [array names port_kind] {
 }
 foreach unit [lsort [array names instance_of]] {
   set instance $instance_of($unit)
-  set inside "^[string map {* {[^/]*} . {\.}} $instance]/"
 
   # Every port of the netlist, and every port that the budgets name
   set kinds [dict create]
@@ -509,45 +565,15 @@ foreach unit [lsort [array names instance_of]] {
   }
 
   foreach name [lsort [dict keys $kinds]] {
+    # The test enable is left out. It is a static test-mode input, held for
+    # a whole test and constant in operation, so its budget bounds no path.
+    if {$name eq "i_test_en"} {
+      continue
+    }
     set kind [dict get $kinds $name]
-    if {$kind eq "tree" || ($kind eq "-" && $name eq "i_rst_n")} {
-      continue
-    }
-    set input [string match i_* $name]
     set budget [expr {[info exists port_budget($unit.$name)] ? [format %.0f $port_budget($unit.$name)] : "-"}]
-    set pins [get_pins -quiet [list $instance/$name "$instance/$name\[*\]"]]
-    if {[llength $pins] == 0} {
-      puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8s" $unit $name $kind 0 none - $budget]
-      continue
-    }
-    set worst_slack 1e30
-    set figure -1e30
-    foreach load [get_fanout -from $pins -pin_levels 1] {
-      # Loads are input pins of cells, or output ports of the top
-      set load_name [get_full_name $load]
-      set port [expr {[string first / $load_name] < 0}]
-      if {[get_property $load direction] ne ($port ? "output" : "input")
-          || (!$port && [get_property $load is_hierarchical])} {
-        continue
-      }
-      if {[regexp $inside $load_name] != $input} {
-        continue
-      }
-      set slack [get_property $load slack_max]
-      set arrival [get_property $load arrival_max]
-      if {$slack >= 1e29 || $arrival <= -1e29} {
-        continue
-      }
-      set value [expr {$input ? $arrival : $cycle - $slack - $arrival}]
-      set figure [expr {max($figure, $value)}]
-      set worst_slack [expr {min($worst_slack, $slack)}]
-    }
-    if {$worst_slack >= 1e29} {
-      puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8s" $unit $name $kind [llength $pins] untimed - $budget]
-    } else {
-      puts $report [format "%-14s %-20s %-14s %6d %10.1f %10.1f %8s" $unit $name $kind [llength $pins] \
-                      $worst_slack $figure $budget]
-    }
+    lassign [port_figure $instance $name] count slack figure
+    puts $report [format "%-14s %-20s %-14s %6d %10s %10s %8s" $unit $name $kind $count $slack $figure $budget]
     flush $report
   }
 }
