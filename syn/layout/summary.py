@@ -110,6 +110,11 @@ def read_unit(folder, unit, check_equivalence):
 
 BUDGET_TITLE = "Top figures of the unit ports against their layout budgets"
 
+# The test enable is a static test-mode input, held for a whole test and
+# constant in operation, so the top gives it no figure and its budget is
+# not checked.
+UNCHECKED_PORTS = {"i_test_en"}
+
 # The constraint file is sourced in an interpreter whose design commands
 # find nothing, so that only its budget tables are kept. It stops where it
 # looks for the unit, after the budgets are set.
@@ -167,7 +172,7 @@ def budgets_below_top(path, units, budgets):
             raise Unparsed(f"{path}: port budget row unparsed: {line}")
         unit, port, _kind, _slack, figure, _budget, result = cells
         listed.add((unit, port))
-        if unit not in laid_out or budgets.get((unit, port), ("",))[0] == "tree":
+        if unit not in laid_out or port in UNCHECKED_PORTS:
             continue
         if (unit, port) not in budgets:
             below.append(f"{unit} {port}: no layout budget")
@@ -182,8 +187,8 @@ def budgets_below_top(path, units, budgets):
             # figure adds is the driving cell's delay into the unit's own load.
             if float(figure) > budget and kind != "host":
                 below.append(f"{unit} {port}: top {float(figure):.1f} ps against a budget of {budget:.0f} ps")
-    for (unit, port), (kind, _budget) in sorted(budgets.items()):
-        if unit in laid_out and kind != "tree" and (unit, port) not in listed:
+    for unit, port in sorted(budgets):
+        if unit in laid_out and port not in UNCHECKED_PORTS and (unit, port) not in listed:
             below.append(f"{unit} {port}: not in the top's table")
     return below, checked
 
