@@ -85,7 +85,7 @@ outputs of the decision port are zero when it is low.
 The port delays count from the rising edge of the core clock at the block's
 ``i_clk`` pin. The following table gives the timing budget of the ports, in
 which the data, APB and test inputs and every output have a quarter of the
-2,572 ps clock period.
+2,572 ps clock period. ``i_rst_n`` feeds a single register (Section 10).
 
 ==================  ====================================  ==================
 Figure              Ports                                 Value
@@ -829,6 +829,15 @@ The first rising edge with ``i_rst_n`` high ends reset. An APB setup phase may
 start in the next cycle, and its access phase completes with no wait and sees
 reset values. ENABLE resets to 0, so no word is accepted until software sets
 it, and the first word then has an absent predecessor.
+
+Inside the block, ``i_rst_n`` is registered once and every unit takes that
+register, so the units enter and leave reset one edge later than the rules
+above say at the ports. The ports do not show the difference. The register
+file and the egress hold their outputs as above while the registered reset is
+low, a word, announcement or APB transfer presented in the cycle after the
+first low edge is cleared by the units' own reset at the next edge, and the
+first access that this section allows after reset sees reset values. A check
+that observes state inside the block must follow the registered reset.
 
 11. Registers
 =============
