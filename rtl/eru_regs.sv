@@ -113,7 +113,6 @@ module eru_regs
   // Registers
   // ===========================================================================
 
-  logic                           live_r;
   cfg_t                           cfg_r;
   cfg_t                           cfg_nxt;
   host_req_t                      host_req_r;
@@ -150,17 +149,16 @@ module eru_regs
   // The address is registered in every cycle, and APB holds it from the
   // setup phase through the access phase, so the decode and the read mux run
   // from a register and not from the port. This is the block's tightest path.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) addr_r <= '0;
-    else addr_r <= i_paddr;
-  end
+  // It has no reset, so that a setup phase in the last cycle of the units'
+  // reset, which the block's port already allows, is taken.
+  always_ff @(posedge i_clk) addr_r <= i_paddr;
 
-  // The slave answers nothing while its reset is low and in the cycle after
-  // a reset edge, so a transfer left open by the master across reset cannot
-  // complete. The reset comes from a register at the top, one cycle after
-  // the block's reset port, and holding the port here keeps the APB as the
-  // block's reset gives it.
-  assign access         = live_r & i_rst_n & i_psel & i_penable;
+  // The reset comes from a register at the top, so it is low in exactly the
+  // cycles that follow a reset edge at the block's port. Gating the access
+  // with it lets no transfer complete there, a transfer left open across
+  // reset included, and lets an access phase complete in the first cycle
+  // after those.
+  assign access         = i_rst_n & i_psel & i_penable;
   assign aligned        = addr_r[1:0] == 2'b00;
   assign strobes_full   = &i_pstrb;
   assign register_addr  = {addr_r[APB_ADDR_W-1:2], 2'b00};
@@ -524,7 +522,6 @@ module eru_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r         <= 1'b0;
       cfg_r          <= CFG_RESET;
       host_req_r     <= '0;
       irq_status_r   <= '0;
@@ -533,7 +530,6 @@ module eru_regs
       profile_l_r    <= l_t'(L_MAX);
       profile_mode_r <= '0;
     end else begin
-      live_r         <= 1'b1;
       cfg_r          <= cfg_nxt;
       host_req_r     <= host_req_nxt;
       irq_status_r   <= irq_status_nxt;
@@ -590,7 +586,7 @@ module eru_regs
 
   a_setup_then_access :
   assert property (@(posedge i_clk) disable iff (in_reset)
-      live_r && i_psel && !i_penable |=> i_psel && i_penable);
+      i_psel && !i_penable |=> i_psel && i_penable);
 
   a_stable_while_waiting :
   assert property (@(posedge i_clk) disable iff (in_reset)
