@@ -577,9 +577,11 @@ module eru_regs
   a_error_with_ready :
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
 
+  // The reset lags the block's port by a cycle, so the port is quiet in the
+  // cycles in which it is low
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
-      !i_rst_n |=> !o_pready && !o_pslverr && o_prdata == '0 && !o_irq);
+      !i_rst_n |-> !o_pready && !o_pslverr && o_prdata == '0 && !o_irq);
 
   a_address_held :
   assert property (@(posedge i_clk) disable iff (in_reset) access |-> addr_r == i_paddr);
