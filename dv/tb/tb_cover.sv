@@ -48,7 +48,9 @@ module tb_cover
     running_r <= armed_r && i_rst_n;
   end
 
-  assign live        = armed_r && i_rst_n;
+  // The units take the reset from a register one cycle after the port, so
+  // design events count only while that register is high as well
+  assign live        = armed_r && i_rst_n && tb_top.u_dut.rst_n_r;
   assign reset_entry = running_r && !i_rst_n;
   assign after_reset = armed_r && !running_r && i_rst_n;
 
