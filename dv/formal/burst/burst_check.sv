@@ -464,7 +464,7 @@ endmodule
 
 bind eru_top burst_check u_burst_check (
     .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
+    .i_rst_n            (rst_n_r),
     .i_burst_enable     (cfg.burst_enable),
     .i_flag             (word_flag),
     .i_burst_profile    (burst_profile),

@@ -81,12 +81,18 @@ module burst_proof
   // ===========================================================================
 
   logic             first_r = 1'b1;
+  logic             rst_n;
   logic             pend_profile_r;
   logic [ROW_W-1:0] pick_row_r;
 
+  // The units take the reset from a register of the top, one cycle after
+  // the port, so the harness is reset and its checks are held off by that
+  // register. It holds no value in the first cycle.
+  assign rst_n = u_harness.u_top.rst_n_r && !first_r;
+
   always_ff @(posedge i_clk) begin
     first_r        <= 1'b0;
-    pend_profile_r <= i_rst_n && status.pend_profile;
+    pend_profile_r <= rst_n && status.pend_profile;
     pick_row_r     <= i_pick_row;
   end
 
@@ -153,7 +159,7 @@ module burst_proof
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       // served only pending and ready, swapping in its prefetch bank
       if (serve_switch) begin
         a_switch_ready : assert (ready);
@@ -192,7 +198,7 @@ module burst_proof
   assign seq_write = table_write.valid && table_write.src == SRC_SEQUENCER;
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       if (fitting && !fit_end) begin
         a_fit_busy : assert (status.busy && !serve);
         a_fit_write : assert (seq_write == fit_writing);
@@ -232,7 +238,7 @@ module burst_proof
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       if (profile_running) a_profile_busy : assert (status.busy && !serve);
       if (u_harness.u_top.u_burst_check.profile_end) a_profile_unlocked : assert (!status.busy);
     end
@@ -255,7 +261,7 @@ module burst_proof
   assign ram_read     = ram_enable && !ram_write;
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       // one user at a time, and no access outside a user's cycles
       a_one_user : assert (u_harness.u_top.u_burst_check.users <= 3'd1);
       if (u_harness.u_top.u_burst_check.users == '0) a_port_idle : assert (!ram_enable);
@@ -315,7 +321,7 @@ module burst_proof
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       if (save_on && u_harness.u_top.u_burst_check.save_row == AGE_W'(pick_row_r)) begin
         a_save_data : assert (ram_wdata == save_pick_r);
       end
@@ -338,19 +344,19 @@ module burst_proof
   logic saved_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flag) begin
+    if (!rst_n || flag) begin
       waited_host_r  <= 1'b0;
       waited_drain_r <= 1'b0;
     end else if (pending) begin
       waited_host_r  <= waited_host_r || profile_running;
       waited_drain_r <= waited_drain_r || draining;
     end
-    if (!i_rst_n) saved_r <= 1'b0;
+    if (!rst_n) saved_r <= 1'b0;
     else if (u_harness.u_top.u_burst_check.save_age_r == AGE_W'(SPEC_SAVE)) saved_r <= 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       c_switch_after_both : cover (serve_switch && waited_host_r && waited_drain_r);
       c_wait_drain : cover (wait_now == AGE_W'(SPEC_COPY));
       c_wait_host : cover (ready && !draining && wait_now == AGE_W'(SPEC_PROFILE_LOAD - 1));

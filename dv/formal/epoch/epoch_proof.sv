@@ -38,6 +38,7 @@ module epoch_proof
   // ===========================================================================
 
   logic first_r = 1'b1;
+  logic rst_n;
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
 
@@ -45,6 +46,11 @@ module epoch_proof
   always_comb begin
     if (first_r) assume (!i_rst_n);
   end
+
+  // The units take the reset from a register of the top, one cycle after
+  // the port, so the harness is reset and its checks are held off by that
+  // register. It holds no value in the first cycle.
+  assign rst_n = u_harness.u_top.rst_n_r && !first_r;
 
   // The profile store is a black box, so its outputs are free. Its mode and
   // L are taken to be an allowed pair, because it only stores pairs that
@@ -116,7 +122,7 @@ module epoch_proof
 
   always_ff @(posedge i_clk) begin
     info_r <= u_harness.u_top.table_info;
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       following_r <= 1'b0;
       followed_r  <= 1'b0;
       age_r       <= '0;
@@ -152,7 +158,7 @@ module epoch_proof
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) held_burst_r <= '0;
+    if (!rst_n) held_burst_r <= '0;
     else if (u_harness.u_top.word_valid) held_burst_r <= accepted_burst;
     stamped_burst_r <= held_burst_r;
     if (start) word_burst_r <= stamped_burst_r;
@@ -165,7 +171,7 @@ module epoch_proof
   // The word carries the active bank, epoch, mode and L of the cycle before its
   // release, and that bank took no write in that cycle.
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r && start) begin
+    if (rst_n && start) begin
       a_stamp_bank : assert (u_harness.u_top.window_tag.bank == info_r.bank);
       a_stamp_epoch : assert (u_harness.u_top.window_tag.epoch == info_r.active_epoch);
       a_stamp_mode : assert (u_harness.u_top.window_tag.mode == info_r.active_mode);
@@ -184,7 +190,7 @@ module epoch_proof
   // active bank with its target, and a LOAD tags the shadow with its
   // profile.
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       if (u_harness.u_top.table_ctrl.swap && u_harness.u_top.table_ctrl.prefetch) begin
         a_switch_profile :
         assert (u_harness.u_top.profile_status.prefetch.complete
@@ -201,7 +207,7 @@ module epoch_proof
   // No write reaches the word's bank from its release to its last step read,
   // and the bank keeps the word's profile tag.
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && reading) begin
+    if (rst_n && reading) begin
       a_bank_unwritten : assert (!bank_written[word.bank]);
       a_bank_profile : assert (u_harness.u_top.u_bmu.u_table.profile_r[word.bank] == word.profile);
     end
@@ -211,14 +217,14 @@ module epoch_proof
   // read three cycles later.
   for (genvar step = 0; step < STEPS; step++) begin : g_step
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && active && age == AGE_W'(2 * step)) begin
+      if (rst_n && active && age == AGE_W'(2 * step)) begin
         a_step_load :
         assert (u_harness.u_top.u_bmu.g_step[step].u_step.i_valid
             && u_harness.u_top.u_bmu.g_step[step].u_step.i_bank == word.bank
             && u_harness.u_top.u_bmu.g_step[step].u_step.i_mode == word.mode
             && u_harness.u_top.u_bmu.g_step[step].u_step.i_l == word.l);
       end
-      if (i_rst_n && following_r && age_r == AGE_W'(2 * step + BMU_LAT)) begin
+      if (rst_n && following_r && age_r == AGE_W'(2 * step + BMU_LAT)) begin
         a_step_tag :
         assert (u_harness.u_top.step_tags[step].valid
             && u_harness.u_top.step_tags[step].bank == word_r.bank
@@ -239,15 +245,15 @@ module epoch_proof
     assign needed = pattern_groups(word_width(word.mode, word.l));
 
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && active && age == AGE_W'(2 * step)) begin
+      if (rst_n && active && age == AGE_W'(2 * step)) begin
         a_load_mode :
         assert ((u_harness.u_top.u_bmu.g_step[step].u_step.load_on & needed) == needed);
       end
-      if (i_rst_n && following_r && age_r == AGE_W'(2 * step + 1)) begin
+      if (rst_n && following_r && age_r == AGE_W'(2 * step + 1)) begin
         a_metric_mode :
         assert (u_harness.u_top.u_bmu.g_step[step].u_step.high_clear == (word_r.mode == MODE_PAM4));
       end
-      if (i_rst_n && following_r && age_r == AGE_W'(2 * step + 2)) begin
+      if (rst_n && following_r && age_r == AGE_W'(2 * step + 2)) begin
         a_pair_mode :
         assert (int'(u_harness.u_top.u_bmu.g_step[step].u_step.pair_width_r) == word_width(
             word_r.mode, word_r.l
@@ -274,7 +280,7 @@ module epoch_proof
           u_harness.u_top.g_block[0].g_direction[direction].u_trellis.gate_enable[stage];
 
       always_ff @(posedge i_clk) begin
-        if (i_rst_n && following_r && age_r == AGE_W'(BMU_LAT + stage)) begin
+        if (rst_n && following_r && age_r == AGE_W'(BMU_LAT + stage)) begin
           a_trellis_mode : assert (int'(stage_l) == length && (clocked & columns) == columns);
         end
       end
@@ -282,7 +288,7 @@ module epoch_proof
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && following_r) begin
+    if (rst_n && following_r) begin
       if (age_r == AGE_W'(TRELLIS_OUT)) begin
         a_sum_mode : assert (int'(u_harness.u_top.g_block[0].u_merge.sum_l) == length);
       end
@@ -301,7 +307,7 @@ module epoch_proof
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && following_r) begin
+    if (rst_n && following_r) begin
       if (age_r == AGE_W'(BMU_LAT)) begin
         a_bmu_tag : assert (same_table(u_harness.u_top.bmu_tag, word_r));
       end
@@ -343,7 +349,7 @@ module epoch_proof
   // Every source of a word's mode and L holds an allowed pair, because the
   // register file takes no other pair into L_NEXT.
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       h_allowed_next :
       assert (word_allowed(u_harness.u_top.cfg.next_mode, u_harness.u_top.cfg.next_l));
       h_allowed_target :
@@ -364,7 +370,7 @@ module epoch_proof
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank_allowed
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && !first_r) begin
+      if (rst_n) begin
         h_allowed_bank :
         assert (word_allowed(
             u_harness.u_top.u_bmu.u_table.mode_r[bank], u_harness.u_top.u_bmu.u_table.l_r[bank]
@@ -374,7 +380,7 @@ module epoch_proof
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       h_age :
       assert (!following_r || (followed_r && age_r != '0 && age_r <= AGE_W'(RELEASE_TO_OUT)));
       if (reading) begin
@@ -413,7 +419,7 @@ module epoch_proof
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step_helper
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && !first_r && following_r) begin
+      if (rst_n && following_r) begin
         if (age_r == AGE_W'(2 * step + 1)) begin
           h_metric_tag :
           assert (same_step(u_harness.u_top.u_bmu.g_step[step].u_step.metric_tag_r, word_r));
@@ -428,7 +434,7 @@ module epoch_proof
 
   for (genvar stage = 0; stage < BMU_LAT; stage++) begin : g_bmu_helper
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && !first_r && following_r && age_r == AGE_W'(stage + 1)) begin
+      if (rst_n && following_r && age_r == AGE_W'(stage + 1)) begin
         h_bmu_tag : assert (same_table(u_harness.u_top.u_bmu.word_tag_r[stage], word_r));
       end
     end
@@ -436,7 +442,7 @@ module epoch_proof
 
   for (genvar stage = 0; stage < TRELLIS_LAT; stage++) begin : g_trellis_helper
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && !first_r && following_r && age_r == AGE_W'(BMU_LAT + stage + 1)) begin
+      if (rst_n && following_r && age_r == AGE_W'(BMU_LAT + stage + 1)) begin
         h_forward_tag :
         assert (same_table(
             u_harness.u_top.g_block[0].g_direction[0].u_trellis.tag_r[stage], word_r
@@ -451,7 +457,7 @@ module epoch_proof
 
   for (genvar stage = 0; stage < MERGE_LAT; stage++) begin : g_merge_helper
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && !first_r && following_r && age_r == AGE_W'(TRELLIS_OUT + stage + 1)) begin
+      if (rst_n && following_r && age_r == AGE_W'(TRELLIS_OUT + stage + 1)) begin
         h_merge_tag : assert (same_table(u_harness.u_top.g_block[0].u_merge.tag_r[stage], word_r));
       end
     end
@@ -470,7 +476,7 @@ module epoch_proof
   logic successor_other_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
+    if (!rst_n || start) begin
       swapped_r         <= 1'b0;
       mode_swapped_r    <= 1'b0;
       successor_seen_r  <= 1'b0;
@@ -500,7 +506,7 @@ module epoch_proof
   assign shadow_bank = u_harness.u_top.u_bmu.u_table.shadow;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       bank_switched_r <= '0;
       released_any_r  <= 1'b0;
       last_profile_r  <= '0;
@@ -524,7 +530,7 @@ module epoch_proof
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && following_r) begin
+    if (rst_n && following_r) begin
       if (age_r == AGE_W'(RELEASE_TO_OUT)) begin
         c_out_after_swap : cover (swapped_r);
         c_out_after_mode_change : cover (mode_swapped_r && successor_other_r);

@@ -74,6 +74,14 @@ module reconf_proof
   assign switch_ready  = u_harness.u_top.u_reconf.switch_ready;
   assign profile_free  = !u_harness.u_top.profile_status.ram_busy;
 
+  // The units take the reset from a register of the top, one cycle after
+  // the port, so the harness is reset and its checks are held off by that
+  // register. It holds no value in the first cycle.
+  logic first_r = 1'b1;
+  logic rst_n;
+
+  assign rst_n = u_harness.u_top.rst_n_r && !first_r;
+
   // ===========================================================================
   // Operation in progress
   // ===========================================================================
@@ -171,7 +179,7 @@ module reconf_proof
   // serve cycle of an install on is kept until the install's last busy
   // cycle.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       operating_r    <= 1'b0;
       kind_r         <= KIND_COMMIT;
       age_r          <= '0;
@@ -200,18 +208,17 @@ module reconf_proof
     end
   end
 
-  always_ff @(posedge i_clk) abandoned_r <= i_rst_n && abandon;
+  always_ff @(posedge i_clk) abandoned_r <= rst_n && abandon;
 
   // ===========================================================================
   // Environment
   // ===========================================================================
 
-  logic first_r = 1'b1;
   logic pend_profile_r;
 
   always_ff @(posedge i_clk) begin
     first_r        <= 1'b0;
-    pend_profile_r <= i_rst_n && status.pend_profile;
+    pend_profile_r <= rst_n && status.pend_profile;
   end
 
   // The register file's outputs are cut to free values, BURST_CTRL among
@@ -241,7 +248,7 @@ module reconf_proof
   assign seq_write = table_write.valid && table_write.src == SRC_SEQUENCER;
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       // no serve while an operation runs, except a switch that abandons it
       if (serve && in_operation) a_serve_idle : assert (abandon);
       a_serve_one : assert ((served & (served - 1'b1)) == '0);
@@ -295,7 +302,7 @@ module reconf_proof
   // operation of the sequencer's own writes the port. The level fit and the
   // host profile operations write from units that this proof cuts.
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r && in_operation) begin
+    if (rst_n && in_operation) begin
       if (kind_r == KIND_L_CHANGE) begin
         a_l_change_write : assert (seq_write == (age_r <= AGE_W'(SPEC_PATTERNS)));
         if (age_r <= AGE_W'(SPEC_PATTERNS))
@@ -319,7 +326,7 @@ module reconf_proof
   // sequencer writes nothing, leads no target mode and runs the switch's
   // drain.
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       if (abandon) begin
         a_abandon :
         assert (table_ctrl.swap && table_ctrl.prefetch && !table_ctrl.copy
@@ -353,7 +360,7 @@ module reconf_proof
   logic  restart_due;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       mode_change_r <= 1'b0;
       mode_target_r <= MODE_NRZ;
       l_target_r    <= '0;
@@ -371,7 +378,7 @@ module reconf_proof
   assign restart_due    = mode_operation && age_r == AGE_W'(1);
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       a_mode_restart : assert (u_harness.u_top.mode_restart == restart_due);
       if (in_operation && kind_r == KIND_L_CHANGE && age_r == swap_age && !serve_switch) begin
         a_l_change_target : assert (table_ctrl.mode == mode_target_r && table_ctrl.l == l_target_r);
@@ -439,7 +446,7 @@ module reconf_proof
 
   always_ff @(posedge i_clk) begin
     for (int rank = 0; rank < RANKS; rank++) begin
-      if (!i_rst_n || !waiting[rank] || served_rank[rank] || host_write.valid) wait_r[rank] <= '0;
+      if (!rst_n || !waiting[rank] || served_rank[rank] || host_write.valid) wait_r[rank] <= '0;
       else wait_r[rank] <= wait_r[rank] + 1'b1;
     end
   end
@@ -447,7 +454,7 @@ module reconf_proof
   // Served at once when unlocked, and never later than the longest bound.
   for (genvar rank = 0; rank < RANKS; rank++) begin : g_wait
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && !first_r) begin
+      if (rst_n) begin
         if (waiting[rank] && free) a_served_when_free : assert (served_rank[rank]);
         a_wait_bound : assert (wait_r[rank] <= AGE_W'(SPEC_FIT));
         h_wait : assert (wait_r[rank] <= (operating_r ? age_r : '0));
@@ -460,10 +467,10 @@ module reconf_proof
   // so it reads 0 from the cycle after a RETRAIN withdraws it.
   logic load_waiting_r;
 
-  always_ff @(posedge i_clk) load_waiting_r <= i_rst_n && load_request && !load_grant;
+  always_ff @(posedge i_clk) load_waiting_r <= rst_n && load_request && !load_grant;
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       a_grant_on_request : assert (!load_grant || load_request);
       a_pend_load : assert (status.pend_load == load_request);
       if (load_waiting_r && !load_request) a_pend_load_withdrawn : assert (!status.pend_load);
@@ -486,10 +493,10 @@ module reconf_proof
 
   assign retrain_waiting = host_req.retrain && load_request && !load_grant;
 
-  always_ff @(posedge i_clk) retrain_waiting_r <= i_rst_n && retrain_waiting;
+  always_ff @(posedge i_clk) retrain_waiting_r <= rst_n && retrain_waiting;
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       // a RETRAIN while the request waits withdraws it at once
       if (retrain_waiting_r) begin
         a_retrain_withdraws : assert (!load_request && train_status.state == TRAIN_LOCK);
@@ -525,7 +532,7 @@ module reconf_proof
   assign before_swap = age_r <= swap_age;
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       h_age : assert (!operating_r || (age_r != '0 && age_r <= bound));
       h_cut :
       assert (!cut_r || (operating_r && kind_r == KIND_FIT && age_r > cut_age_r
@@ -590,19 +597,19 @@ module reconf_proof
   // swap cycle and then unlocks.
   for (genvar kind = 0; kind < 5; kind++) begin : g_reach
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && !first_r) c_unlock : cover (busy_end && kind_r == reconf_kind_t'(kind));
+      if (rst_n) c_unlock : cover (busy_end && kind_r == reconf_kind_t'(kind));
     end
   end
 
   logic switch_after_abandon_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) switch_after_abandon_r <= 1'b0;
+    if (!rst_n) switch_after_abandon_r <= 1'b0;
     else if (serve) switch_after_abandon_r <= abandon && kind_r == KIND_L_CHANGE;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       c_install_retrain : cover (busy_end && kind_r == KIND_INSTALL && retrain_seen_r);
       c_withdraw : cover (retrain_waiting_r);
       c_mode_change : cover (busy_end && kind_r == KIND_L_CHANGE && mode_change_r && commit_cut_r);

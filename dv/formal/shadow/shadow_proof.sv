@@ -106,6 +106,13 @@ module shadow_proof
 `endif
   end
 
+  // The units take the reset from a register of the top, one cycle after
+  // the port, so the harness is reset and its checks are held off by that
+  // register. It holds no value in the first cycle.
+  logic rst_n;
+
+  assign rst_n = u_harness.u_top.rst_n_r && !first_r;
+
   // ===========================================================================
   // Writers
   // ===========================================================================
@@ -133,7 +140,7 @@ module shadow_proof
   logic [WAIT_W-1:0] wait_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !(access && !pready)) wait_r <= '0;
+    if (!rst_n || !(access && !pready)) wait_r <= '0;
     else wait_r <= wait_r + 1'b1;
   end
 
@@ -142,7 +149,7 @@ module shadow_proof
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       // one writer a cycle, and the port carries that writer whole
       a_one_writer : assert (writers <= 3'd1);
       a_port_owned : assert (table_write.valid == (writers == 3'd1));
@@ -195,7 +202,7 @@ module shadow_proof
       && u_harness.u_top.cfg.next_mode != u_harness.u_top.table_info.active_mode;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || u_harness.u_top.u_reconf.serve_switch) begin
+    if (!rst_n || u_harness.u_top.u_reconf.serve_switch) begin
       mode_age_r    <= '0;
       mode_target_r <= MODE_NRZ;
       l_target_r    <= '0;
@@ -219,7 +226,7 @@ module shadow_proof
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r && mode_age_r != '0 && !u_harness.u_top.u_reconf.serve_switch) begin
+    if (rst_n && mode_age_r != '0 && !u_harness.u_top.u_reconf.serve_switch) begin
       a_mode_write :
       assert (sequencer_writes && table_write.valid && table_write.src == SRC_SEQUENCER
           && table_write.pattern == mode_pattern && table_write.entry == mode_entry);
@@ -252,19 +259,19 @@ module shadow_proof
   };
 
   always_ff @(posedge i_clk) begin
-    locked_r <= i_rst_n && status.busy;
-    serve_r <= i_rst_n && serve;
-    copy_r <= i_rst_n && table_ctrl.copy;
-    profile_done_r <= i_rst_n && u_harness.u_top.events[IRQ_PROFILE_DONE];
-    host_writes_r <= i_rst_n && host_writes;
-    switch_r <= i_rst_n && serve_switch;
-    staged_loss_r <= i_rst_n && status.staging && (u_harness.u_top.u_reconf.serve_l_change
+    locked_r <= rst_n && status.busy;
+    serve_r <= rst_n && serve;
+    copy_r <= rst_n && table_ctrl.copy;
+    profile_done_r <= rst_n && u_harness.u_top.events[IRQ_PROFILE_DONE];
+    host_writes_r <= rst_n && host_writes;
+    switch_r <= rst_n && serve_switch;
+    staged_loss_r <= rst_n && status.staging && (u_harness.u_top.u_reconf.serve_l_change
         || u_harness.u_top.u_reconf.serve_install || serve_switch
         || u_harness.u_top.u_reconf.serve_fit);
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       a_one_kind : assert ((served & (served - 1'b1)) == '0);
       // a burst switch alone may be served while locked or with a host
       // shadow write in its access phase
@@ -322,7 +329,7 @@ module shadow_proof
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       case (u_harness.u_top.u_reconf.phase_r)
         PHASE_IDLE: h_idle : assert (u_harness.u_top.u_reconf.count_r == '0);
         PHASE_WRITE:
@@ -391,7 +398,7 @@ module shadow_proof
   // switch meets a completing host write, and a host profile LOAD writes the
   // shadow.
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n) begin
       c_sequencer_writes : cover (sequencer_writes);
       c_install : cover (u_harness.u_top.u_reconf.serve_install);
       c_track_writes : cover (track_writes);
