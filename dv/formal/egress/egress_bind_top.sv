@@ -6,7 +6,7 @@ bind eru_top egress_check #(
     .CHAIN(1'b1)
 ) u_egress_check (
     .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
+    .i_rst_n      (rst_n_r),
     .i_accept     (word_valid),
     .i_accept_flag(word_flags.flagged),
     .i_held       (u_window.held_r),

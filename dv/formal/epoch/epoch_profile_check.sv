@@ -134,7 +134,7 @@ endmodule
 
 bind eru_top epoch_profile_check u_epoch_profile_check (
     .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
+    .i_rst_n            (rst_n_r),
     .i_word_valid       (word_valid),
     .i_word_flags       (word_flags),
     .i_burst_profile    (burst_profile),
