@@ -22,8 +22,9 @@ HEADER = [
     "# Deliberate test bugs. Each row is applied only to a copy of rtl/ under build/mutants/,",
     "# never to the sources. Rows are drawn once by dv/mutants/draw.py and later draws only add,",
     "# except rows whose test is formal_<proof>: these are placed by hand on the property that the",
-    "# proof covers, and only a counterexample of that proof kills them. A row whose test is",
-    "# eqy_<job> is proved equivalent to the sources by dv/mutants/<job>.eqy on its copy.",
+    "# proof covers, and only a counterexample of that proof kills them. The rows on the reset",
+    "# register of the top, which the draw leaves out, are placed by hand as well. A row whose",
+    "# test is eqy_<job> is proved equivalent to the sources by dv/mutants/<job>.eqy on its copy.",
 ]
 # The RAM model stands for the macro, which is what the layout takes, so a
 # fault in it is no fault of the design.
