@@ -19,6 +19,8 @@ WAIVERS = ROOT / "dv/mutants/waivers.txt"
 KNOWN_ISSUES = ROOT / "dv/known_failures.txt"
 COLUMNS = ["id", "file", "line", "old", "new", "test", "kind", "operator"]
 WAIVER_LIMIT = 2
+DIRECTED_TESTS = ("regs", "ops")
+CASES_LOCK = threading.Lock()
 
 
 # =============================================================================
@@ -99,7 +101,13 @@ def run_test(test, source, out, timeout):
             status_dir = out / "status"
             shutil.rmtree(status_dir, ignore_errors=True)
             make("top-build", f"STATUS_DIR={status_dir}", *common, timeout=BUILD_LIMIT)
-            cases = [name] if name != "replay" else case_names()
+            # A replay case needs the generator's files, which are written
+            # into the build folder when they are missing.
+            cases = [name]
+            if name not in DIRECTED_TESTS:
+                known = case_names()
+                if name == "replay":
+                    cases = known
             targets = [f"top-run-{case}" for case in cases]
             make("-j", str(TOP_JOBS), *targets, f"STATUS_DIR={status_dir}", f"TOP_TIMEOUT={timeout}",
                  *common, timeout=len(cases) * timeout + BUILD_LIMIT)
@@ -179,9 +187,12 @@ def read_status(path):
 
 
 def case_names():
+    # Slots ask at once, and the generator clears its folder first, so it
+    # runs under a lock.
     tests = BUILD / "cases/tests.txt"
-    if not tests.is_file():
-        make("top-cases", f"STATUS_DIR={WORK / 'status'}")
+    with CASES_LOCK:
+        if not tests.is_file():
+            make("top-cases", f"STATUS_DIR={WORK / 'status'}")
     return [line.split()[0] for line in tests.read_text().splitlines()
             if line.split("#", 1)[0].strip()]
 
