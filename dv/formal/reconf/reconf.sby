@@ -10,7 +10,7 @@ reach: depth 250
 full: mode prove
 full: depth 4
 full_reach: mode cover
-full_reach: depth 110
+full_reach: depth 112
 
 [engines]
 prove: smtbmc yices
