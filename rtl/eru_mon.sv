@@ -455,13 +455,11 @@ module eru_mon
 `ifndef SYNTHESIS
 
   // Checks are also off at the edge that ends a reset of one cycle, where a
-  // reset driven from a register already reads high
-  logic rst_n_last_r;
-  logic in_reset;
-
-  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
-
-  assign in_reset = !i_rst_n || !rst_n_last_r;
+  // reset driven from a register already reads high. The formatter cannot
+  // lay out a let declaration, so it is left alone.
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
 
   a_tap_to_apply :
   assert property (@(posedge i_clk) disable iff (in_reset) i_tap.valid |-> ##MON_LAT check_valid_r);

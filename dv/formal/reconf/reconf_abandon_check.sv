@@ -24,13 +24,11 @@ module reconf_abandon_check
 );
 
   // Checks are also off at the edge that ends a reset of one cycle, where a
-  // reset driven from a register already reads high
-  logic rst_n_last_r;
-  logic in_reset;
-
-  always_ff @(posedge i_clk) rst_n_last_r <= i_rst_n;
-
-  assign in_reset = !i_rst_n || !rst_n_last_r;
+  // reset driven from a register already reads high. The formatter cannot
+  // lay out a let declaration, so it is left alone.
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
 
   localparam int AGE_W = $clog2(FIT_SWAP + 2);
 
