@@ -24,7 +24,9 @@ of burst mode missed the level fit's BER figure and the new transmitter's
 acquisition bound, so the plan was changed to fit on the burst's preamble, to
 set the level range against a nominal level, to train only from fitted
 words and to take the acting flag from a register. That change was reviewed
-in the same way and gave B9 to B14. The following
+in the same way and gave B9 to B14. Registering the reset once at the top,
+so that its tree starts at a flip-flop, was reviewed in the same way and gave
+R1 to R6. The following
 table gives each finding with its severity, its fix and the test or run that
 covers it. Section numbers in the table are those of the Erubescite-MLSE
 Interface Specification. A figure in a failing case was worked out on the
@@ -508,3 +510,58 @@ the target that measured it.
      - The acting flag is formed in the ingress from ENABLE at acceptance
        and leaves it from a register (Section 15.4).
      - top-level case ``burst_enable_clear_at_flag`` (``make test``)
+   * - R1
+     - A reset of one cycle ends, and the master starts an APB setup phase
+       in the next cycle, in which ``i_rst_n`` is high but the units are
+       still reset. The register file takes its address and its live flag
+       from registers that this last reset edge clears, so the access phase
+       waits one cycle, where the design before the change completed it at
+       once.
+     - medium
+     - The register file gates the access with its registered reset alone,
+       which is low in exactly the cycles that follow a reset edge at the
+       port, and registers the address without reset (Section 10).
+     - top-level cases ``reset_in_every_state`` and ``burst_reset_mid``
+       and the reset test (``make test``), deliberate fault 147
+       (``make mutants``)
+   * - R2
+     - A reset of one cycle in mid-traffic. The checks bound into the top
+       take the port's reset, so they restart one cycle before the units
+       and count words that the units' reset then discards.
+     - low
+     - Every check bound into the top takes the registered reset.
+     - top-level cases ``reset_mid_traffic``, ``reset_in_every_state``,
+       ``burst_reset_mid``, ``pam4_reset_mid_word`` and the register test
+       (``make test``)
+   * - R3
+     - A proof starts from a free state with ``i_rst_n`` low in its first
+       step. The reset register starts free, so the units may not be reset
+       at the first edge, and the properties then check units in an
+       arbitrary state.
+     - low
+     - The harnesses that read the top reset their own state and disable
+       their checks on the registered reset, with the first step held off.
+     - the epoch, reconf, shadow, burst and save proofs (``make formal``)
+   * - R4
+     - The reset reaches the table and the BMU steps through the BMU's own
+       tree. With one route for each border crossed it arrives there later
+       than the 680 ps that the unit layouts take, and no check compares
+       the two.
+     - medium
+     - The whole-path timing reports the latest reset arrival at every unit
+       port, and the layout summary checks each unit's reset port against
+       it like every other port.
+     - the reset rows of ``make synth`` and of ``make pnr-summary``
+   * - R5
+     - The timing constraints and the README still describe the 680 ps at
+       the block's port as the reset tree budget of the unit ports.
+     - low
+     - Both describe the registered reset.
+     - read
+   * - R6
+     - In the last cycle of a reset of one cycle the units still run, and
+       the cover points count their events although the reset then
+       discards them.
+     - low
+     - Design events count only while the registered reset is high.
+     - cover points (``make coverage``)
