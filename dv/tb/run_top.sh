@@ -22,7 +22,7 @@ fi
 usage() {
   cat <<USAGE
 usage: $0 build
-       $0 regs|ops [seed]
+       $0 regs|ops|reset [seed]
        $0 replay DIR [seed]
        $0 all [seed]
 USAGE
@@ -109,7 +109,7 @@ replay() {
 [ $# -ge 1 ] || usage
 case $1 in
   build) build ;;
-  regs | ops) run "$1" "${2:-$seed}" +test="$1" ;;
+  regs | ops | reset) run "$1" "${2:-$seed}" +test="$1" ;;
   replay)
     [ $# -ge 2 ] || usage
     replay "$2" "${3:-$seed}"
@@ -120,6 +120,7 @@ case $1 in
     build
     run regs "$run_seed" +test=regs || status=1
     run ops "$run_seed" +test=ops || status=1
+    run reset "$run_seed" +test=reset || status=1
     rm -rf "$build/cases"
     if python3 "$root/dv/model/gen_cases.py" "$build/cases" >"$build/gen_cases.log" 2>&1; then
       replay "$build/cases" "$run_seed" || status=1

@@ -11,5 +11,6 @@ package tb_env_pkg;
   `include "tb_replay.svh"
   `include "tb_regs.svh"
   `include "tb_ops.svh"
+  `include "tb_reset.svh"
 
 endpackage

@@ -12,6 +12,7 @@ module tb_top;
   localparam longint REPLAY_BUDGET = 2_000_000;
   localparam longint REGS_BUDGET = 40_000;
   localparam longint OPS_BUDGET = 40_000;
+  localparam longint RESET_BUDGET = 20_000;
 
   // ===========================================================================
   // Device under test
@@ -165,6 +166,12 @@ module tb_top;
         ops = new(bus);
         test = ops;
         budget = OPS_BUDGET;
+      end
+      "reset": begin
+        tb_reset reset;
+        reset  = new(bus);
+        test   = reset;
+        budget = RESET_BUDGET;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
