@@ -33,6 +33,7 @@ module tb_apb_checker
   // every flop starts random.
   logic armed_r;
   logic rst_q_r;
+  logic rst_previous_r;
   int   wait_cycles_r;
   logic burst_seen_r;
 
@@ -42,6 +43,13 @@ module tb_apb_checker
     armed_r <= armed_r | ~i_rst_n;
     rst_q_r <= i_rst_n;
   end
+
+  // The master rules take the reset of the previous cycle from a copy made at
+  // the falling edge, which reads the same before and after the updates of a
+  // rising edge. A transfer still open in the cycle that ends reset may then
+  // be abandoned in the next cycle, because the master leaves reset with the
+  // slave.
+  always @(negedge i_clk) rst_previous_r <= rst_q_r;
 
   wire in_reset = ~rst_q_r;
   wire access = i_psel & i_penable;
@@ -119,14 +127,14 @@ module tb_apb_checker
   else $fatal(1, "testbench drove PENABLE without PSEL");
 
   a_setup_then_access :
-  assert property (@(posedge i_clk) disable iff (!armed_r || in_reset || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!armed_r || !rst_previous_r || !i_rst_n)
       i_psel && !i_penable |=> i_psel && i_penable && $stable(
       {i_pwrite, i_paddr, i_pwdata, i_pstrb}
   ))
   else $fatal(1, "testbench broke the setup to access sequence");
 
   a_access_held :
-  assert property (@(posedge i_clk) disable iff (!armed_r || in_reset || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!armed_r || !rst_previous_r || !i_rst_n)
       access && !i_pready |=> access && $stable(
       {i_pwrite, i_paddr, i_pwdata, i_pstrb}
   ))
