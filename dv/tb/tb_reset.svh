@@ -73,9 +73,11 @@ class tb_reset extends tb_regs;
   longint    compared_words          = 0;
   longint    entry_words             = 0;
 
+  // Ports are compared in four states, so that an unknown value after reset
+  // fails in the second simulator.
   function void check_quiet();
-    if (vif.pready || vif.pslverr || vif.prdata != '0 || vif.irq || vif.dec_valid ||
-        vif.dec_squelch || vif.dec_burst || vif.dec_epoch != '0 || vif.dec_data != '0) begin
+    if ({vif.pready, vif.pslverr, vif.irq, vif.dec_valid, vif.dec_squelch, vif.dec_burst} !== '0 ||
+        vif.prdata !== '0 || vif.dec_epoch !== '0 || vif.dec_data !== '0) begin
       fail($sformatf(
            "port not at its reset value after a reset edge: pready %0b pslverr %0b prdata %08h irq %0b dec_valid %0b squelch %0b burst %0b epoch %0d data %032h",
            vif.pready,
@@ -99,18 +101,18 @@ class tb_reset extends tb_regs;
     place = places[word.cycle];
     places.delete(word.cycle);
     if (place.index == 0) begin
-      if (!vif.dec_squelch) begin
+      if (vif.dec_squelch !== 1'b1) begin
         fail($sformatf("first word after reset, accepted in cycle %0d, not squelched", word.cycle));
       end
       first_words++;
-    end else if (vif.dec_squelch) begin
+    end else if (vif.dec_squelch !== 1'b0) begin
       fail($sformatf(
            "word %0d of its stream, accepted in cycle %0d, squelched", place.index, word.cycle));
     end else if (!slot_seen[place.slot]) begin
       slot_data[place.slot] = vif.dec_data;
       slot_seen[place.slot] = 1'b1;
     end else begin
-      if (vif.dec_data != slot_data[place.slot]) begin
+      if (vif.dec_data !== slot_data[place.slot]) begin
         fail($sformatf(
              "word accepted in cycle %0d in slot %0d decided %032h, earlier %032h",
              word.cycle,
@@ -128,7 +130,7 @@ class tb_reset extends tb_regs;
     if (accepted.size() == 0) return;
     due = accepted[0].cycle + expected_latency(accepted[0], accepted.size() > 1,
                                                (accepted.size() > 1) ? accepted[1] : accepted[0]);
-    if (due == vif.cycle && !vif.dec_valid) begin
+    if (due == vif.cycle && vif.dec_valid !== 1'b1) begin
       fail($sformatf("word accepted in cycle %0d not output in cycle %0d", accepted[0].cycle, due));
     end
   endfunction
@@ -136,7 +138,7 @@ class tb_reset extends tb_regs;
   virtual function void monitor_step();
     if (reset_seen) begin
       if (!rst_q) check_quiet();
-      if (irq_low && vif.irq) fail("o_irq high after reset before any event");
+      if (irq_low && vif.irq !== 1'b0) fail("o_irq high after reset before any event");
       check_due();
       if (vif.dec_valid && accepted.size() > 0) check_decisions(accepted[0]);
     end
@@ -212,7 +214,7 @@ class tb_reset extends tb_regs;
     // Cycle before reset
     if (entry inside {ENTRY_READ, ENTRY_WRITE}) drive_setup(write, addr, data);
     @(posedge vif.clk);
-    if (!vif.irq) fail($sformatf("%s: o_irq low before reset", what));
+    if (vif.irq !== 1'b1) fail($sformatf("%s: o_irq low before reset", what));
 
     // First reset cycle
     @(negedge vif.clk);
@@ -220,24 +222,24 @@ class tb_reset extends tb_regs;
     if (entry inside {ENTRY_READ, ENTRY_WRITE}) vif.penable = 1'b1;
     if (entry inside {ENTRY_READ_HELD, ENTRY_WRITE_HELD}) drive_setup(write, addr, data);
     @(posedge vif.clk);
-    if (!vif.irq) fail($sformatf("%s: o_irq low in the first reset cycle", what));
-    if (!vif.dec_valid || vif.dec_squelch) begin
+    if (vif.irq !== 1'b1) fail($sformatf("%s: o_irq low in the first reset cycle", what));
+    if (vif.dec_valid !== 1'b1 || vif.dec_squelch !== 1'b0) begin
       fail($sformatf("%s: no unsquelched word in the first reset cycle", what));
     end
     entry_words++;
     if (entry inside {ENTRY_READ, ENTRY_WRITE}) begin
-      if (!vif.pready || vif.pslverr) begin
+      if (vif.pready !== 1'b1 || vif.pslverr !== 1'b0) begin
         fail($sformatf(
              "%s: access in the first reset cycle gave pready %0b pslverr %0b",
              what,
              vif.pready,
              vif.pslverr
              ));
-      end else if (!write && vif.prdata != expected) begin
+      end else if (!write && vif.prdata !== expected) begin
         fail($sformatf("%s: read gave %08h, expected %08h", what, vif.prdata, expected));
       end
     end
-    if (entry == ENTRY_SHADOW_WAITING && vif.pready) begin
+    if (entry == ENTRY_SHADOW_WAITING && vif.pready !== 1'b0) begin
       fail($sformatf("%s: waiting shadow write completed in the first reset cycle", what));
     end
 
@@ -327,7 +329,7 @@ class tb_reset extends tb_regs;
     waits = 8 + int'(rng_below(int'(COMMIT_CYCLES) / 2));
     repeat (waits) begin
       @(posedge vif.clk);
-      if (vif.pready) fail($sformatf("%s: shadow write completed while locked", what));
+      if (vif.pready !== 1'b0) fail($sformatf("%s: shadow write completed while locked", what));
       @(negedge vif.clk);
     end
     reset_in_traffic(ENTRY_SHADOW_WAITING, addr, data, cycles, leave, exit_addr, exit_data, what);
