@@ -550,7 +550,9 @@ the target that measured it.
      - medium
      - The whole-path timing reports the latest reset arrival at every unit
        port, and the layout summary checks each unit's reset port against
-       it like every other port.
+       it like every other port, with one route. The table's and the BMU
+       steps' ports lie two borders from the register and miss the 680 ps
+       with a route for each border, which is listed as a known issue.
      - the reset rows of ``make synth`` and of ``make pnr-summary``
    * - R5
      - The timing constraints and the README still describe the 680 ps at
