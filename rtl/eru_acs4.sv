@@ -135,10 +135,15 @@ module eru_acs4
     // Modulo compare equals the true compare under the spread bound, for both
     // pair compares and for the compare of their winners. The metrics have no
     // reset, and the gated clock can tick on unknown enables in the cycle
-    // before the first reset reaches the trellis, so unknown candidates are
-    // left out.
+    // before the first reset reaches the trellis, so simulation leaves
+    // unknown candidates out. A proof has no unknown values.
+`ifdef FORMAL
     a_compare_exact :
-    assert property (@(posedge i_add_clk) !$isunknown(candidate) |-> compare_exact);
+    assert property (@(posedge i_add_clk) compare_exact);
+`else
+    a_compare_exact :
+    assert property (@(posedge i_add_clk) $isunknown(candidate) || compare_exact);
+`endif
   end
 
 endmodule
