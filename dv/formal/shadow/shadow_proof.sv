@@ -124,7 +124,7 @@ module shadow_proof
   logic track_writes;
   logic [2:0] writers;
 
-  assign access = i_top.psel && i_top.penable && u_harness.u_top.u_regs.live_r;
+  assign access = i_top.psel && i_top.penable && u_harness.u_top.u_regs.i_rst_n;
   assign shadow_write = access && i_top.pwrite && i_top.paddr[1:0] == 2'b00 && &i_top.pstrb
       && i_top.paddr >= SHADOW_BASE && i_top.paddr < SHADOW_BASE + APB_ADDR_W'(4 * PATTERNS);
 
