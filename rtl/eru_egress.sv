@@ -145,6 +145,11 @@ module eru_egress
     end
   end
 
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_dec_valid && !o_dec_squelch && !o_dec_burst && o_dec_epoch == '0
+      && o_dec_data == '0);
+
   a_squelch_zero :
   assert property (@(posedge i_clk) disable iff (in_reset)
       o_dec_valid && o_dec_squelch |-> o_dec_data == '0);
