@@ -170,6 +170,19 @@ def run_equivalence(job, source, out, timeout):
                        f"{unproved} partitions not proved", seconds
 
 
+def prune(folder):
+    """Delete a finished row's simulator objects, some 200 MB a row, and keep
+    its logs, its verdicts and the patched copy."""
+    for objects in [*folder.glob("unit/*"), folder / "top" / "obj"]:
+        if not objects.is_dir():
+            continue
+        for path in objects.iterdir():
+            if path.is_dir():
+                shutil.rmtree(path, ignore_errors=True)
+            elif not path.name.endswith((".log", ".status", ".seconds")):
+                path.unlink()
+
+
 def read_seconds(path):
     try:
         return int(pathlib.Path(str(path) + ".seconds").read_text())
@@ -327,6 +340,7 @@ def main():
             return []
         timeout = args.timeout or max(120, int(10 * baselines[test][2]))
         verdict, detail, _ = run_test(test, source, WORK / row["id"], timeout)
+        prune(WORK / row["id"])
         if test.startswith("eqy_"):
             outcome = "equivalent" if verdict == "PASS" else "not proved"
         else:
