@@ -393,9 +393,9 @@ array set top_need {
 
 # Inputs whose estimate of their kind is replaced by the latest arrival that
 # the whole-path timing of the top measures, plus one route. The host write
-# reaches the sequencer 543 ps earlier than the host decode estimate says,
-# and the feed-through from it to the table control must also meet the
-# top's need after o_table_ctrl.
+# reaches the sequencer earlier than the host decode estimate says, and the
+# feed-through from it to the table control must also meet the top's need
+# after o_table_ctrl.
 array set top_arrival {
   eru_reconf.i_host_write       815
 }
