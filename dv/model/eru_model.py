@@ -1068,6 +1068,7 @@ class Transfer:
     strobe: int = 0xF
     read_data: int | None = None
     error: bool | None = None
+    free: int = 0
     setup_cycle: int | None = None
     complete_cycle: int | None = None
 
@@ -1321,6 +1322,7 @@ class BurstMode:
         self.queue = None
         self.replay = None
         self.prefetch = None
+        self.prefetch_shown = None
         self.switch_pending = None
         self.save = None
         self.measure = None
@@ -1340,7 +1342,7 @@ class BurstMode:
         value |= int(self.banks[self.active].refined) << BURST_STATUS_REFINED
         value |= int(self.banks[self.active].fitted) << BURST_STATUS_FITTED
         value |= int(self.level_fail) << BURST_STATUS_LEVEL_FAIL
-        prefetch = self.prefetch
+        prefetch = self.prefetch_shown
         if prefetch is not None:
             value |= prefetch.profile << BURST_STATUS_PREFETCH | 1 << BURST_STATUS_PREFETCH_HELD
             value |= int(prefetch.complete(self.cycle)) << BURST_STATUS_PREFETCH_DONE
@@ -1611,11 +1613,12 @@ class BurstMode:
             self.prefetch = None
             self.switch_pending = None
 
-        # ANNOUNCED, NEXT and QUEUED show an arrival, a flag or a release
-        # from the next cycle. A released announcement is still queued until
-        # it is handled in the cycle after the switch.
+        # ANNOUNCED, NEXT, QUEUED and the prefetch target show an arrival, a
+        # flag or a release from the next cycle. A released announcement is
+        # still queued until it is handled in the cycle after the switch.
         self.next_shown = (self.next_profile is not None, self.next_value)
         self.queued_shown = self.queue is not None or self.replay is not None
+        self.prefetch_shown = self.prefetch
         return events
 
     # -------------------------------------------------------------------------
@@ -1854,6 +1857,13 @@ class Model(BurstMode):
         if address == ADDR_PROFILE_INFO:
             return self.profile_info_read, False
         return 0, True
+
+    def free_bits(self, address):
+        """Bits of a read in the current cycle that the specification leaves
+        free. PREFETCH_DONE is free in the cycle that sets a new target."""
+        if address == ADDR_BURST_STATUS and self.prefetch is not self.prefetch_shown:
+            return 1 << BURST_STATUS_PREFETCH_DONE
+        return 0
 
     def irq(self):
         return bool(self.irq_status & self.irq_enable)
@@ -2378,6 +2388,7 @@ class Model(BurstMode):
                     transfer.read_data = None
                 else:
                     transfer.read_data, transfer.error = self.read_register(transfer.address)
+                    transfer.free = self.free_bits(transfer.address)
                     if transfer.error:
                         transfer.read_data = 0
         host_shadow_write = completed is not None and shadow_write_access

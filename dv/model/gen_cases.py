@@ -81,7 +81,8 @@ def transfer_text(transfer):
         return (f"W:{transfer.address:03x}:{transfer.data:08x}:{transfer.strobe:x}:"
                 f"{int(transfer.error)}")
     data = "x" if transfer.read_data is None else f"{transfer.read_data:08x}"
-    return f"R:{transfer.address:03x}:{data}:{int(transfer.error)}"
+    free = f":{transfer.free:08x}" if transfer.free and transfer.read_data is not None else ""
+    return f"R:{transfer.address:03x}:{data}:{int(transfer.error)}{free}"
 
 
 def burst_text(cycle):

@@ -60,6 +60,7 @@ package tb_pkg;
     data_t data;
     logic [3:0] strb;
     bit    check_data;
+    data_t free;
     bit    error;
     int    line;
   } apb_op_t;

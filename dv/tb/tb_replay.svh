@@ -37,7 +37,7 @@ class tb_replay extends tb_base;
     if (text == "-") return;
     split(text, ":", parts);
     if (parts.size() == 5 && parts[0] == "W") op.write = 1'b1;
-    else if (parts.size() == 4 && parts[0] == "R") op.write = 1'b0;
+    else if (parts.size() inside {4, 5} && parts[0] == "R") op.write = 1'b0;
     else format_error(stim_path, line, $sformatf("bad APB field '%s'", text));
     op.valid = 1'b1;
     if (!parse_hex(parts[1], 3, value)) format_error(stim_path, line, "bad APB address");
@@ -59,6 +59,12 @@ class tb_replay extends tb_base;
         op.data = data_t'(value);
       end
       if (!parse_bit(parts[3], op.error)) format_error(stim_path, line, "bad PSLVERR");
+      if (parts.size() == 5) begin
+        if (!op.check_data || parts[4].len() != 8 || !parse_hex(parts[4], 8, value)) begin
+          format_error(stim_path, line, "bad APB read free bits");
+        end
+        op.free = data_t'(value);
+      end
     end
   endfunction
 
@@ -194,7 +200,7 @@ class tb_replay extends tb_base;
            op.error
            ));
     end
-    if (!op.write && op.check_data && vif.prdata != op.data) begin
+    if (!op.write && op.check_data && (vif.prdata & ~op.free) != (op.data & ~op.free)) begin
       fail($sformatf(
            "stimulus line %0d: read %03h gave %08h, expected %08h",
            op.line,
