@@ -44,18 +44,31 @@ TRAIN_SYMBOLS = 2 ** 15
 # The cases of a switch without a swap in a copy cycle or at the end of a LOAD,
 # and of an invalid profile's PROFILE_INFO, add 3,000, because each waits out
 # a level fit of 121 cycles before the flag that it places. The late switch
-# after a host LOAD and COMMIT and the double queue release add 1,000.
-CYCLE_BUDGET = 136000
+# after a host LOAD and COMMIT and the double queue release add 1,000. The
+# cases of a flag of the active profile in the swap cycle of a commit, an L
+# change, a level fit or an install, or in the first busy cycle of a host
+# profile operation, and of a swapping switch behind a copy, add 5,920. The
+# cases of late switches behind a change or fit after a LOAD, of a flag in a
+# switch's serve cycle, of the prefetch status and of PROFILE_INFO after every
+# route that writes a profile add 3,536. The cases of the announcement queue,
+# the longest late switch and the waits, lead and spacing of a switch at their
+# limits add 5,886. The resets placed in the serve, swap, copy and save cycles
+# of sequencer, host and burst operations add 5,956, most of it two training
+# divides.
+CYCLE_BUDGET = 157298
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending",
-                "cases_burst_train", "cases_burst_enable_install", "cases_burst_fitted", "cases_burst_switch")
+                "cases_burst_train", "cases_burst_enable_install", "cases_burst_fitted", "cases_burst_switch",
+                "cases_burst_fitted_more", "cases_burst_store_more", "cases_burst_queue_more", "cases_reset_more")
 # The reduced cases also run on the synthesized netlist, where a cycle costs
-# far more than in Verilator, so they keep a budget of their own.
-REDUCED_MODULES = ("cases_pam4_reduced", "cases_burst_reduced")
-REDUCED_CYCLE_BUDGET = 4000
+# far more than in Verilator, so they keep a budget of their own. The longest
+# late switch and the least lead at the reduced sizes add 824.
+REDUCED_MODULES = ("cases_pam4_reduced", "cases_burst_reduced", "cases_burst_queue_reduced")
+REDUCED_CYCLE_BUDGET = 4824
 # Reduced cases that the test target replays from its own reduced build, each
-# module's RACE list: the mode race and a switch behind a drain longer than a
-# host LOAD, which only the reduced sizes give.
-RACE_MODULES = ("cases_pam4_reduced", "cases_burst_switch")
+# module's RACE list: the mode race, a switch behind a drain longer than a
+# host LOAD, and the longest late switch and the least lead at the reduced
+# sizes, which only those sizes give.
+RACE_MODULES = ("cases_pam4_reduced", "cases_burst_switch", "cases_burst_queue_reduced")
 
 TrainStatus = collections.namedtuple("TrainStatus", "state failed done count")
 
