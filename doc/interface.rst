@@ -1440,7 +1440,8 @@ p + PREFETCH_LAT - 1.
 A flag whose burst has a profile makes a *burst switch* pending from its
 arrival cycle f until the switch is served, until a later flag arrives, or
 until burst mode is disabled (Section 15.10). A later flag replaces a pending
-switch, which is then never served, and an announcement in the queue becomes
+switch, which is then never served, not even in the later flag's arrival
+cycle, and an announcement in the queue becomes
 the profile of the later flag's burst and starts its prefetch.
 
 When the burst's profile equals the active bank's profile tag in cycle f, the
@@ -1468,8 +1469,8 @@ switch served after f is *late*, and the words of its burst released before
 cycle s + 2 are squelched by the profile cause (Section 15.7).
 
 The switch ranks above every other request. An operation that has been served
-but has not passed its swap cycle is abandoned in cycle s, and the switch
-takes the shadow:
+but has not passed its swap cycle, including one whose swap cycle is s, is
+abandoned in cycle s, and the switch takes the shadow:
 
 - an L change or a mode change is cancelled and raises the CANCELLED event
   at the end of cycle s;
@@ -1789,7 +1790,8 @@ active bank's after an L change and the result buffer's after an install.
 
 A SAVE or a SET of the profile that is the prefetch target, before the
 switch that takes it, restarts its prefetch in the cycle after the
-operation's last busy cycle.
+operation's last busy cycle. A switch served without a swap takes no
+prefetch bank.
 
 15.10 Enable and reset
 ----------------------
@@ -1931,7 +1933,7 @@ flag with no announcement                           no switch, burst
 flag, burst's profile already active                served in f, no swap
 flag during a drain                                 late, served after the
                                                     copy
-flag during an L or mode change before its swap     change cancelled,
+flag during an L or mode change up to its swap      change cancelled,
                                                     CANCELLED event
 flag while the install request waits                switch first, request
                                                     presented again while the
@@ -1945,7 +1947,7 @@ switch without a swap and a training install,       both served, fitted bit
 same cycle                                          of the new active bank
                                                     clear
 switch during a divide                              divide continues
-flag during a level fit before its swap             fit dropped
+flag during a level fit up to its swap              fit dropped
 flag during a host profile operation                late, served after it
 flag, host commit or L change pending               both cancelled
 flag, host staging set                              STAGING_LOST
@@ -2007,8 +2009,8 @@ changes them, so a read in a flag's arrival cycle still shows the
 announcement that the flag takes. A queued announcement that a switch
 releases in cycle s is handled in s + 1, so QUEUED reads 1 up to s + 1.
 The prefetch fields show a new target from the cycle after the one that sets
-it, PREFETCH_DONE is free in that cycle, and PREFETCH reads 0 while
-PREFETCH_HELD is 0.
+it, PREFETCH_DONE is free in the cycle that sets it, and PREFETCH reads 0
+while PREFETCH_HELD is 0.
 BURST_STATUS.REFINED shows whether a
 switch would save the active bank, FITTED whether the active bank has been
 fitted to the burst in progress, and LEVEL_FAIL whether the latest burst's
