@@ -499,7 +499,8 @@ def info_routes_case(folder):
     R(NRZ, 2)'s references from s + 35 and the old value in s + 33. A SET
     to L 4 shows R(NRZ, 4)'s, a LOAD must give R(NRZ, 4) whatever the rows
     hold, a host SAVE of that invalid bank into profile 0 is valid with
-    PROFILE_LEVEL, and a reset in mid-burst returns profile 0 to its reset
+    PROFILE_LEVEL, the loaded table committed decodes a burst of SAVED
+    unsquelched, and a reset in mid-burst returns profile 0 to its reset
     state, read in the first access after the reset."""
     case = burst.BurstCase("burst_store_info_routes", burst.line(800, 7630))
     saved, later, host = 10, 11, 0
@@ -588,6 +589,15 @@ def info_routes_case(folder):
     case.check(np.array_equal(shadow.entries, reset), "the LOAD of SAVED did not give R(NRZ, 4)")
     case.steps(8)
 
+    case.note("commit and a burst of SAVED, decoded unsquelched with the loaded reset table")
+    case.pulse(commit=1)
+    case.settle()
+    case.steps(m.COMMIT_BOUND)
+    case.announce(saved)
+    case.steps(4)
+    own = case.flag()
+    case.steps(m.LATENCY_MAX + 8)
+
     case.note("reset in mid-burst, PROFILE_INFO of profile 0 in the first access after it")
     case.settle()
     case.tick(rst_n=0, valid=1, codes=next(case.line))
@@ -602,6 +612,8 @@ def info_routes_case(folder):
     words, _ = burst.close_case(case, folder)
     case.summary.append(f"save switch {serve}")
     case.expect_switch(flag, serve, "switch to LATER")
+    case.expect_switch(own, own + m.FLAG_ARRIVAL, "burst of SAVED")
+    case.check(case.flag_bursts[own].no_swap, "the burst of SAVED swapped")
     check_reads(case, reads)
     return words, case
 

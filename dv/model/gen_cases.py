@@ -50,12 +50,12 @@ TRAIN_SYMBOLS = 2 ** 15
 # profile operation, and of a swapping switch behind a copy, add 5,920. The
 # cases of late switches behind a change or fit after a LOAD, of a flag in a
 # switch's serve cycle, of the prefetch status and of PROFILE_INFO after every
-# route that writes a profile add 3,536. The cases of the announcement queue,
+# route that writes a profile add 3,657. The cases of the announcement queue,
 # the longest late switch and the waits, lead and spacing of a switch at their
 # limits add 5,886. The resets placed in the serve, swap, copy and save cycles
 # of sequencer, host and burst operations add 5,956, most of it two training
 # divides.
-CYCLE_BUDGET = 157298
+CYCLE_BUDGET = 157419
 CASE_MODULES = ("cases_pam4_line", "cases_pam4_modes", "cases_pam4_probe", "cases_burst", "cases_pending",
                 "cases_burst_train", "cases_burst_enable_install", "cases_burst_fitted", "cases_burst_switch",
                 "cases_burst_fitted_more", "cases_burst_store_more", "cases_burst_queue_more", "cases_reset_more")
@@ -149,10 +149,11 @@ def parse_transfer(text):
         transfer = m.Transfer(True, int(parts[1], 16), int(parts[2], 16), int(parts[3], 16))
         transfer.error = parts[4] == "1"
         return transfer
-    if parts[0] == "R" and len(parts) == 4:
+    if parts[0] == "R" and len(parts) in (4, 5):
         transfer = m.Transfer(False, int(parts[1], 16))
         transfer.read_data = None if parts[2] == "x" else int(parts[2], 16)
         transfer.error = parts[3] == "1"
+        transfer.free = int(parts[4], 16) if len(parts) == 5 else 0
         return transfer
     raise ValueError(f"bad APB field {text!r}")
 

@@ -372,7 +372,10 @@ def test_announced_and_next_change_at_the_end_of_the_arrival_cycle():
     arrival = taken + m.ANNOUNCE_DELAY
     announced = 1 << m.BURST_STATUS_ANNOUNCED
     assert d.burst_status(arrival) & (announced | 0x3F << m.BURST_STATUS_NEXT) == 0
-    assert d.burst_status(arrival) >> m.BURST_STATUS_PREFETCH & 0x3F == 5
+    # the prefetch fields show the new target from the cycle after its arrival
+    held = 1 << m.BURST_STATUS_PREFETCH_HELD
+    assert not d.burst_status(arrival) & (held | 0x3F << m.BURST_STATUS_PREFETCH)
+    assert d.burst_status(arrival + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 5
     assert d.burst_status(arrival + 1) & announced
     assert d.burst_status(arrival + 1) >> m.BURST_STATUS_NEXT & 0x3F == 5
     taken_by = flag + m.FLAG_ARRIVAL
@@ -401,9 +404,10 @@ def test_announcement_in_the_flag_cycle_is_for_the_next_burst():
     assert d.burst_status(arrival) & announced and d.burst_status(arrival + 1) & announced
     assert d.burst_status(arrival) >> m.BURST_STATUS_NEXT & 0x3F == 1
     assert d.burst_status(arrival + 1) >> m.BURST_STATUS_NEXT & 0x3F == 2
-    # the queue is handled in s + 1, and no save holds the port
-    assert d.burst_status(arrival) >> m.BURST_STATUS_PREFETCH & 0x3F == 1
-    assert d.burst_status(arrival + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 2
+    # the queue is handled in s + 1, and no save holds the port, so the new
+    # target shows from s + 2
+    assert d.burst_status(arrival + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 1
+    assert d.burst_status(arrival + 2) >> m.BURST_STATUS_PREFETCH & 0x3F == 2
     done = 1 << m.BURST_STATUS_PREFETCH_DONE
     start = arrival + 1
     assert not d.burst_status(start + m.PREFETCH_LAT - 1) & done
@@ -424,7 +428,8 @@ def test_later_flag_replaces_a_pending_switch():
     # the first switch waits for its prefetch and is dropped by the second flag
     assert d.status(arrival - 1) & PEND_SWITCH
     assert all(d.epoch(c) == 0 for c in range(announce, arrival + 1))
-    assert d.burst_status(arrival) >> m.BURST_STATUS_PREFETCH & 0x3F == 2
+    assert d.burst_status(arrival) >> m.BURST_STATUS_PREFETCH & 0x3F == 1
+    assert d.burst_status(arrival + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 2
     served = arrival + m.PREFETCH_LAT
     assert d.epoch(served) == 0 and d.epoch(served + 1) == 1
     assert d.burst_status(served + 1) & 0x3F == 2
@@ -748,7 +753,9 @@ def test_ram_port_hold_of_a_host_operation(operation, start):
     assert request.complete_cycle + 1 == h and d.status(h + 1) & BUSY
     held = 1 << m.BURST_STATUS_PREFETCH_HELD
     done = 1 << m.BURST_STATUS_PREFETCH_DONE
-    assert d.burst_status(h + 1) & held
+    # the announcement arrives in h + 1 and shows from h + 2
+    assert h - 1 + m.ANNOUNCE_DELAY == h + 1
+    assert not d.burst_status(h + 1) & held and d.burst_status(h + 2) & held
     complete = h + start + m.PREFETCH_LAT
     assert not d.burst_status(complete - 1) & done and d.burst_status(complete) & done
 
@@ -1615,8 +1622,8 @@ def test_announcement_while_a_switch_is_pending_is_queued():
     taken = second + m.ANNOUNCE_DELAY
     assert not d.burst_status(taken) & queued and d.burst_status(taken + 1) & queued
     assert d.burst_status(served + 1) & queued and not d.burst_status(served + 2) & queued
-    assert d.burst_status(served) >> m.BURST_STATUS_PREFETCH & 0x3F == 1
-    assert d.burst_status(served + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 3
+    assert d.burst_status(served + 1) >> m.BURST_STATUS_PREFETCH & 0x3F == 1
+    assert d.burst_status(served + 2) >> m.BURST_STATUS_PREFETCH & 0x3F == 3
     assert d.burst_status(served + 1) & 0x3F == 1
 
 

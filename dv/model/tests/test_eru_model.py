@@ -742,8 +742,8 @@ def test_generated_cases_parse_and_replay(generated):
         words, transfers = m.run(cycles)
         assert [(w.cycle, w.accept_cycle, int(w.squelch), w.epoch, w.data) for w in words] == expected
         written = [c.apb for c in cycles if c.apb is not None]
-        assert [(t.error, t.read_data) for t in transfers] == \
-            [(t.error, t.read_data if not t.write else None) for t in written]
+        assert [(t.error, t.read_data, t.free if t.read_data is not None else 0) for t in transfers] == \
+            [(t.error, t.read_data if not t.write else None, t.free) for t in written]
         assert all(0 < cycle - accept <= m.LATENCY_MAX for cycle, accept, *_ in expected)
         assert any(not squelch for _, _, squelch, _, _ in expected) or name.startswith("reset")
     assert total <= g.CYCLE_BUDGET

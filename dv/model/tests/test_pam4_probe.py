@@ -60,14 +60,16 @@ def test_race_changes_mode_both_ways_and_meets_staging_lost(generated):
 
 
 def test_reduced_race_is_generated_alone(tmp_path):
-    """The reduced race and the switch behind a drain have their own option,
-    so that the reduced case set of make test-reduced and make gatesim stays
-    as it is."""
+    """The reduced race, the switch behind a drain and the queue cases of the
+    reduced build have their own option, so that the test target replays them
+    without the rest of the reduced case set."""
     environment = dict(os.environ, ERU_REDUCED="1")
     result = subprocess.run([sys.executable, str(MODEL / "gen_cases.py"), "--reduced", "--race", str(tmp_path)],
                             capture_output=True, text=True, env=environment, timeout=600)
     assert result.returncode == 0, result.stdout + result.stderr
-    assert (tmp_path / "tests.txt").read_text().split() == ["reduced_race", "reduced_switch_wait_drain"]
+    assert (tmp_path / "tests.txt").read_text().split() == ["reduced_race", "reduced_switch_wait_drain",
+                                                              "reduced_queue_bound_exact",
+                                                              "reduced_queue_bound_beyond", "reduced_queue_lead"]
     # the data field has the reduced width, so only the APB field is parsed here
     lines = (tmp_path / "reduced_race.stim").read_text().splitlines()
     written = [g.parse_transfer(line.split()[4]) for line in lines

@@ -49,9 +49,10 @@ def test_reduced_sizes_follow_the_sizes_section():
 
 def test_reduced_case_generates(tmp_path):
     lines = run_reduced(None, str(MODEL / "gen_cases.py"), "--reduced", str(tmp_path))
-    assert lines[-1] == "4 cases, 1943 cycles"
+    assert lines[-1] == "7 cases, 2767 cycles"
     assert (tmp_path / "tests.txt").read_text().split() == [
-        "reduced_replay", "reduced_pam4", "reduced_burst_sequence", "reduced_burst_fit_save"
+        "reduced_replay", "reduced_pam4", "reduced_burst_sequence", "reduced_burst_fit_save",
+        "reduced_queue_bound_exact", "reduced_queue_bound_beyond", "reduced_queue_lead"
     ]
     stimulus = (tmp_path / "reduced_replay.stim").read_text().splitlines()
     data = [line.split()[3] for line in stimulus if line[:1] in "01" and line.split()[3] != "-"]
