@@ -142,13 +142,6 @@ VLT_UNIT_OPT   = -MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 # cache holds every unchanged file of a patched copy.
 VLT_UNIT_GROUPS ?=
 VLT_UNIT_SPLIT = $(if $(VLT_UNIT_GROUPS),--output-groups $(VLT_UNIT_GROUPS))
-
-# VLT_FAST_CONVERT=1 leaves out Verilator's gate optimization, which takes
-# most of the conversion of a unit testbench (60 s of the sequencer's 67 s on
-# one core) and changes no result. The mutant runner sets it, because every
-# row converts its unit again.
-VLT_FAST_CONVERT ?=
-VLT_CONVERT    = $(if $(VLT_FAST_CONVERT),-fno-gate)
 RUN_ARGS       = +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 TOP_RUNNER    := $(wildcard dv/tb/run_top.sh)
 
@@ -220,7 +213,7 @@ unit-%:
 unit-build:
 	@mkdir -p $(OUT)/unit/$(UNIT) $(dir $(STATUS))
 	@rm -f $(STATUS).status $(STATUS).seconds $(OUT)/unit/$(UNIT)/Vtb_$(UNIT)
-	@(cd $(SRC) && $(LOW_PRIORITY) $(VERILATOR) $(VLT_FLAGS) $(VLT_UNIT_OPT) $(VLT_UNIT_SPLIT) $(VLT_CONVERT) $(COVERAGE_FLAGS) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
+	@(cd $(SRC) && $(LOW_PRIORITY) $(VERILATOR) $(VLT_FLAGS) $(VLT_UNIT_OPT) $(VLT_UNIT_SPLIT) $(COVERAGE_FLAGS) --top-module tb_$(UNIT) -f dv/unit/$(UNIT)/tb.f \
 	    --Mdir $(abspath $(OUT))/unit/$(UNIT) -o Vtb_$(UNIT)) > $(OUT)/unit/$(UNIT)/build.log 2>&1 \
 	  || echo "BUILD_ERROR see $(OUT)/unit/$(UNIT)/build.log" > $(STATUS).status
 

@@ -83,11 +83,9 @@ def run_test(test, source, out, timeout):
     # test command asks for coverage of its own runs.
     # Every generated file is compiled on its own and without optimization, so
     # that a mutant build finds the unchanged objects of its baseline in the
-    # compiler cache and compiles the rest quickly. The unit conversion skips
-    # its slowest optimization, which on two cores made the rows take most of
-    # the test command's time.
+    # compiler cache and compiles the rest quickly.
     common = [f"SRC={source}", f"OUT={out}", f"VLT_JOBS={VLT_JOBS}", "VLT_UNIT_GROUPS=0", "UNIT_OPT=-O0",
-              "VLT_FAST_CONVERT=1", "COVERAGE="]
+              "COVERAGE="]
     try:
         if test.startswith("eqy_"):
             return run_equivalence(test[4:], source, out, timeout)
