@@ -6,6 +6,7 @@ import eru_model as m
 import gen_cases as g
 import cases_burst as cb
 import cases_burst_fitted as bf
+import cases_burst_switch as switch
 
 PROFILE        = bf.PROFILE
 OTHER          = bf.OTHER
@@ -23,17 +24,13 @@ TRAIN_COUNT    = 32
 INSTALL_WAIT   = m.DIVIDE_CYCLES + 400
 
 read_at = bf.read_at
+steps_until = switch.steps_until
 check_fitted = bf.check_fitted
 wait_serve = bf.wait_serve
 
 # =============================================================================
 # Helpers
 # =============================================================================
-
-
-def steps_until(case, cycle):
-    while case.now < cycle:
-        case.step()
 
 
 def wait_idle(case):

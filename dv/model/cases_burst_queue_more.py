@@ -3,6 +3,7 @@
 # =============================================================================
 
 import cases_burst as burst
+import cases_burst_switch as switch
 import eru_model as m
 
 A              = burst.A
@@ -23,6 +24,9 @@ LATE_BOUND     = 2 * m.PROFILE_ROWS + m.PREFETCH_LAT + m.D_DRAIN
 NO_SAVE        = burst.burst_ctrl(save=False)
 # profiles that are never stored, so a prefetch reads the reset table
 SPARE          = tuple(range(40, 56)) if m.PROFILES > 56 else ()
+
+read_at = switch.read_at
+check_reads = switch.check_reads
 
 # =============================================================================
 # Helpers
@@ -50,25 +54,8 @@ def announce_at(case, profile, arrival):
     case.announce(profile, taken)
 
 
-def read_at(case, cycle, address):
-    """Read whose access phase is the given cycle; the model fills in the
-    expected data."""
-    transfer = case.transfer(False, address)
-    case.schedule(cycle - 1, transfer)
-    return transfer
-
-
 def expect_read(case, reads, cycle, value, mask, text):
     reads.append((read_at(case, cycle, m.ADDR_BURST_STATUS), value, mask, text))
-
-
-def check_reads(case, reads):
-    for transfer, expected, mask, text in reads:
-        seen = transfer.read_data
-        shown = "nothing" if seen is None else f"{seen:#010x}"
-        case.check(seen is not None and seen & mask == expected & mask,
-                   f"{text}: BURST_STATUS {shown} in cycle {transfer.complete_cycle}, "
-                   f"expected {expected:#010x} under mask {mask:#010x}")
 
 
 def target(profile):
